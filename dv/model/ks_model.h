@@ -1,0 +1,252 @@
+#ifndef KS_MODEL_H
+#define KS_MODEL_H
+
+/*
+ * Every function takes and returns int, unsigned int or const char *, so it
+ * can be imported over DPI-C as declared. Handles are small non-negative
+ * ints and a negative return is an error. Replica 0 is A and 1 is B. Word i
+ * of a plane, codeword or decoded word holds bits 32i to 32i + 31, bit n in
+ * position n mod 32. Every random draw comes from an explicit seed.
+ */
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* limits */
+#define KS_CODE_SLOTS 8
+#define KS_MAX_Z 256
+#define KS_MAX_MB 16
+#define KS_MAX_NB 160
+#define KS_MAX_E 640
+#define KS_MAX_N (KS_MAX_NB * KS_MAX_Z)
+#define KS_DIE_CLASSES 32
+#define KS_MAX_PASSES 8
+
+/* code image addresses */
+#define KS_IMG_PARAM 0x000
+#define KS_IMG_COUNT 0x001
+#define KS_IMG_COLUMN_VIEW 0x400
+#define KS_IMG_SCHEDULE 0x800
+
+/* ks_code_param selectors */
+#define KS_P_VALID 0
+#define KS_P_Z 1
+#define KS_P_MB 2
+#define KS_P_NB 3
+#define KS_P_E 4
+#define KS_P_N 5
+#define KS_P_K 6
+#define KS_P_DATA_BYTES 7
+#define KS_P_MAX_ROW_DEGREE 8
+#define KS_P_MAX_COL_DEGREE 9
+#define KS_P_ENCODABLE 10
+
+/* ks_code_make_test kinds, OR KS_TEST_Z256 to get Z = 256 instead of 128 */
+#define KS_TEST_SMALL 0
+#define KS_TEST_TRIPLE_LAYER 1
+#define KS_TEST_MB2 2
+#define KS_TEST_MIXED_DEGREE 3
+#define KS_TEST_COL_DEGREE16 4
+#define KS_TEST_RANDOM 5
+#define KS_TEST_LARGEST 6
+#define KS_TEST_Z256 0x100
+
+/* ks_code_commit error bits */
+#define KS_CE_Z 0x001
+#define KS_CE_MB 0x002
+#define KS_CE_NB 0x004
+#define KS_CE_COUNT 0x008
+#define KS_CE_SHIFT 0x010
+#define KS_CE_ROW_DEGREE 0x020
+#define KS_CE_COL_DEGREE 0x040
+#define KS_CE_COLUMN_VIEW 0x080
+#define KS_CE_SCHEDULE 0x100
+#define KS_CE_MISMATCH 0x200
+#define KS_CE_FILE 0x400
+
+/* code slots, 0 on success or KS_CE_ error bits */
+int ks_code_load_default(int slot);
+int ks_code_load_file(int slot, const char *path);
+int ks_code_make_test(int slot, int kind, int seed);
+int ks_code_clear(int slot);
+int ks_code_image_set(int slot, int address, unsigned int value);
+int ks_code_commit(int slot);
+int ks_code_param(int slot, int which);
+unsigned int ks_code_image_word(int slot, int address);
+int ks_code_write_file(int slot, const char *path, const char *first_line);
+int ks_code_four_cycles(int slot);
+
+/* channel kinds for ks_frame_read */
+#define KS_CH_AWGN 0
+#define KS_CH_TLC 1
+#define KS_CH_BURST 2
+#define KS_CH_ERASED 3
+#define KS_CH_MISDIRECTED 4
+#define KS_CH_CLEAN 5
+
+/* ks_channel_set selectors */
+#define KS_CFG_STROBE_DELTA 0
+#define KS_CFG_TLC_SIGMA_RATIO 1
+#define KS_CFG_TLC_DRIFT 2
+#define KS_CFG_BURST_START 3
+#define KS_CFG_BURST_LENGTH 4
+#define KS_CFG_ERASED_ZEROS 5
+#define KS_CFG_RATE_IN_SNR 6
+
+/* planes */
+#define KS_PLANE_HARD 0
+#define KS_PLANE_STROBE1 1
+#define KS_PLANE_STROBE2 2
+
+int ks_channel_set(int which, int value);
+int ks_channel_get(int which);
+
+/* frames, planes as delivered (scrambled with the locator of the replica) */
+int ks_frame_new(int code_slot, int channel_kind, int snr_mdb, unsigned int seed);
+int ks_frame_new_data(int code_slot, unsigned int seed);
+int ks_frame_set_data_byte(int handle, int index, int value);
+int ks_frame_encode(int handle);
+int ks_frame_free(int handle);
+void ks_frame_free_all(void);
+int ks_frame_locator(int handle, int replica, int channel, int die, int block, int page);
+int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int offset_milli,
+                  unsigned int seed);
+int ks_frame_set_plane_word(int handle, int replica, int plane, int word_index,
+                            unsigned int value);
+unsigned int ks_frame_plane_word(int handle, int replica, int plane, int word_index);
+int ks_frame_data_byte(int handle, int index);
+unsigned int ks_frame_codeword_word(int handle, int word_index);
+int ks_frame_pattern(int handle, int replica, int bit_index);
+int ks_frame_zero_count(int handle, int replica);
+int ks_frame_syndrome_weight(int handle, int replica);
+int ks_frame_bit_errors(int handle, int replica);
+
+/* llr tables and replica weights */
+int ks_llr_table_set(int die_class, int pattern, int value);
+int ks_llr_table_get(int die_class, int pattern);
+int ks_llr_table_default(int die_class);
+int ks_llr_default_entry(int pattern);
+int ks_weighted(int entry, int weight_code);
+int ks_merge(int entry_a, int weight_a, int entry_b, int weight_b);
+int ks_frame_merge(int handle, int class_a, int weight_a, int class_b, int weight_b);
+int ks_frame_set_llr(int handle, int bit_index, int value);
+int ks_frame_llr(int handle, int bit_index);
+
+/* classification registers */
+#define KS_REG_ERASED_THRESHOLD 0
+#define KS_REG_GARBAGE_THRESHOLD 1
+#define KS_REG_WEIGHT_THRESHOLD1 2
+#define KS_REG_WEIGHT_THRESHOLD2 3
+#define KS_REG_WEIGHT_THRESHOLD3 4
+#define KS_REG_ITER_MAX 5
+#define KS_REG_ITER_DEFAULT 6
+#define KS_REG_CAL_MIN_COUNT 7
+#define KS_REG_CAL_SCALE 8
+#define KS_REG_COUNT 9
+
+int ks_reg_set(int which, int value);
+int ks_reg_get(int which);
+int ks_reg_defaults(void);
+
+/* ks_classify result fields */
+#define KS_CL_WEIGHT_A(r) ((r) & 3)
+#define KS_CL_WEIGHT_B(r) (((r) >> 2) & 3)
+#define KS_CL_ERASED_JOB 0x10
+#define KS_CL_NO_DECODE 0x20
+#define KS_CL_ERASED_A 0x40
+#define KS_CL_ERASED_B 0x80
+
+int ks_classify(int delivered_a, int delivered_b, int zero_count_a, int zero_count_b,
+                int syndrome_a, int syndrome_b);
+int ks_budget(int descriptor_iterations);
+
+/* decoder, returns 1 when converged and keeps its results in the frame */
+int ks_decode(int code_slot, int handle, int budget);
+int ks_dec_converged(int handle);
+int ks_dec_layers(int handle);
+int ks_dec_iterations(int handle);
+unsigned int ks_dec_word(int handle, int word_index);
+int ks_dec_posterior(int handle, int bit_index);
+int ks_dec_data_byte(int handle, int index);
+int ks_dec_crc_ok(int handle);
+int ks_dec_bit_errors(int handle);
+
+/* crc-32c */
+unsigned int ks_crc32c_byte(unsigned int crc, int byte);
+unsigned int ks_crc32c_string(const char *text);
+unsigned int ks_crc32c_frame(int handle);
+
+/* completion status codes */
+#define KS_ST_CORRECTED 0
+#define KS_ST_CORRECTED_SINGLE 1
+#define KS_ST_ERASED 2
+#define KS_ST_UNCORRECTABLE 3
+#define KS_ST_REJECTED 4
+#define KS_ST_HOST_ERROR 5
+
+/* replica outcome of a pass */
+#define KS_OUT_DELIVERED 0
+#define KS_OUT_SENSE_FAIL 1
+#define KS_OUT_TIMEOUT 2
+#define KS_OUT_SHORT 3
+#define KS_OUT_LONG 4
+#define KS_OUT_BLOCKED 5
+
+/* completion flags */
+#define KS_FL_ERASED_A 0x01
+#define KS_FL_ERASED_B 0x02
+#define KS_FL_TIMEOUT 0x04
+#define KS_FL_PACKET 0x08
+#define KS_FL_CRC 0x10
+#define KS_FL_CALIBRATED 0x20
+
+/* ks_job_field selectors */
+#define KS_JF_DONE 0
+#define KS_JF_STATUS 1
+#define KS_JF_PASSES 2
+#define KS_JF_ITERATIONS 3
+#define KS_JF_SYNDROME_A 4
+#define KS_JF_SYNDROME_B 5
+#define KS_JF_EXCLUDED 6
+#define KS_JF_FLAGS 7
+#define KS_JF_DMA_BYTES 8
+#define KS_JF_WEIGHT_A 9
+#define KS_JF_WEIGHT_B 10
+#define KS_JF_CONVERGED 11
+#define KS_JF_DIE_CLASS_A 12
+#define KS_JF_DIE_CLASS_B 13
+
+/* excluded replica field */
+#define KS_EX_NONE 0
+#define KS_EX_A 1
+#define KS_EX_B 2
+#define KS_EX_BOTH 3
+
+/* jobs, ks_job_pass returns 1 once the job has completed */
+int ks_die_class_set(int channel, int die, int die_class);
+int ks_die_class_get(int channel, int die);
+int ks_job_new(int code_slot, int frame_handle, int max_passes, int descriptor_iterations);
+int ks_job_pass(int job, int outcome_a, int outcome_b);
+int ks_job_host_error(int job);
+int ks_job_field(int job, int which);
+int ks_job_dma_byte(int job, int index);
+int ks_job_free(int job);
+
+/* calibration */
+int ks_cal_clear(void);
+int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int class_b,
+                       int weight_b);
+unsigned int ks_cal_count(int die_class, int pattern, int bit);
+int ks_cal_log2(unsigned int x);
+int ks_cal_entry(unsigned int count0, unsigned int count1, int scale);
+int ks_cal_derive(void);
+
+/* prng */
+unsigned int ks_random(unsigned int seed, unsigned int index);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
