@@ -1,0 +1,409 @@
+Karlstad-LDPC interface specification
+=====================================
+
+The block is a soft-decision read-recovery engine with one clock (i_clk, 600 MHz) and one synchronous active-low reset (i_rst_n). Firmware places 64-byte descriptors in a submission ring in host memory and the block answers each one with a 32-byte completion entry in a completion ring. For each job the block senses two replicas of a flash page through the flash request port, receives their soft reads on the sense streams, merges them into one set of LLRs, decodes them, checks the CRC and writes the corrected data to host memory. This document gives everything that can be seen at the ports and registers. The arithmetic (codeword layout, CRC, scrambling, LLR mapping, decoding and classification rules) is given in the section "Codeword and arithmetic rules" of the design document, and is part of this specification.
+
+Builds
+------
+
+The two builds are parameter sets of ks_top.
+
+============== ======= ======= =====================================
+parameter      large   small   meaning
+============== ======= ======= =====================================
+NUM_CORES      4       1       decoder cores
+NUM_TAGS       128     32      jobs in flight, tags 0 to NUM_TAGS - 1
+NUM_PORTS      4       2       sense stream ports
+NUM_SLOTS      16      4       soft-buffer slots
+FLASH_CREDITS  32      32      flash request credits after reset
+============== ======= ======= =====================================
+
+The build tops are ks_large and ks_small. They have the ports of ks_top.
+
+Top-level ports
+---------------
+
+============================== ===== ======== ===========================================
+port                           dir   width    meaning
+============================== ===== ======== ===========================================
+i_clk                          in    1        clock
+i_rst_n                        in    1        synchronous reset, active low
+i_csr_awvalid, o_csr_awready   in/out 1       AXI4-Lite write address
+i_csr_awaddr                   in    16       byte address, bits 1:0 ignored
+i_csr_wvalid, o_csr_wready     in/out 1       AXI4-Lite write data
+i_csr_wdata, i_csr_wstrb       in    32, 4    write data and strobes
+o_csr_bvalid, i_csr_bready     out/in 1       write response
+o_csr_bresp                    out   2        OKAY (0) or SLVERR (2)
+i_csr_arvalid, o_csr_arready   in/out 1       read address
+i_csr_araddr                   in    16
+o_csr_rvalid, i_csr_rready     out/in 1       read data
+o_csr_rdata, o_csr_rresp       out   32, 2
+o_m_awvalid, i_m_awready       out/in 1       AXI4 master write address
+o_m_awid, o_m_awaddr           out   4, 64
+o_m_awlen, o_m_awsize          out   8, 3     awsize is always 5 (32 bytes)
+o_m_awburst                    out   2        always INCR (1)
+o_m_wvalid, i_m_wready         out/in 1
+o_m_wdata, o_m_wstrb, o_m_wlast out  256, 32, 1
+i_m_bvalid, o_m_bready         in/out 1
+i_m_bid, i_m_bresp             in    4, 2
+o_m_arvalid, i_m_arready       out/in 1       AXI4 master read address
+o_m_arid, o_m_araddr           out   4, 64
+o_m_arlen, o_m_arsize          out   8, 3
+o_m_arburst                    out   2
+i_m_rvalid, o_m_rready         in/out 1
+i_m_rid, i_m_rdata             in    4, 256
+i_m_rresp, i_m_rlast           in    2, 1
+o_irq                          out   1        level interrupt
+o_freq_valid, i_freq_ready     out/in 1       flash request
+o_freq_kind                    out   1        0 sense, 1 transfer
+o_freq_id                      out   24       request id
+o_freq_channel, o_freq_die     out   8, 8     locator
+o_freq_block, o_freq_page      out   16, 16
+o_freq_offsets                 out   24       threshold offsets of a sense
+o_freq_xfer                    out   16       transfer id of a transfer
+i_fcredit                      in    1        pulse, returns one credit
+i_fresp_valid, o_fresp_ready   in/out 1       flash response
+i_fresp_id                     in    24
+i_fresp_status                 in    2        0 OK, 1 FAIL
+i_s_tvalid, o_s_tready         in/out NUM_PORTS  sense streams, one bit per port
+i_s_tdata                      in    64 x NUM_PORTS
+i_s_tlast                      in    NUM_PORTS
+i_s_tuser                      in    16 x NUM_PORTS  transfer id of the beat
+============================== ===== ======== ===========================================
+
+The AXI4 master issues INCR bursts of 32-byte beats, at most 16 beats long, never across a 4 KiB boundary. It uses ID 0 for descriptor reads, ID 1 for completion writes and ID 2 for data writes. Write data follows the order of the write addresses. The master accepts read data and write responses at any time (o_m_rready and o_m_bready are high outside reset). Port vectors of the streams are indexed by port, port p in bits 64p + 63 down to 64p of i_s_tdata.
+
+Job flow
+--------
+
+Firmware writes descriptors into the submission ring and advances SQ_TAIL. While CTRL.SQ_ENABLE is set and the fetch is not halted, the block reads descriptors in ring order and advances SQ_HEAD as each is read. Each descriptor is checked. A rejected descriptor is answered by a completion with status rejected and takes no tag. An accepted descriptor becomes a job bound to the current version of its code, and its tag stays busy until its completion write is issued.
+
+A job runs up to its pass count of passes. Pass 0 senses both replicas with zero threshold offsets. Pass p (1 or more) senses with entry p of the job's recipe. After both senses of a pass have settled the block transfers the sensed pages, classifies the replicas, and decodes the merged LLRs unless no replica is usable. A corrected pass writes the K / 8 data bytes to the destination and then the completion. The outcome rules are those of the design document, sections "Replica classification" and "Pass result and status".
+
+Completions are posted in the order jobs finish, not in submission order.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, little endian, at SQ_BASE + 64 x index.
+
+====== ====== ============ ===============================================
+offset bytes  field        meaning
+====== ====== ============ ===============================================
+0x00   2      tag          job tag, below NUM_TAGS
+0x02   1      code         code id, 0 to 3
+0x03   1      recipe       recovery recipe, 0 to 15
+0x04   1      passes       maximum passes, 1 to 8
+0x05   1      iterations   iteration budget, 0 takes ITER_DEFAULT
+0x06   2      reserved     ignored
+0x08   1      a_channel    replica A channel, 0 to 15
+0x09   1      a_die        replica A die, 0 to 7
+0x0A   2      a_block      replica A block
+0x0C   2      a_page       replica A page
+0x0E   2      reserved     ignored
+0x10   8      replica B    same layout as replica A (b_channel at 0x10)
+0x18   8      dest         destination address, 32-byte aligned
+0x20   32     reserved     ignored
+====== ====== ============ ===============================================
+
+The checks run in this order, and the first one that fails gives the reject cause:
+
+===== ================ ======================================================
+cause name             condition
+===== ================ ======================================================
+1     TAG_RANGE        tag is NUM_TAGS or more
+2     TAG_BUSY         tag belongs to a job in flight
+3     CODE             code id above 3, or the code has no committed version
+4     PASSES           passes is 0 or above 8
+5     RECIPE           recipe above 15, or its bit in RECIPE_VALID is clear
+6     LOCATOR          a channel above 15 or a die above 7
+7     SAME_CHANNEL     both replicas on one channel
+8     DEST_ALIGN       dest not 32-byte aligned
+===== ================ ======================================================
+
+Completion entry
+----------------
+
+A completion entry is 32 bytes, little endian, written as one beat at CQ_BASE + 32 x index.
+
+====== ====== ============ =========================================================
+offset bytes  field        meaning
+====== ====== ============ =========================================================
+0x00   2      tag          tag of the descriptor (for a rejection, the tag field as read)
+0x02   1      status       see below
+0x03   1      phase        bit 0 is the phase of the ring lap, bits 7:1 are zero
+0x04   1      cause        reject cause, 0 unless rejected
+0x05   1      passes       passes started, 1 to 8 (0 when rejected)
+0x06   1      iterations   iterations used by the last decode, 0 if none
+0x07   1      excluded     replicas with weight 0 in the last pass: bit 0 A, bit 1 B
+0x08   2      sweight_a    syndrome weight of A in the last pass, 0 if not delivered
+0x0A   2      sweight_b    syndrome weight of B in the last pass
+0x0C   2      flags        events seen in any pass of the job, see below
+0x0E   2      zcount_a     zero count of A in the last pass, 0 if not delivered
+0x10   2      zcount_b     zero count of B in the last pass
+0x12   14     reserved     zero
+====== ====== ============ =========================================================
+
+====== ======================== ==============================================
+status name                     meaning
+====== ======================== ==============================================
+0      CORRECTED                corrected from both replicas
+1      CORRECTED_SINGLE         corrected with one replica excluded
+2      ERASED                   both replicas erased in one pass, no data written
+3      UNCORRECTABLE            every pass failed, no data written
+4      REJECTED                 descriptor refused, cause given
+5      HOST_ERROR               a data write returned an error response
+====== ======================== ==============================================
+
+==== ================ ===================================================
+bit  flag             set when
+==== ================ ===================================================
+0    TIMEOUT_A        a sense or transfer of A timed out
+1    TIMEOUT_B        likewise for B
+2    PACKET_A         a packet of A was short or long
+3    PACKET_B         likewise for B
+4    ERASED_A         A was excluded as erased
+5    ERASED_B         likewise for B
+6    CRC_FAIL         a decode converged to a word whose CRC failed
+7    CALIBRATED       calibration counted the corrected frame
+8    SENSE_FAIL_A     a sense of A returned FAIL or a transfer of A failed
+9    SENSE_FAIL_B     likewise for B
+10   GARBAGE_A        A was excluded by the garbage threshold or the difference rule
+11   GARBAGE_B        likewise for B
+12   BLOCKED_A        A's die was blocked by an earlier timeout
+13   BLOCKED_B        likewise for B
+==== ================ ===================================================
+
+Rings
+-----
+
+Both rings live in host memory. Their sizes are powers of two given as log2 of the entry count (1 to 12). A ring's base and size registers can be written only while its enable bit in CTRL is clear, and a write while it is set gets SLVERR.
+
+The submission ring is empty when SQ_HEAD equals SQ_TAIL. Firmware must keep at most size - 1 entries in it. SQ_HEAD advances when the block has read a descriptor, so firmware may reuse entries behind it.
+
+The block writes completions at CQ_TAIL and advances it. The ring is full when CQ_TAIL + 1 equals CQ_HEAD modulo the size, and the block then holds completions until firmware advances CQ_HEAD. The phase bit written into entries is 1 on the first lap after the ring is configured and toggles each time CQ_TAIL wraps to 0, so firmware that zeroes the ring can detect new entries without reading CQ_TAIL. Writing CQ_BASE or CQ_SIZE sets CQ_TAIL to 0 and the phase to 1. Writing SQ_BASE or SQ_SIZE sets SQ_HEAD to 0.
+
+A completion is written only after every data write of its job has been acknowledged. The tag and the code-version binding of a job are released when its completion write is issued. The completion interrupt is raised when the write response returns.
+
+Registers
+---------
+
+Registers are 32 bits. Undefined bits read as zero and ignore writes. An access to an undefined address, or to a region with no unit, gets SLVERR (reads return zero). Access types: RW read-write, RO read-only (writes ignored with OKAY), WO write-only (reads return zero), W1C write one to clear.
+
+Region 0x0, front end
+~~~~~~~~~~~~~~~~~~~~~
+
+====== ================= ====== =========== =====================================================
+offset name              access reset       fields
+====== ================= ====== =========== =====================================================
+0x000  ID                RO     0x4B530100  block identifier
+0x004  BUILD             RO     build       3:0 NUM_CORES, 15:8 NUM_TAGS, 19:16 NUM_PORTS, 28:24 NUM_SLOTS
+0x008  CTRL              RW     0           0 SQ_ENABLE, 1 CQ_ENABLE
+0x00C  STATUS            RO     0x4         0 SQ_HALTED, 1 CQ_HALTED, 2 IDLE (no job in flight)
+0x010  IRQ_STATUS        W1C    0           0 COMPLETION, 1 FETCH_ERROR, 2 COMPLETION_ERROR, 3 CODE_COMMIT, 4 CALIBRATION
+0x014  IRQ_ENABLE        RW     0           same bits
+0x018  FETCH_ERR_INDEX   RO     0           11:0 ring index of the failed descriptor read
+0x01C  HALT_CLEAR        WO     0           0 resume the fetch at SQ_HEAD, 1 resume posting with the failed entry
+0x020  SQ_BASE_LO        RW     0           31:6 base address bits 31:6
+0x024  SQ_BASE_HI        RW     0           base address bits 63:32
+0x028  SQ_SIZE           RW     6           3:0 log2 of entries, 1 to 12
+0x02C  SQ_TAIL           RW     0           11:0 producer index
+0x030  SQ_HEAD           RO     0           11:0 next descriptor to read
+0x040  CQ_BASE_LO        RW     0           31:5 base address bits 31:5
+0x044  CQ_BASE_HI        RW     0           base address bits 63:32
+0x048  CQ_SIZE           RW     6           3:0 log2 of entries, 1 to 12
+0x04C  CQ_HEAD           RW     0           11:0 consumer index
+0x050  CQ_TAIL           RO     0           11:0 next entry to write
+0x054  CQ_PHASE          RO     1           0 phase of the next entry
+0x060  ITER_DEFAULT      RW     8           5:0 budget for a descriptor value of 0, writes of 0 store 1
+0x064  ITER_MAX          RW     32          5:0 largest budget, writes of 0 store 1
+0x068  TIMEOUT           RW     600000      31:0 flash timeout in cycles, writes below 64 store 64
+0x070  ERASED_THRESHOLD  RW     368         15:0 zero count at or below which a replica is erased
+0x074  GARBAGE_THRESHOLD RW     1900        12:0 syndrome weight above which a lone replica is excluded
+0x078  WEIGHT_THRESHOLD1 RW     96          12:0 weight code 3 at or below
+0x07C  WEIGHT_THRESHOLD2 RW     160         12:0 weight code 2 at or below
+0x080  WEIGHT_THRESHOLD3 RW     256         12:0 weight code 1 at or below, above it code 0
+0x090  JOBS_ACCEPTED     RO     0           count, wraps
+0x094  JOBS_REJECTED     RO     0           count, wraps
+0x098  JOBS_COMPLETED    RO     0           completion entries written, wraps
+====== ================= ====== =========== =====================================================
+
+A descriptor read that returns an error response halts the fetch. SQ_HALTED is set, FETCH_ERROR is raised, the ring index is logged, SQ_HEAD stays at the failed entry and no descriptor after it is read until HALT_CLEAR bit 0 is written. A completion write that returns an error response halts posting the same way (CQ_HALTED, COMPLETION_ERROR), and HALT_CLEAR bit 1 writes the same entry again. o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+Region 0x1, code table
+~~~~~~~~~~~~~~~~~~~~~~
+
+====== ================= ====== ====== =============================================================
+offset name              access reset  fields
+====== ================= ====== ====== =============================================================
+0x1000 CODE_SELECT       RW     0      1:0 code id, 4 version
+0x1004 CODE_ADDR         RW     0      11:0 image word address
+0x1008 CODE_DATA         RW     0      a write stores the word at CODE_ADDR of the selected version and increments CODE_ADDR; a read returns that word
+0x100C CODE_COMMIT       WO     0      writing 1 checks the selected version and makes it current
+0x1010 CODE_STATUS       RO     0      0 BUSY, 7:4 result of the last commit, 15:8 valid bits (bit 8 + 2 x code + version), 19:16 current version of codes 0 to 3
+0x1020 CODE_REFS0..7     RO     0      at 0x1020 + 4 x (2 x code + version): 7:0 jobs bound
+====== ================= ====== ====== =============================================================
+
+A version can be written only while it is not current and no job is bound to it. A write to CODE_DATA or CODE_COMMIT for any other version gets SLVERR and changes nothing. The first write to a valid version clears its valid bit. While a commit runs (BUSY, at most 1,400 cycles), every access to region 0x1 except a read of CODE_STATUS gets SLVERR. A commit that passes its checks sets the version valid and current for its code, and descriptors checked from the next cycle on bind to it, while jobs already bound keep theirs. CODE_COMMIT raises the CODE_COMMIT interrupt when it ends.
+
+Commit results: 0 OK, 1 Z not 128 or 256, 2 Mb outside 2 to 16, 3 Nb not above Mb or above 160, 4 circulant count 0 or above 640, 5 a column with no entry or more than 16, or a column count other than Nb, 6 a layer with fewer than 2 or more than 64 entries, or a layer count other than Mb, or a row used by two layers, 7 a shift of Z or more, 8 a row of Mb or more or a column of Nb or more.
+
+Code image
+~~~~~~~~~~
+
+The image of a version is a set of 32-bit words at image word addresses.
+
+================== ===================================================================
+address            contents
+================== ===================================================================
+0x000              0 Z (0 for 128, 1 for 256), 12:8 Mb, 23:16 Nb
+0x001              9:0 circulant count E
+0x400 + i, i < E   column view entry i: 7:0 shift, 11:8 row, 15 last entry of its column
+0x800 + i, i < E   schedule entry i: 7:0 shift, 15:8 column, 19:16 row, 23 last entry of its layer
+================== ===================================================================
+
+The column view lists the circulants column by column in ascending column order. The schedule lists the layers in processing order, each layer's entries in processing order, and every entry of a layer has that layer's block row. Both views must describe the same matrix. The commit checks the limits above but not that the two views agree. The information length is (Nb - Mb) x Z bits, and (Nb - Mb) x Z / 8 data bytes are written for a corrected job. The default code is not held by the block. Firmware loads it like any other code.
+
+Region 0x2, LLR mapper
+~~~~~~~~~~~~~~~~~~~~~~
+
+====== ================= ====== ====== =============================================================
+offset name              access reset  fields
+====== ================= ====== ====== =============================================================
+0x2000 LLR_LOCK          RW     0      0 firmware holds the shadow tables; writing 1 takes them unless calibration holds them or a swap is pending, writing 0 gives them back
+0x2004 LLR_CLASS         WO     0      4:0 class; the write copies LLR_DATA0 and LLR_DATA1 into the shadow table of that class
+0x2008 LLR_DATA0         RW     0      entries 0 to 3 of a class, entry e in bits 8e + 6 down to 8e
+0x200C LLR_DATA1         RW     0      entries 4 to 7, entry e in bits 8(e - 4) + 6 down to 8(e - 4)
+0x2010 LLR_SWAP          WO     0      writing 1 requests a swap and gives the shadow tables back
+0x2014 LLR_STATUS        RO     0      0 swap pending, 1 calibration holds the shadow tables
+0x2020 LLR_READ_SELECT   RW     0      4:0 class, 8 shadow (1) or active (0)
+0x2024 LLR_READ0         RO     table  entries 0 to 3 of the selected table
+0x2028 LLR_READ1         RO     table  entries 4 to 7
+====== ================= ====== ====== =============================================================
+
+A write to LLR_CLASS or LLR_SWAP while firmware does not hold the shadow tables gets SLVERR. A swap makes active exactly the classes written since the last swap. Other classes keep their active entries, and the shadow of every class then equals its active table. The swap takes effect between two loads, so a load always uses one set of tables. After reset both copies of every class hold the default table:
+
+======== ==== ==== ==== ==== ==== ==== ==== ====
+pattern  0    1    2    3    4    5    6    7
+======== ==== ==== ==== ==== ==== ==== ==== ====
+entry    40   -4   4    -12  12   -12  4    -40
+======== ==== ==== ==== ==== ==== ==== ==== ====
+
+The pattern is {strobe 2, strobe 1, hard}. The default assumes that strobe 1 reads at the hard threshold shifted toward the 1 state and strobe 2 toward the 0 state, so patterns 0, 4, 5 and 7 are the consistent ones.
+
+Region 0x3, sequencer and flash
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====== ================= ====== ====== =============================================================
+offset name              access reset  fields
+====== ================= ====== ====== =============================================================
+0x3000 RECIPE_VALID      RW     0x1    15:0 recipes that descriptors may name
+0x3004 RECIPE_SELECT     RW     0      3:0 recipe, 6:4 pass (1 to 7)
+0x3008 RECIPE_DATA       RW     0      offsets of the selected entry: 23:16 hard, 15:8 strobe 1, 7:0 strobe 2 (signed)
+0x3010 DIE_UNBLOCK       WO     0      6:0 die (channel x 8 + die); ends the block of that die
+0x3014 FLASH_CREDITS     RO     build  credits held
+0x3018 LATE_RESPONSES    RO     0      responses that matched no outstanding request
+0x301C TIMEOUTS          RO     0      requests that expired
+0x3020 MISCORRECTIONS    RO     0      converged decodes with a failing CRC
+0x3024 BLOCKED_DIES      RO     0      dies blocked now
+0x3200 DIE_CLASS0..127   RW     0      at 0x3200 + 4 x die: 4:0 die class
+====== ================= ====== ====== =============================================================
+
+The offsets of a pass are read when its senses are issued, and the die classes and thresholds when its replicas are classified.
+
+Region 0x4, calibration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+====== =================== ====== ====== ============================================================
+offset name                access reset  fields
+====== =================== ====== ====== ============================================================
+0x4000 CAL_CTRL            RW     0      0 ENABLE (claim frames), 1 DERIVE (write 1 to start a derivation)
+0x4004 CAL_MIN_COUNT       RW     4096   31:0 least total count for a class to be derived
+0x4008 CAL_SCALE           RW     6      7:0 scale of the derivation
+0x400C CAL_FRAME_THRESHOLD RW     0      15:0 derive after this many counted frames, 0 never
+0x4010 CAL_STATUS          RO     0      0 BUSY, 31:16 frames counted since the last derivation
+0x4014 CAL_COUNT_SELECT    RW     0      4:0 class, 7:5 pattern, 8 decoded bit
+0x4018 CAL_COUNT           RO     0      the selected count
+====== =================== ====== ====== ============================================================
+
+Calibration claims a frame at dispatch when it is enabled and idle. It counts a corrected frame, for each replica with a nonzero weight, pattern against decoded bit in the counts of that replica's die class, and flags the completion CALIBRATED. A derivation takes the shadow tables as calibration, writes the derived classes per the design document's section "Calibration derivation", requests a swap and raises the CALIBRATION interrupt. A derivation started while firmware holds the shadow tables waits until firmware gives them back.
+
+Region 0x5, sense path
+~~~~~~~~~~~~~~~~~~~~~~
+
+====== ================= ====== ====== =============================================================
+offset name              access reset  fields
+====== ================= ====== ====== =============================================================
+0x5000 DROPPED_PACKETS   RO     0      packets drained as stale, duplicate or closed
+0x5004 SHORT_PACKETS     RO     0      packets with TLAST before their length
+0x5008 LONG_PACKETS      RO     0      packets longer than their length
+0x500C SLOTS_FREE        RO     build  slots on the free list
+====== ================= ====== ====== =============================================================
+
+Counters are 32 bits and wrap.
+
+Flash request port
+------------------
+
+Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 sense, 1 transfer), bit 14 the replica (0 A, 1 B) and bits 13:0 a sequence count that the block keeps per tag and increments on every request of that tag, across jobs. A request is issued only while the block holds a credit. It takes one credit, and each i_fcredit pulse returns one. The block never has two requests outstanding to one die.
+
+A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2). The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
+
+The block accepts responses at any time outside reset. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES.
+
+Timeouts
+~~~~~~~~
+
+A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
+
+The sequence count has 14 bits, and the slot generation 11 bits. The lateness limit also requires that fewer than 16,384 requests of one tag, and fewer than 2,048 allocations of one slot, fall within 4 TIMEOUT cycles. With the default timeout this holds because a slot is held for at least one packet time and every pass of a tag waits for a sense.
+
+Sense streams
+-------------
+
+A transfer is delivered as one packet on one stream port. Every beat carries the transfer id in tuser: bits 15:12 the slot, bit 11 the replica, bits 10:0 the slot generation. A packet has 3 x N / 64 beats, where N is the codeword length of the code bound to the job (1,728 beats for the default code). Beat 3w + p carries word w of plane p (0 hard, 1 strobe 1, 2 strobe 2). Bit i of the beat is the plane bit of codeword bit 64w + i, as delivered by the flash, still scrambled. TLAST is set on the last beat only.
+
+================================================ ==================================================
+case                                             outcome
+================================================ ==================================================
+TLAST on the last beat, transfer open            replica delivered, syndrome weight and zero count reported
+TLAST before the last beat                       replica fails (PACKET flag), SHORT_PACKETS counted
+no TLAST on the last beat                        replica fails (PACKET flag) at that beat, the rest is drained up to TLAST, LONG_PACKETS counted
+transfer id of a transfer not open (stale, closed by a timeout or failure, wrong generation, free slot)  drained, DROPPED_PACKETS counted
+transfer already received, or being received on another port  drained, DROPPED_PACKETS counted
+transfer closed by a timeout while its packet is arriving  the rest is drained, DROPPED_PACKETS counted
+================================================ ==================================================
+
+Drained beats are accepted at one beat a cycle. A port holds tready low only while its soft-buffer writes wait for arbitration or its syndrome accumulator is behind. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
+
+Interrupt
+---------
+
+o_irq is a level output, high while IRQ_STATUS AND IRQ_ENABLE is nonzero. Sources set their status bit for one event each, and a write of one clears the bit. A source event in the same cycle as a clear of its bit leaves the bit set.
+
+Concurrent requests
+-------------------
+
+=============================================== ===========================================================
+requests that meet                              outcome
+=============================================== ===========================================================
+descriptor check and a commit of its code       the descriptor binds to the version current in the cycle of its check
+write to a code version and jobs bound to it    refused with SLVERR while any job is bound or the version is current
+LLR shadow write and a swap                     writes need the lock, which the swap request gives back, so no write can meet a swap; a swap waits for the end of the running load
+firmware and calibration on the shadow tables   one holder at a time, LLR_LOCK says which
+completion of a tag and a new descriptor for it the tag is free from the cycle its completion write is issued; a descriptor checked before that cycle is rejected as TAG_BUSY
+SQ_TAIL write and the fetch                     the fetch sees the new tail the cycle after the write
+CQ_HEAD write and a completion waiting for room the completion is written after the write, in order
+recipe or die-class write and jobs in flight    taken by passes whose senses are issued or whose replicas are classified after the write
+threshold register write and jobs in flight     taken by passes classified after the write
+a packet end and the expiry of its transfer     order free: the replica is either delivered or timed out, and the completion says which
+two ports starting one transfer                 the lower port wins
+a late response and a new request of the tag    the sequence count differs, so the late response is dropped
+=============================================== ===========================================================
+
+Reset
+-----
+
+i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the first cycle after i_rst_n rises.
+
+The flash channel controllers must be reset with the block, so that no response or packet from before a reset arrives after it. The same holds for the host side: the interconnect in front of the AXI4 master must reset with i_rst_n, dropping open bursts and every response to a request issued before the reset, because the block issues no write data or response handshake for transactions from before the reset. The AXI4-Lite slave must likewise be reset together with its master or see no transaction open across the reset.
