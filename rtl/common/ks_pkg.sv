@@ -11,6 +11,18 @@ package ks_pkg;
   localparam int NUM_CODES = 4;
   localparam int NUM_VERSIONS = 2;
 
+  // builds
+  localparam int LARGE_CORES = 4;
+  localparam int LARGE_TAGS = 128;
+  localparam int LARGE_PORTS = 4;
+  localparam int LARGE_SLOTS = 16;
+  localparam int LARGE_FLASH_CREDITS = 32;
+  localparam int SMALL_CORES = 1;
+  localparam int SMALL_TAGS = 32;
+  localparam int SMALL_PORTS = 2;
+  localparam int SMALL_SLOTS = 4;
+  localparam int SMALL_FLASH_CREDITS = 32;
+
   // largest build
   localparam int TAGS_MAX = 128;
   localparam int SLOTS_MAX = 16;

@@ -1,0 +1,613 @@
+module ks_top
+  import ks_pkg::*;
+#(
+  parameter int NUM_CORES = 4,
+  parameter int NUM_TAGS = 128,
+  parameter int NUM_PORTS = 4,
+  parameter int NUM_SLOTS = 16,
+  parameter int FLASH_CREDITS = 32
+) (
+  input  logic                           i_clk,
+  input  logic                           i_rst_n,
+
+  // register slave
+  input  logic                           i_csr_awvalid,
+  output logic                           o_csr_awready,
+  input  logic [CSR_ADDR_W-1:0]          i_csr_awaddr,
+  input  logic                           i_csr_wvalid,
+  output logic                           o_csr_wready,
+  input  logic [CSR_DATA_W-1:0]          i_csr_wdata,
+  input  logic [CSR_DATA_W/8-1:0]        i_csr_wstrb,
+  output logic                           o_csr_bvalid,
+  input  logic                           i_csr_bready,
+  output logic [1:0]                     o_csr_bresp,
+  input  logic                           i_csr_arvalid,
+  output logic                           o_csr_arready,
+  input  logic [CSR_ADDR_W-1:0]          i_csr_araddr,
+  output logic                           o_csr_rvalid,
+  input  logic                           i_csr_rready,
+  output logic [CSR_DATA_W-1:0]          o_csr_rdata,
+  output logic [1:0]                     o_csr_rresp,
+
+  // host master
+  output logic                           o_m_awvalid,
+  input  logic                           i_m_awready,
+  output logic [HOST_ID_W-1:0]           o_m_awid,
+  output logic [ADDR_W-1:0]              o_m_awaddr,
+  output logic [7:0]                     o_m_awlen,
+  output logic [2:0]                     o_m_awsize,
+  output logic [1:0]                     o_m_awburst,
+  output logic                           o_m_wvalid,
+  input  logic                           i_m_wready,
+  output logic [HOST_DATA_W-1:0]         o_m_wdata,
+  output logic [HOST_DATA_W/8-1:0]       o_m_wstrb,
+  output logic                           o_m_wlast,
+  input  logic                           i_m_bvalid,
+  output logic                           o_m_bready,
+  input  logic [HOST_ID_W-1:0]           i_m_bid,
+  input  logic [1:0]                     i_m_bresp,
+  output logic                           o_m_arvalid,
+  input  logic                           i_m_arready,
+  output logic [HOST_ID_W-1:0]           o_m_arid,
+  output logic [ADDR_W-1:0]              o_m_araddr,
+  output logic [7:0]                     o_m_arlen,
+  output logic [2:0]                     o_m_arsize,
+  output logic [1:0]                     o_m_arburst,
+  input  logic                           i_m_rvalid,
+  output logic                           o_m_rready,
+  input  logic [HOST_ID_W-1:0]           i_m_rid,
+  input  logic [HOST_DATA_W-1:0]         i_m_rdata,
+  input  logic [1:0]                     i_m_rresp,
+  input  logic                           i_m_rlast,
+
+  output logic                           o_irq,
+
+  // flash requests and responses
+  output logic                           o_freq_valid,
+  input  logic                           i_freq_ready,
+  output logic                           o_freq_kind,
+  output logic [REQ_ID_W-1:0]            o_freq_id,
+  output logic [7:0]                     o_freq_channel,
+  output logic [7:0]                     o_freq_die,
+  output logic [15:0]                    o_freq_block,
+  output logic [15:0]                    o_freq_page,
+  output logic [23:0]                    o_freq_offsets,
+  output logic [XFER_ID_W-1:0]           o_freq_xfer,
+  input  logic                           i_fcredit,
+  input  logic                           i_fresp_valid,
+  output logic                           o_fresp_ready,
+  input  logic [REQ_ID_W-1:0]            i_fresp_id,
+  input  logic [1:0]                     i_fresp_status,
+
+  // sense streams
+  input  logic [NUM_PORTS-1:0]           i_s_tvalid,
+  output logic [NUM_PORTS-1:0]           o_s_tready,
+  input  logic [NUM_PORTS*STREAM_W-1:0]  i_s_tdata,
+  input  logic [NUM_PORTS-1:0]           i_s_tlast,
+  input  logic [NUM_PORTS*XFER_ID_W-1:0] i_s_tuser
+);
+
+  localparam int NUM_PARAMS = NUM_CODES * NUM_VERSIONS;
+
+  // register bus
+  csr_req_t csr_req;
+  csr_rsp_t csr_rsp_code;
+  csr_rsp_t csr_rsp_mapper;
+  csr_rsp_t csr_rsp_seq;
+  csr_rsp_t csr_rsp_sense;
+  csr_rsp_t csr_rsp_none;
+  csr_rsp_t csr_rsp;
+  config_t  config_regs;
+
+  // host master clients
+  logic       fetch_addr_valid;
+  logic       fetch_addr_ready;
+  axi_addr_t  fetch_addr;
+  logic       fetch_data_valid;
+  logic       fetch_data_ready;
+  axi_rdata_t fetch_data;
+  logic       cpl_addr_valid;
+  logic       cpl_addr_ready;
+  axi_addr_t  cpl_addr;
+  logic       cpl_data_valid;
+  logic       cpl_data_ready;
+  axi_wdata_t cpl_data;
+  logic       cpl_resp_valid;
+  logic       cpl_resp_ready;
+  logic [1:0] cpl_resp;
+  logic       dma_addr_valid;
+  logic       dma_addr_ready;
+  axi_addr_t  dma_addr;
+  logic       dma_data_valid;
+  logic       dma_data_ready;
+  axi_wdata_t dma_data;
+  logic       dma_resp_valid;
+  logic       dma_resp_ready;
+  logic [1:0] dma_resp;
+
+  // jobs and completions
+  logic        job_valid;
+  logic        job_ready;
+  job_t        job;
+  logic        cpl_valid;
+  logic        cpl_ready;
+  completion_t cpl;
+
+  // code table
+  logic         code_current_valid [NUM_CODES];
+  version_t     code_current_version [NUM_CODES];
+  logic         code_bind_valid;
+  code_id_t     code_bind_code;
+  version_t     code_bind_version;
+  logic         code_release_valid;
+  code_id_t     code_release_code;
+  version_t     code_release_version;
+  code_params_t code_params [NUM_PARAMS];
+  logic         code_commit_irq;
+  logic         cv_en [NUM_PORTS];
+  code_id_t     cv_code [NUM_PORTS];
+  version_t     cv_version [NUM_PORTS];
+  logic [CIRC_W-1:0] cv_index [NUM_PORTS];
+  logic          cv_valid [NUM_PORTS];
+  column_entry_t cv_entry [NUM_PORTS];
+  logic          sch_en;
+  code_id_t      sch_code;
+  version_t      sch_version;
+  logic [CIRC_W-1:0] sch_index;
+  logic          sch_valid;
+  sched_entry_t  sch_entry;
+
+  logic [RECIPES-1:0] recipe_valid;
+
+  // slots and reports
+  logic           slot_req_valid;
+  logic           slot_req_ready;
+  slot_request_t  slot_req;
+  logic           slot_grant_valid;
+  slot_grant_t    slot_grant;
+  logic           slot_close_valid;
+  slot_t          slot_close_slot;
+  logic           slot_close_replica;
+  logic           slot_free_valid;
+  slot_t          slot_free_slot;
+  logic           report_valid;
+  logic           report_ready;
+  ingest_report_t report;
+
+  // dispatch and load
+  logic        dispatch_valid;
+  logic        dispatch_ready;
+  decode_job_t dispatch;
+  logic        load_valid;
+  logic        load_ready;
+  load_cmd_t   load;
+  logic        load_rd_valid;
+  logic        load_rd_ready;
+  slot_t       load_rd_slot;
+  column_t     load_rd_column;
+  logic        load_rd_data_valid;
+  logic [LANES-1:0] load_rd_data [REPLICAS][PLANES];
+  logic        load_end_valid;
+  slot_t       load_end_slot;
+  core_t       load_end_core;
+  logic        load_end_buffer;
+
+  // core side
+  logic                   core_wr_valid;
+  core_t                  core_wr_core;
+  logic                   core_wr_buffer;
+  column_t                core_wr_column;
+  logic [LANES*LLR_W-1:0] core_wr_llr;
+  logic                   sched_wr_valid;
+  core_t                  sched_wr_core;
+  logic                   sched_wr_buffer;
+  logic [CIRC_W-1:0]      sched_wr_addr;
+  sched_entry_t           sched_wr_entry;
+  logic                   start_valid [NUM_CORES];
+  logic                   start_ready [NUM_CORES];
+  decode_start_t          start [NUM_CORES];
+  decode_job_t            buffer_job [NUM_CORES][2];
+  logic                   done_valid [NUM_CORES];
+  logic                   done_ready [NUM_CORES];
+  decode_done_t           done [NUM_CORES];
+  logic                   unload_valid [NUM_CORES];
+  logic                   unload_buffer;
+  column_t                unload_column;
+  logic                   unload_data_valid [NUM_CORES];
+  logic [LANES-1:0]       unload_data [NUM_CORES];
+  logic                   release_valid;
+  core_t                  release_core;
+  logic                   release_buffer;
+
+  // pass results
+  logic         result_valid;
+  logic         result_ready;
+  pass_result_t result;
+
+  ks_front_end #(
+    .NUM_TAGS (NUM_TAGS),
+    .NUM_CORES(NUM_CORES),
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_SLOTS(NUM_SLOTS)
+  ) u_front_end (
+    .i_clk                 (i_clk),
+    .i_rst_n               (i_rst_n),
+    .i_csr_awvalid         (i_csr_awvalid),
+    .o_csr_awready         (o_csr_awready),
+    .i_csr_awaddr          (i_csr_awaddr),
+    .i_csr_wvalid          (i_csr_wvalid),
+    .o_csr_wready          (o_csr_wready),
+    .i_csr_wdata           (i_csr_wdata),
+    .i_csr_wstrb           (i_csr_wstrb),
+    .o_csr_bvalid          (o_csr_bvalid),
+    .i_csr_bready          (i_csr_bready),
+    .o_csr_bresp           (o_csr_bresp),
+    .i_csr_arvalid         (i_csr_arvalid),
+    .o_csr_arready         (o_csr_arready),
+    .i_csr_araddr          (i_csr_araddr),
+    .o_csr_rvalid          (o_csr_rvalid),
+    .i_csr_rready          (i_csr_rready),
+    .o_csr_rdata           (o_csr_rdata),
+    .o_csr_rresp           (o_csr_rresp),
+    .o_csr_req             (csr_req),
+    .i_csr_rsp             (csr_rsp),
+    .o_config              (config_regs),
+    .o_rd_addr_valid       (fetch_addr_valid),
+    .i_rd_addr_ready       (fetch_addr_ready),
+    .o_rd_addr             (fetch_addr),
+    .i_rd_data_valid       (fetch_data_valid),
+    .o_rd_data_ready       (fetch_data_ready),
+    .i_rd_data             (fetch_data),
+    .o_wr_addr_valid       (cpl_addr_valid),
+    .i_wr_addr_ready       (cpl_addr_ready),
+    .o_wr_addr             (cpl_addr),
+    .o_wr_data_valid       (cpl_data_valid),
+    .i_wr_data_ready       (cpl_data_ready),
+    .o_wr_data             (cpl_data),
+    .i_wr_resp_valid       (cpl_resp_valid),
+    .o_wr_resp_ready       (cpl_resp_ready),
+    .i_wr_resp             (cpl_resp),
+    .o_job_valid           (job_valid),
+    .i_job_ready           (job_ready),
+    .o_job                 (job),
+    .i_cpl_valid           (cpl_valid),
+    .o_cpl_ready           (cpl_ready),
+    .i_cpl                 (cpl),
+    .i_code_current_valid  (code_current_valid),
+    .i_code_current_version(code_current_version),
+    .o_code_bind_valid     (code_bind_valid),
+    .o_code_bind_code      (code_bind_code),
+    .o_code_bind_version   (code_bind_version),
+    .o_code_release_valid  (code_release_valid),
+    .o_code_release_code   (code_release_code),
+    .o_code_release_version(code_release_version),
+    .i_recipe_valid        (recipe_valid),
+    .i_event_irq           ({3'b000, code_commit_irq}),
+    .o_irq                 (o_irq)
+  );
+
+  ks_host_master u_host_master (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_rd_addr_valid   (fetch_addr_valid),
+    .o_rd_addr_ready   (fetch_addr_ready),
+    .i_rd_addr         (fetch_addr),
+    .o_rd_data_valid   (fetch_data_valid),
+    .i_rd_data_ready   (fetch_data_ready),
+    .o_rd_data         (fetch_data),
+    .i_wr0_addr_valid  (cpl_addr_valid),
+    .o_wr0_addr_ready  (cpl_addr_ready),
+    .i_wr0_addr        (cpl_addr),
+    .i_wr0_data_valid  (cpl_data_valid),
+    .o_wr0_data_ready  (cpl_data_ready),
+    .i_wr0_data        (cpl_data),
+    .o_wr0_resp_valid  (cpl_resp_valid),
+    .i_wr0_resp_ready  (cpl_resp_ready),
+    .o_wr0_resp        (cpl_resp),
+    .i_wr1_addr_valid  (dma_addr_valid),
+    .o_wr1_addr_ready  (dma_addr_ready),
+    .i_wr1_addr        (dma_addr),
+    .i_wr1_data_valid  (dma_data_valid),
+    .o_wr1_data_ready  (dma_data_ready),
+    .i_wr1_data        (dma_data),
+    .o_wr1_resp_valid  (dma_resp_valid),
+    .i_wr1_resp_ready  (dma_resp_ready),
+    .o_wr1_resp        (dma_resp),
+    .o_m_awvalid       (o_m_awvalid),
+    .i_m_awready       (i_m_awready),
+    .o_m_awid          (o_m_awid),
+    .o_m_awaddr        (o_m_awaddr),
+    .o_m_awlen         (o_m_awlen),
+    .o_m_awsize        (o_m_awsize),
+    .o_m_awburst       (o_m_awburst),
+    .o_m_wvalid        (o_m_wvalid),
+    .i_m_wready        (i_m_wready),
+    .o_m_wdata         (o_m_wdata),
+    .o_m_wstrb         (o_m_wstrb),
+    .o_m_wlast         (o_m_wlast),
+    .i_m_bvalid        (i_m_bvalid),
+    .o_m_bready        (o_m_bready),
+    .i_m_bid           (i_m_bid),
+    .i_m_bresp         (i_m_bresp),
+    .o_m_arvalid       (o_m_arvalid),
+    .i_m_arready       (i_m_arready),
+    .o_m_arid          (o_m_arid),
+    .o_m_araddr        (o_m_araddr),
+    .o_m_arlen         (o_m_arlen),
+    .o_m_arsize        (o_m_arsize),
+    .o_m_arburst       (o_m_arburst),
+    .i_m_rvalid        (i_m_rvalid),
+    .o_m_rready        (o_m_rready),
+    .i_m_rid           (i_m_rid),
+    .i_m_rdata         (i_m_rdata),
+    .i_m_rresp         (i_m_rresp),
+    .i_m_rlast         (i_m_rlast)
+  );
+
+  ks_seq #(
+    .NUM_TAGS     (NUM_TAGS),
+    .NUM_SLOTS    (NUM_SLOTS),
+    .FLASH_CREDITS(FLASH_CREDITS)
+  ) u_seq (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_job_valid       (job_valid),
+    .o_job_ready       (job_ready),
+    .i_job             (job),
+    .o_cpl_valid       (cpl_valid),
+    .i_cpl_ready       (cpl_ready),
+    .o_cpl             (cpl),
+    .o_freq_valid      (o_freq_valid),
+    .i_freq_ready      (i_freq_ready),
+    .o_freq_kind       (o_freq_kind),
+    .o_freq_id         (o_freq_id),
+    .o_freq_channel    (o_freq_channel),
+    .o_freq_die        (o_freq_die),
+    .o_freq_block      (o_freq_block),
+    .o_freq_page       (o_freq_page),
+    .o_freq_offsets    (o_freq_offsets),
+    .o_freq_xfer       (o_freq_xfer),
+    .i_fcredit         (i_fcredit),
+    .i_fresp_valid     (i_fresp_valid),
+    .o_fresp_ready     (o_fresp_ready),
+    .i_fresp_id        (i_fresp_id),
+    .i_fresp_status    (i_fresp_status),
+    .o_slot_req_valid  (slot_req_valid),
+    .i_slot_req_ready  (slot_req_ready),
+    .o_slot_req        (slot_req),
+    .i_slot_grant_valid(slot_grant_valid),
+    .i_slot_grant      (slot_grant),
+    .o_slot_close_valid(slot_close_valid),
+    .o_slot_close_slot (slot_close_slot),
+    .o_slot_close_replica(slot_close_replica),
+    .o_slot_free_valid (slot_free_valid),
+    .o_slot_free_slot  (slot_free_slot),
+    .i_report_valid    (report_valid),
+    .o_report_ready    (report_ready),
+    .i_report          (report),
+    .o_dispatch_valid  (dispatch_valid),
+    .i_dispatch_ready  (dispatch_ready),
+    .o_dispatch        (dispatch),
+    .i_result_valid    (result_valid),
+    .o_result_ready    (result_ready),
+    .i_result          (result),
+    .i_config          (config_regs),
+    .i_csr_req         (csr_req),
+    .o_csr_rsp         (csr_rsp_seq),
+    .o_recipe_valid    (recipe_valid)
+  );
+
+  ks_code_table #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_code_table (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_csr_req        (csr_req),
+    .o_csr_rsp        (csr_rsp_code),
+    .o_current_valid  (code_current_valid),
+    .o_current_version(code_current_version),
+    .i_bind_valid     (code_bind_valid),
+    .i_bind_code      (code_bind_code),
+    .i_bind_version   (code_bind_version),
+    .i_release_valid  (code_release_valid),
+    .i_release_code   (code_release_code),
+    .i_release_version(code_release_version),
+    .o_params         (code_params),
+    .i_cv_en          (cv_en),
+    .i_cv_code        (cv_code),
+    .i_cv_version     (cv_version),
+    .i_cv_index       (cv_index),
+    .o_cv_valid       (cv_valid),
+    .o_cv_entry       (cv_entry),
+    .i_sch_en         (sch_en),
+    .i_sch_code       (sch_code),
+    .i_sch_version    (sch_version),
+    .i_sch_index      (sch_index),
+    .o_sch_valid      (sch_valid),
+    .o_sch_entry      (sch_entry),
+    .o_commit_irq     (code_commit_irq)
+  );
+
+  ks_sense_path #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_SLOTS(NUM_SLOTS),
+    .NUM_TAGS (NUM_TAGS)
+  ) u_sense_path (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_s_tvalid          (i_s_tvalid),
+    .o_s_tready          (o_s_tready),
+    .i_s_tdata           (i_s_tdata),
+    .i_s_tlast           (i_s_tlast),
+    .i_s_tuser           (i_s_tuser),
+    .i_slot_req_valid    (slot_req_valid),
+    .o_slot_req_ready    (slot_req_ready),
+    .i_slot_req          (slot_req),
+    .o_slot_grant_valid  (slot_grant_valid),
+    .o_slot_grant        (slot_grant),
+    .i_slot_close_valid  (slot_close_valid),
+    .i_slot_close_slot   (slot_close_slot),
+    .i_slot_close_replica(slot_close_replica),
+    .i_slot_free_valid   (slot_free_valid),
+    .i_slot_free_slot    (slot_free_slot),
+    .o_report_valid      (report_valid),
+    .i_report_ready      (report_ready),
+    .o_report            (report),
+    .i_load_rd_valid     (load_rd_valid),
+    .o_load_rd_ready     (load_rd_ready),
+    .i_load_rd_slot      (load_rd_slot),
+    .i_load_rd_column    (load_rd_column),
+    .o_load_rd_data_valid(load_rd_data_valid),
+    .o_load_rd_data      (load_rd_data),
+    .i_load_end_valid    (load_end_valid),
+    .i_load_end_slot     (load_end_slot),
+    .o_cv_en             (cv_en),
+    .o_cv_code           (cv_code),
+    .o_cv_version        (cv_version),
+    .o_cv_index          (cv_index),
+    .i_cv_valid          (cv_valid),
+    .i_cv_entry          (cv_entry),
+    .i_params            (code_params),
+    .i_csr_req           (csr_req),
+    .o_csr_rsp           (csr_rsp_sense)
+  );
+
+  ks_dispatcher #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_SLOTS(NUM_SLOTS)
+  ) u_dispatcher (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job_valid     (dispatch_valid),
+    .o_job_ready     (dispatch_ready),
+    .i_job           (dispatch),
+    .i_params        (code_params),
+    .o_load_valid    (load_valid),
+    .i_load_ready    (load_ready),
+    .o_load          (load),
+    .i_load_end_valid(load_end_valid),
+    .i_load_end_core (load_end_core),
+    .i_load_end_buffer(load_end_buffer),
+    .o_sch_en        (sch_en),
+    .o_sch_code      (sch_code),
+    .o_sch_version   (sch_version),
+    .o_sch_index     (sch_index),
+    .i_sch_valid     (sch_valid),
+    .i_sch_entry     (sch_entry),
+    .o_sched_wr_valid(sched_wr_valid),
+    .o_sched_wr_core (sched_wr_core),
+    .o_sched_wr_buffer(sched_wr_buffer),
+    .o_sched_wr_addr (sched_wr_addr),
+    .o_sched_wr_entry(sched_wr_entry),
+    .o_start_valid   (start_valid),
+    .i_start_ready   (start_ready),
+    .o_start         (start),
+    .o_buffer_job    (buffer_job),
+    .i_release_valid (release_valid),
+    .i_release_core  (release_core),
+    .i_release_buffer(release_buffer)
+  );
+
+  ks_mapper u_mapper (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_load_valid        (load_valid),
+    .o_load_ready        (load_ready),
+    .i_load              (load),
+    .o_load_rd_valid     (load_rd_valid),
+    .i_load_rd_ready     (load_rd_ready),
+    .o_load_rd_slot      (load_rd_slot),
+    .o_load_rd_column    (load_rd_column),
+    .i_load_rd_data_valid(load_rd_data_valid),
+    .i_load_rd_data      (load_rd_data),
+    .o_core_wr_valid     (core_wr_valid),
+    .o_core_wr_core      (core_wr_core),
+    .o_core_wr_buffer    (core_wr_buffer),
+    .o_core_wr_column    (core_wr_column),
+    .o_core_wr_llr       (core_wr_llr),
+    .o_load_end_valid    (load_end_valid),
+    .o_load_end_slot     (load_end_slot),
+    .o_load_end_core     (load_end_core),
+    .o_load_end_buffer   (load_end_buffer),
+    .i_csr_req           (csr_req),
+    .o_csr_rsp           (csr_rsp_mapper)
+  );
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    ks_dec_core u_core (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_load_valid   (core_wr_valid && (core_wr_core == core_t'(core))),
+      .i_load_buffer  (core_wr_buffer),
+      .i_load_column  (core_wr_column),
+      .i_load_llr     (core_wr_llr),
+      .i_sched_valid  (sched_wr_valid && (sched_wr_core == core_t'(core))),
+      .i_sched_buffer (sched_wr_buffer),
+      .i_sched_addr   (sched_wr_addr),
+      .i_sched_entry  (sched_wr_entry),
+      .i_start_valid  (start_valid[core]),
+      .o_start_ready  (start_ready[core]),
+      .i_start        (start[core]),
+      .o_done_valid   (done_valid[core]),
+      .i_done_ready   (done_ready[core]),
+      .o_done         (done[core]),
+      .i_unload_valid (unload_valid[core]),
+      .i_unload_buffer(unload_buffer),
+      .i_unload_column(unload_column),
+      .o_unload_valid (unload_data_valid[core]),
+      .o_unload_data  (unload_data[core]),
+      .i_release_valid(release_valid && (release_core == core_t'(core))),
+      .i_release_buffer(release_buffer)
+    );
+  end
+
+  ks_writeback #(
+    .NUM_CORES(NUM_CORES)
+  ) u_writeback (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_done_valid     (done_valid),
+    .o_done_ready     (done_ready),
+    .i_done           (done),
+    .i_buffer_job     (buffer_job),
+    .i_params         (code_params),
+    .o_unload_valid   (unload_valid),
+    .o_unload_buffer  (unload_buffer),
+    .o_unload_column  (unload_column),
+    .i_unload_valid   (unload_data_valid),
+    .i_unload_data    (unload_data),
+    .o_wr_addr_valid  (dma_addr_valid),
+    .i_wr_addr_ready  (dma_addr_ready),
+    .o_wr_addr        (dma_addr),
+    .o_wr_data_valid  (dma_data_valid),
+    .i_wr_data_ready  (dma_data_ready),
+    .o_wr_data        (dma_data),
+    .i_wr_resp_valid  (dma_resp_valid),
+    .o_wr_resp_ready  (dma_resp_ready),
+    .i_wr_resp        (dma_resp),
+    .o_result_valid   (result_valid),
+    .i_result_ready   (result_ready),
+    .o_result         (result),
+    .o_release_valid  (release_valid),
+    .o_release_core   (release_core),
+    .o_release_buffer (release_buffer)
+  );
+
+  // regions without a unit
+  ks_csr_absent u_csr_absent (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_csr_req(csr_req),
+    .o_csr_rsp(csr_rsp_none)
+  );
+
+  assign csr_rsp = csr_rsp_code | csr_rsp_mapper | csr_rsp_seq | csr_rsp_sense | csr_rsp_none;
+
+`ifndef SYNTHESIS
+  response_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({csr_rsp_code.ack, csr_rsp_mapper.ack, csr_rsp_seq.ack, csr_rsp_sense.ack,
+              csr_rsp_none.ack}));
+`endif
+
+endmodule
