@@ -1,0 +1,341 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "ks_frame.h"
+
+/* registers */
+
+static const int register_defaults[KS_REG_COUNT] = {
+    [KS_REG_ERASED_THRESHOLD] = 512, [KS_REG_GARBAGE_THRESHOLD] = 1920,
+    [KS_REG_WEIGHT_THRESHOLD1] = 96, [KS_REG_WEIGHT_THRESHOLD2] = 192,
+    [KS_REG_WEIGHT_THRESHOLD3] = 384, [KS_REG_ITER_MAX] = 32,
+    [KS_REG_ITER_DEFAULT] = 8,       [KS_REG_CAL_MIN_COUNT] = 65536,
+    [KS_REG_CAL_SCALE] = 16,
+};
+
+static int registers[KS_REG_COUNT];
+static int registers_ready = 0;
+
+int ks_reg_defaults(void) {
+  memcpy(registers, register_defaults, sizeof(registers));
+  registers_ready = 1;
+  return 0;
+}
+
+static void registers_init(void) {
+  if (!registers_ready) ks_reg_defaults();
+}
+
+int ks_reg_set(int which, int value) {
+  registers_init();
+  if (which < 0 || which >= KS_REG_COUNT) return -1;
+  registers[which] = value;
+  return 0;
+}
+
+int ks_reg_get(int which) {
+  registers_init();
+  if (which < 0 || which >= KS_REG_COUNT) return -1;
+  return registers[which];
+}
+
+int ks_budget(int descriptor_iterations) {
+  registers_init();
+  if (descriptor_iterations == 0) return registers[KS_REG_ITER_DEFAULT];
+  if (descriptor_iterations > registers[KS_REG_ITER_MAX]) return registers[KS_REG_ITER_MAX];
+  return descriptor_iterations;
+}
+
+/* replica classification */
+
+int ks_classify(int delivered_a, int delivered_b, int zero_count_a, int zero_count_b, int syndrome_a,
+                int syndrome_b) {
+  registers_init();
+  int delivered[2] = {delivered_a != 0, delivered_b != 0};
+  int zeros[2] = {zero_count_a, zero_count_b};
+  int syndrome[2] = {syndrome_a, syndrome_b};
+  int erased[2];
+  int remaining[2];
+  int weight[2] = {0, 0};
+  int result = 0;
+
+  for (int r = 0; r < 2; r++) erased[r] = delivered[r] && zeros[r] <= registers[KS_REG_ERASED_THRESHOLD];
+  if (erased[0] && erased[1]) return KS_CL_ERASED_JOB | KS_CL_NO_DECODE | KS_CL_ERASED_A | KS_CL_ERASED_B;
+
+  for (int r = 0; r < 2; r++) remaining[r] = delivered[r] && !erased[r];
+  if (erased[0]) result |= KS_CL_ERASED_A;
+  if (erased[1]) result |= KS_CL_ERASED_B;
+
+  if (remaining[0] && remaining[1]) {
+    int lower = syndrome[0] < syndrome[1] ? syndrome[0] : syndrome[1];
+    for (int r = 0; r < 2; r++) {
+      int d = syndrome[r] - lower;
+      if (d <= registers[KS_REG_WEIGHT_THRESHOLD1]) weight[r] = 3;
+      else if (d <= registers[KS_REG_WEIGHT_THRESHOLD2]) weight[r] = 2;
+      else if (d <= registers[KS_REG_WEIGHT_THRESHOLD3]) weight[r] = 1;
+    }
+  } else {
+    for (int r = 0; r < 2; r++)
+      if (remaining[r] && syndrome[r] <= registers[KS_REG_GARBAGE_THRESHOLD]) weight[r] = 3;
+  }
+
+  result |= weight[0] | (weight[1] << 2);
+  if (!weight[0] && !weight[1]) result |= KS_CL_NO_DECODE;
+  return result;
+}
+
+/* die classes */
+
+static uint8_t die_class_map[256][256];
+
+int ks_die_class_set(int channel, int die, int die_class) {
+  if (channel < 0 || channel > 255 || die < 0 || die > 255) return -1;
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return -1;
+  die_class_map[channel][die] = (uint8_t)die_class;
+  return 0;
+}
+
+int ks_die_class_get(int channel, int die) {
+  if (channel < 0 || channel > 255 || die < 0 || die > 255) return -1;
+  return die_class_map[channel][die];
+}
+
+/* jobs */
+
+typedef struct {
+  int code_slot;
+  int frame;
+  int max_passes;
+  int budget;
+  int die_class[2];
+  int done;
+  int status;
+  int passes;
+  int iterations;
+  int syndrome[2];
+  int weight[2];
+  int excluded;
+  int flags;
+  int converged;
+  uint8_t *data;
+  int data_bytes;
+} job_t;
+
+static job_t **jobs = NULL;
+static int job_capacity = 0;
+
+static job_t *job_get(int handle) {
+  if (handle < 0 || handle >= job_capacity) return NULL;
+  return jobs[handle];
+}
+
+int ks_job_new(int code_slot, int frame_handle, int max_passes, int descriptor_iterations) {
+  ks_code_t *code = ks_code_get(code_slot);
+  ks_frame_t *frame = ks_frame_get(frame_handle);
+  if (!code || !frame) return -1;
+
+  int handle = 0;
+  while (handle < job_capacity && jobs[handle]) handle++;
+  if (handle == job_capacity) {
+    int capacity = job_capacity ? job_capacity * 2 : 64;
+    job_t **grown = realloc(jobs, sizeof(*jobs) * (size_t)capacity);
+    if (!grown) return -1;
+    for (int h = job_capacity; h < capacity; h++) grown[h] = NULL;
+    jobs = grown;
+    job_capacity = capacity;
+  }
+  job_t *job = calloc(1, sizeof(*job));
+  if (!job) return -1;
+  jobs[handle] = job;
+
+  job->code_slot = code_slot;
+  job->frame = frame_handle;
+  job->max_passes = max_passes;
+  job->budget = ks_budget(descriptor_iterations);
+  for (int r = 0; r < 2; r++)
+    job->die_class[r] = ks_die_class_get(frame->locator[r][0] & 0xFF, frame->locator[r][1] & 0xFF);
+
+  /* descriptor checks that the model can see */
+  if (!code->valid || max_passes < 1 || max_passes > KS_MAX_PASSES ||
+      frame->locator[0][0] == frame->locator[1][0] || code->nb * code->z != frame->n) {
+    job->done = 1;
+    job->status = KS_ST_REJECTED;
+  }
+  return handle;
+}
+
+int ks_job_pass(int handle, int outcome_a, int outcome_b) {
+  job_t *job = job_get(handle);
+  if (!job || job->done) return -1;
+  ks_frame_t *frame = ks_frame_get(job->frame);
+  if (!frame) return -1;
+  int outcome[2] = {outcome_a, outcome_b};
+  int zeros[2] = {0, 0};
+
+  job->passes++;
+  for (int r = 0; r < 2; r++) {
+    job->syndrome[r] = 0;
+    if (outcome[r] == KS_OUT_DELIVERED) {
+      zeros[r] = ks_frame_zero_count(job->frame, r);
+      job->syndrome[r] = ks_frame_syndrome_weight(job->frame, r);
+    } else if (outcome[r] == KS_OUT_TIMEOUT) {
+      job->flags |= KS_FL_TIMEOUT;
+    } else if (outcome[r] == KS_OUT_SHORT || outcome[r] == KS_OUT_LONG) {
+      job->flags |= KS_FL_PACKET;
+    }
+  }
+
+  int verdict = ks_classify(outcome[0] == KS_OUT_DELIVERED, outcome[1] == KS_OUT_DELIVERED, zeros[0],
+                            zeros[1], job->syndrome[0], job->syndrome[1]);
+  if (verdict & KS_CL_ERASED_A) job->flags |= KS_FL_ERASED_A;
+  if (verdict & KS_CL_ERASED_B) job->flags |= KS_FL_ERASED_B;
+  job->weight[0] = KS_CL_WEIGHT_A(verdict);
+  job->weight[1] = KS_CL_WEIGHT_B(verdict);
+  job->excluded = (job->weight[0] ? 0 : KS_EX_A) | (job->weight[1] ? 0 : KS_EX_B);
+
+  if (verdict & KS_CL_ERASED_JOB) {
+    job->excluded = KS_EX_NONE;
+    job->done = 1;
+    job->status = KS_ST_ERASED;
+    return 1;
+  }
+
+  int corrected = 0;
+  if (!(verdict & KS_CL_NO_DECODE)) {
+    ks_frame_merge(job->frame, job->die_class[0], job->weight[0], job->die_class[1], job->weight[1]);
+    job->converged = ks_decode(job->code_slot, job->frame, job->budget);
+    job->iterations = frame->iterations;
+    int crc_ok = ks_dec_crc_ok(job->frame);
+    if (job->converged && crc_ok) corrected = 1;
+    if (job->converged && !crc_ok) job->flags |= KS_FL_CRC;
+  }
+
+  if (corrected) {
+    job->done = 1;
+    job->status = job->excluded ? KS_ST_CORRECTED_SINGLE : KS_ST_CORRECTED;
+    job->data_bytes = frame->k / 8;
+    free(job->data);
+    job->data = malloc((size_t)job->data_bytes);
+    for (int b = 0; b < job->data_bytes; b++) job->data[b] = (uint8_t)ks_frame_data_byte_of(frame->decoded, b);
+    return 1;
+  }
+  if (job->passes >= job->max_passes) {
+    job->done = 1;
+    job->status = KS_ST_UNCORRECTABLE;
+    return 1;
+  }
+  return 0;
+}
+
+int ks_job_host_error(int handle) {
+  job_t *job = job_get(handle);
+  if (!job) return -1;
+  job->done = 1;
+  job->status = KS_ST_HOST_ERROR;
+  job->data_bytes = 0;
+  return 0;
+}
+
+int ks_job_field(int handle, int which) {
+  job_t *job = job_get(handle);
+  if (!job) return -1;
+  switch (which) {
+    case KS_JF_DONE: return job->done;
+    case KS_JF_STATUS: return job->status;
+    case KS_JF_PASSES: return job->passes;
+    case KS_JF_ITERATIONS: return job->iterations;
+    case KS_JF_SYNDROME_A: return job->syndrome[0];
+    case KS_JF_SYNDROME_B: return job->syndrome[1];
+    case KS_JF_EXCLUDED: return job->excluded;
+    case KS_JF_FLAGS: return job->flags;
+    case KS_JF_DMA_BYTES: return job->data_bytes;
+    case KS_JF_WEIGHT_A: return job->weight[0];
+    case KS_JF_WEIGHT_B: return job->weight[1];
+    case KS_JF_CONVERGED: return job->converged;
+    case KS_JF_DIE_CLASS_A: return job->die_class[0];
+    case KS_JF_DIE_CLASS_B: return job->die_class[1];
+    default: return -1;
+  }
+}
+
+int ks_job_dma_byte(int handle, int index) {
+  job_t *job = job_get(handle);
+  if (!job || index < 0 || index >= job->data_bytes) return -1;
+  return job->data[index];
+}
+
+int ks_job_free(int handle) {
+  job_t *job = job_get(handle);
+  if (!job) return -1;
+  free(job->data);
+  free(job);
+  jobs[handle] = NULL;
+  return 0;
+}
+
+/* calibration */
+
+static uint32_t cal_counts[KS_DIE_CLASSES][8][2];
+
+int ks_cal_clear(void) {
+  memset(cal_counts, 0, sizeof(cal_counts));
+  return 0;
+}
+
+unsigned int ks_cal_count(int die_class, int pattern, int bit) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES || pattern < 0 || pattern > 7 || bit < 0 || bit > 1)
+    return 0;
+  return cal_counts[die_class][pattern][bit];
+}
+
+int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int class_b, int weight_b) {
+  ks_code_t *code = ks_code_get(code_slot);
+  ks_frame_t *frame = ks_frame_get(handle);
+  if (!code || !frame || !frame->decoded_valid) return -1;
+  int classes[2] = {class_a, class_b};
+  int weights[2] = {weight_a, weight_b};
+  for (int r = 0; r < 2; r++) {
+    if (!weights[r]) continue;
+    if (classes[r] < 0 || classes[r] >= KS_DIE_CLASSES) return -1;
+    for (int bit = 0; bit < frame->k; bit++) {
+      uint32_t *counter = &cal_counts[classes[r]][ks_frame_pattern_of(frame, r, bit)][frame->decoded[bit]];
+      if (*counter != 0xFFFFFFFFu) (*counter)++;
+    }
+  }
+  return 0;
+}
+
+int ks_cal_log2(unsigned int x) {
+  if (x == 0) return -1;
+  int e = 31;
+  while (!((x >> e) & 1)) e--;
+  int f = e >= 3 ? (int)((x >> (e - 3)) & 7) : (int)((x << (3 - e)) & 7);
+  return 8 * e + f;
+}
+
+/* counts above 2^32 - 2 are passed in as 2^32 - 1 and read as the saturated count plus one */
+static int log2_plus_one(uint32_t count) {
+  if (count == 0xFFFFFFFFu) return 8 * 32;
+  return ks_cal_log2(count + 1);
+}
+
+int ks_cal_entry(unsigned int count0, unsigned int count1, int scale) {
+  int d = log2_plus_one(count0) - log2_plus_one(count1);
+  int magnitude = ((d < 0 ? -d : d) * scale + 8) >> 4;
+  if (magnitude > 63) magnitude = 63;
+  return d < 0 ? -magnitude : magnitude;
+}
+
+int ks_cal_derive(void) {
+  registers_init();
+  int updated = 0;
+  for (int c = 0; c < KS_DIE_CLASSES; c++) {
+    uint64_t total = 0;
+    for (int p = 0; p < 8; p++) total += (uint64_t)cal_counts[c][p][0] + cal_counts[c][p][1];
+    if (total < (uint64_t)(unsigned)registers[KS_REG_CAL_MIN_COUNT]) continue;
+    for (int p = 0; p < 8; p++)
+      ks_llr_table_set(c, p, ks_cal_entry(cal_counts[c][p][0], cal_counts[c][p][1], registers[KS_REG_CAL_SCALE]));
+    updated |= (int)(1u << c);
+  }
+  return updated;
+}
