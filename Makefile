@@ -1,0 +1,69 @@
+include tools/tools.mk
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILD := build/shared
+
+# shipped builds, each with its top and file list, and the lint wrapper of the shared blocks
+BUILDS ?= ks_large ks_small ks_common_lint
+FILES_ks_large := rtl/ks_large.f
+FILES_ks_small := rtl/ks_small.f
+FILES_ks_common_lint := dv/unit/common/lint.f
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/lint/verilator.vlt
+SLANG_LINT := slang -Weverything
+
+RUN_TESTS := $(PYTHON) dv/scripts/run_tests.py --out $(BUILD)/tests --jobs $(JOBS) \
+	--sim-cmd='$(SIM_CMD)' --sim-random-init='$(SIM_RANDOM_INIT)'
+
+.PHONY: all lint test test-one elab mutants clean $(addprefix lint-,$(BUILDS)) \
+	$(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# each build is checked on its own, so one failure does not hide the others
+lint elab:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory $@-$$build || status=1; \
+	done; \
+	exit $$status
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p $(BUILD)/lint
+	@$(PYTHON) dv/scripts/flist.py --top $* $(FILES_$*) > $(BUILD)/lint/$*.f \
+	  || { echo "FAIL lint $*"; exit 1; }
+	@$(VERILATOR_LINT) --top-module $* -f $(FILES_$*) > $(BUILD)/lint/$*.verilator.log 2>&1 \
+	  && echo "PASS lint $* verilator" \
+	  || { cat $(BUILD)/lint/$*.verilator.log; echo "FAIL lint $* verilator"; exit 1; }
+	@$(SLANG_LINT) --top $* -f $(FILES_$*) > $(BUILD)/lint/$*.slang.log 2>&1 \
+	  && echo "PASS lint $* slang" \
+	  || { cat $(BUILD)/lint/$*.slang.log; echo "FAIL lint $* slang"; exit 1; }
+
+# synthesis reads each build with the macro models as trusted black boxes
+macro_models = $(shell $(PYTHON) dv/scripts/flist.py --macros $(1))
+macro_names = $(basename $(notdir $(filter rtl/common/macros/fake%,$(1))))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@$(PYTHON) dv/scripts/flist.py --top $* --design $(FILES_$*) > $(BUILD)/elab/$*.f \
+	  || { echo "FAIL elab $*"; exit 1; }
+	@$(call SYNTH_LINT,$*,$(BUILD)/elab/$*.f,$(call macro_models,$(FILES_$*)),$(call \
+	  macro_names,$(call macro_models,$(FILES_$*)))) > $(BUILD)/elab/$*.log 2>&1 \
+	  && echo "PASS elab $*" \
+	  || { cat $(BUILD)/elab/$*.log; echo "FAIL elab $*"; exit 1; }
+
+test:
+	@$(RUN_TESTS)
+
+test-one:
+	@test -n "$(TB)" || { echo "usage: make test-one TB=<test name>"; exit 2; }
+	@$(RUN_TESTS) --only $(TB)
+
+mutants:
+	@$(PYTHON) dv/scripts/mutants.py run --jobs $(JOBS) \
+	  --sim-cmd='$(SIM_CMD)' --sim-build-only='$(SIM_BUILD_ONLY)' \
+	  --sim-random-init='$(SIM_RANDOM_INIT)'
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+"""Run the tests of dv/tests.list under the simulator and under Verilator."""
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+SIMULATORS = ("sim", "verilator")
+
+
+def parse_tests(path):
+    tests = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        words = raw.split("#")[0].split()
+        if not words:
+            continue
+        if len(words) < 2:
+            raise SystemExit(f"{path}:{number}: expected a name and a file list")
+        test = {"name": words[0], "files": words[1], "top": words[0], "seed": 1,
+                "module": None, "timeout": None}
+        for word in words[2:]:
+            key, _, value = word.partition("=")
+            if not value:
+                test["top"] = word
+            elif key == "seed":
+                test["seed"] = int(value)
+            elif key == "randinit":
+                test["module"] = value
+            elif key == "timeout":
+                test["timeout"] = int(value)
+            else:
+                raise SystemExit(f"{path}:{number}: unknown option {word}")
+        tests.append(test)
+    return tests
+
+
+def parse_known(path):
+    known = {}
+    if path and Path(path).is_file():
+        for raw in Path(path).read_text().splitlines():
+            words = raw.split("#")[0].split(None, 1)
+            if words:
+                known[words[0]] = words[1].strip() if len(words) > 1 else "no reason given"
+    return known
+
+
+def execute(command, log, cwd, timeout):
+    with open(log, "a") as out:
+        out.write("$ " + shlex.join(command) + "\n")
+        out.flush()
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"timed out after {timeout} s\n")
+            return "timeout"
+        except FileNotFoundError as error:
+            out.write(f"{error}\n")
+            return "missing tool"
+
+
+def sim_commands(test, args, work):
+    fields = {"work": work, "files": test["files"], "top": test["top"],
+              "seed": test["seed"], "module": test["module"]}
+    command = shlex.split(args.sim_cmd.format(**fields))
+    if test["module"]:
+        command += shlex.split(args.sim_random_init.format(**fields))
+    return [command]
+
+
+def verilator_commands(test, args, work):
+    binary = f"{work}/V{test['top']}"
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+             "--top-module", test["top"], "-f", test["files"], "-Mdir", work,
+             "-o", binary]
+    run = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100"]
+    if test["module"]:
+        run.append("+verilator+rand+reset+2")
+    return [build, run]
+
+
+def run_one(test, simulator, args):
+    root = Path(args.root).resolve()
+    work = (Path(args.out).resolve() / test["name"] / simulator)
+    work.mkdir(parents=True, exist_ok=True)
+    log = work.parent / f"{simulator}.log"
+    log.write_text("")
+    start = time.monotonic()
+    verdict = None
+    if not (root / test["files"]).is_file():
+        verdict = f"missing file list {test['files']}"
+    else:
+        commands = (sim_commands if simulator == "sim" else verilator_commands)(test, args,
+                                                                               str(work))
+        timeout = test["timeout"] or args.timeout
+        for command in commands:
+            status = execute(command, log, root, timeout)
+            if status != 0:
+                verdict = f"exit {status}"
+                break
+        if verdict is None:
+            lines = log.read_text(errors="replace").splitlines()
+            if any(line.startswith("FAIL") for line in lines):
+                verdict = "reported FAIL"
+            elif f"PASS {test['top']}" not in (line.strip() for line in lines):
+                verdict = "no PASS line"
+    return test, simulator, verdict, time.monotonic() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--out", default="build/shared/tests")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", action="append", help="run only this test")
+    parser.add_argument("--simulators", default=",".join(SIMULATORS))
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--sim-cmd", required=True)
+    parser.add_argument("--sim-random-init", default="")
+    args = parser.parse_args()
+
+    tests = parse_tests(Path(args.root) / args.list)
+    known = parse_known(Path(args.root) / args.known)
+    if args.only:
+        missing = set(args.only) - {t["name"] for t in tests}
+        if missing:
+            raise SystemExit(f"not in {args.list}: {' '.join(sorted(missing))}")
+        tests = [t for t in tests if t["name"] in args.only]
+    simulators = [s for s in args.simulators.split(",") if s]
+    jobs = [(t, s) for t in tests for s in simulators]
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, t, s, args) for t, s in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            test, simulator, verdict, seconds, log = future.result()
+            reason = known.get(f"{test['name']}:{simulator}") or known.get(test["name"])
+            label = f"{test['name']} {simulator} {seconds:.1f}s"
+            if verdict is None:
+                passed += 1
+                note = f" (listed as a known failure: {reason})" if reason else ""
+                print(f"PASS {label}{note}", flush=True)
+            else:
+                failed += 1
+                if reason:
+                    known_failed += 1
+                    print(f"FAIL {label} {verdict}, known failure: {reason}", flush=True)
+                else:
+                    print(f"FAIL {label} {verdict}, log {log}", flush=True)
+                    tail = log.read_text(errors="replace").splitlines()[-15:]
+                    print("".join(f"    {line}\n" for line in tail), end="", flush=True)
+
+    if not jobs:
+        print("no tests selected")
+    if known_failed:
+        print(f"{known_failed} of the failures are listed in {args.known}")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed > known_failed or not jobs else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1 @@
+// dec unit sources

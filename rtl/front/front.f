@@ -1,0 +1,1 @@
+// front unit sources

@@ -1,0 +1,1 @@
+// mapper unit sources

@@ -1,0 +1,1 @@
+// wb unit sources
