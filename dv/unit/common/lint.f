@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/common/ks_common_lint.sv

@@ -1,0 +1,22 @@
+module fakeram_256x64 (
+    input logic clk,
+    output logic [63:0] rd_out,
+    input logic we_in,
+    input logic ce_in,
+    input logic [7:0] addr_in,
+    input logic [63:0] wd_in
+);
+
+  ks_macro_sp_model #(
+      .WIDTH(64),
+      .DEPTH(256)
+  ) model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
+
+endmodule
