@@ -7,11 +7,8 @@
 static ks_frame_t **frames = NULL;
 static int frame_capacity = 0;
 
-static int channel_config[7] = {
-    [KS_CFG_STROBE_DELTA] = 250,    [KS_CFG_TLC_SIGMA_RATIO] = 1400, [KS_CFG_TLC_DRIFT] = -300,
-    [KS_CFG_BURST_START] = 0,       [KS_CFG_BURST_LENGTH] = 256,     [KS_CFG_ERASED_ZEROS] = 0,
-    [KS_CFG_RATE_IN_SNR] = 1,
-};
+/* strobe delta, tlc sigma ratio, tlc drift, burst start, burst length, erased zeros, eb/n0 */
+static int channel_config[7] = {250, 1400, -300, 0, 256, 0, 1};
 
 int ks_channel_set(int which, int value) {
   if (which < 0 || which > KS_CFG_RATE_IN_SNR) return -1;
@@ -70,14 +67,14 @@ int ks_frame_new_data(int code_slot, unsigned int seed) {
   while (handle < frame_capacity && frames[handle]) handle++;
   if (handle == frame_capacity) {
     int capacity = frame_capacity ? frame_capacity * 2 : 64;
-    ks_frame_t **grown = realloc(frames, sizeof(*frames) * (size_t)capacity);
+    ks_frame_t **grown = (ks_frame_t **)realloc(frames, sizeof(*frames) * (size_t)capacity);
     if (!grown) return -1;
     for (int h = frame_capacity; h < capacity; h++) grown[h] = NULL;
     frames = grown;
     frame_capacity = capacity;
   }
 
-  ks_frame_t *frame = calloc(1, sizeof(*frame));
+  ks_frame_t *frame = (ks_frame_t *)calloc(1, sizeof(*frame));
   if (!frame) return -1;
   frame->code_slot = code_slot;
   frame->z = code->z;
@@ -87,14 +84,14 @@ int ks_frame_new_data(int code_slot, unsigned int seed) {
   frame->k = (code->nb - code->mb) * code->z;
   frame->seed = seed;
   size_t n = (size_t)frame->n;
-  frame->codeword = calloc(n, 1);
+  frame->codeword = (uint8_t *)calloc(n, 1);
   for (int r = 0; r < 2; r++) {
-    frame->key[r] = calloc(n, 1);
-    for (int p = 0; p < 3; p++) frame->plane[r][p] = calloc(n, 1);
+    frame->key[r] = (uint8_t *)calloc(n, 1);
+    for (int p = 0; p < 3; p++) frame->plane[r][p] = (uint8_t *)calloc(n, 1);
   }
-  frame->llr = calloc(n, sizeof(int8_t));
-  frame->posterior = calloc(n, sizeof(int16_t));
-  frame->decoded = calloc(n, 1);
+  frame->llr = (int8_t *)calloc(n, sizeof(int8_t));
+  frame->posterior = (int16_t *)calloc(n, sizeof(int16_t));
+  frame->decoded = (uint8_t *)calloc(n, 1);
   frames[handle] = frame;
 
   /* default locators on two different channels */
@@ -301,7 +298,7 @@ int ks_frame_zero_count(int handle, int replica) {
 int ks_frame_syndrome_weight(int handle, int replica) {
   ks_frame_t *frame = ks_frame_get(handle);
   if (!frame || replica < 0 || replica > 1) return -1;
-  uint8_t *hard = malloc((size_t)frame->n);
+  uint8_t *hard = (uint8_t *)malloc((size_t)frame->n);
   if (!hard) return -1;
   for (int bit = 0; bit < frame->n; bit++)
     hard[bit] = frame->plane[replica][KS_PLANE_HARD][bit] ^ frame->key[replica][bit];

@@ -30,6 +30,5 @@ ks_frame_t *ks_frame_get(int handle);
 void ks_frame_seal_crc(ks_frame_t *frame);
 int ks_frame_data_byte_of(const uint8_t *bits, int index);
 int ks_frame_pattern_of(const ks_frame_t *frame, int replica, int bit);
-int ks_frame_locator_field(int handle, int replica, int field);
 
 #endif

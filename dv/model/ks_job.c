@@ -5,13 +5,8 @@
 
 /* registers */
 
-static const int register_defaults[KS_REG_COUNT] = {
-    [KS_REG_ERASED_THRESHOLD] = 512, [KS_REG_GARBAGE_THRESHOLD] = 1920,
-    [KS_REG_WEIGHT_THRESHOLD1] = 96, [KS_REG_WEIGHT_THRESHOLD2] = 192,
-    [KS_REG_WEIGHT_THRESHOLD3] = 384, [KS_REG_ITER_MAX] = 32,
-    [KS_REG_ITER_DEFAULT] = 8,       [KS_REG_CAL_MIN_COUNT] = 65536,
-    [KS_REG_CAL_SCALE] = 16,
-};
+/* in the order of the KS_REG_ selectors */
+static const int register_defaults[KS_REG_COUNT] = {512, 1920, 96, 192, 384, 32, 8, 65536, 16};
 
 static int registers[KS_REG_COUNT];
 static int registers_ready = 0;
@@ -138,13 +133,13 @@ int ks_job_new(int code_slot, int frame_handle, int max_passes, int descriptor_i
   while (handle < job_capacity && jobs[handle]) handle++;
   if (handle == job_capacity) {
     int capacity = job_capacity ? job_capacity * 2 : 64;
-    job_t **grown = realloc(jobs, sizeof(*jobs) * (size_t)capacity);
+    job_t **grown = (job_t **)realloc(jobs, sizeof(*jobs) * (size_t)capacity);
     if (!grown) return -1;
     for (int h = job_capacity; h < capacity; h++) grown[h] = NULL;
     jobs = grown;
     job_capacity = capacity;
   }
-  job_t *job = calloc(1, sizeof(*job));
+  job_t *job = (job_t *)calloc(1, sizeof(*job));
   if (!job) return -1;
   jobs[handle] = job;
 
@@ -215,7 +210,7 @@ int ks_job_pass(int handle, int outcome_a, int outcome_b) {
     job->status = job->excluded ? KS_ST_CORRECTED_SINGLE : KS_ST_CORRECTED;
     job->data_bytes = frame->k / 8;
     free(job->data);
-    job->data = malloc((size_t)job->data_bytes);
+    job->data = (uint8_t *)malloc((size_t)job->data_bytes);
     for (int b = 0; b < job->data_bytes; b++) job->data[b] = (uint8_t)ks_frame_data_byte_of(frame->decoded, b);
     return 1;
   }

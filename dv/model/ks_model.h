@@ -110,6 +110,7 @@ int ks_frame_encode(int handle);
 int ks_frame_free(int handle);
 void ks_frame_free_all(void);
 int ks_frame_locator(int handle, int replica, int channel, int die, int block, int page);
+int ks_frame_locator_field(int handle, int replica, int field);
 int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int offset_milli,
                   unsigned int seed);
 int ks_frame_set_plane_word(int handle, int replica, int plane, int word_index,

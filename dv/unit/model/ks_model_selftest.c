@@ -1,0 +1,350 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "../../model/ks_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+int ks_model_selftest(void);
+#ifdef __cplusplus
+}
+#endif
+
+static int errors;
+
+#define CHECK(condition, ...)               \
+  do {                                      \
+    if (!(condition)) {                     \
+      errors++;                             \
+      printf("selftest error: " __VA_ARGS__); \
+      printf("\n");                         \
+    }                                       \
+  } while (0)
+
+/* crc-32c check values */
+
+static unsigned crc_of(const uint8_t *bytes, int length) {
+  unsigned crc = 0xFFFFFFFFu;
+  for (int i = 0; i < length; i++) crc = ks_crc32c_byte(crc, bytes[i]);
+  return ~crc;
+}
+
+static void test_crc(void) {
+  uint8_t buffer[32];
+  CHECK(ks_crc32c_string("123456789") == 0xE3069283u, "crc of 123456789 is %08x",
+        ks_crc32c_string("123456789"));
+  CHECK(ks_crc32c_string("") == 0x00000000u, "crc of the empty string");
+  memset(buffer, 0, sizeof(buffer));
+  CHECK(crc_of(buffer, 32) == 0x8A9136AAu, "crc of 32 zero bytes is %08x", crc_of(buffer, 32));
+  memset(buffer, 0xFF, sizeof(buffer));
+  CHECK(crc_of(buffer, 32) == 0x62A8AB43u, "crc of 32 ones bytes is %08x", crc_of(buffer, 32));
+  for (int i = 0; i < 32; i++) buffer[i] = (uint8_t)i;
+  CHECK(crc_of(buffer, 32) == 0x46DD794Eu, "crc of 0..31 is %08x", crc_of(buffer, 32));
+  for (int i = 0; i < 32; i++) buffer[i] = (uint8_t)(31 - i);
+  CHECK(crc_of(buffer, 32) == 0x113FDB5Cu, "crc of 31..0 is %08x", crc_of(buffer, 32));
+}
+
+/* default code against its committed image */
+
+static void test_default_code(void) {
+  CHECK(ks_code_load_default(0) == 0, "default code does not build");
+  CHECK(ks_code_param(0, KS_P_Z) == 256 && ks_code_param(0, KS_P_MB) == 16 &&
+            ks_code_param(0, KS_P_NB) == 144 && ks_code_param(0, KS_P_E) == 576,
+        "default code parameters");
+  CHECK(ks_code_param(0, KS_P_K) == 32768 && ks_code_param(0, KS_P_N) == 36864, "default code lengths");
+  CHECK(ks_code_param(0, KS_P_ENCODABLE) == 1, "default code is not dual-diagonal");
+  CHECK(ks_code_four_cycles(0) == 0, "default code has %d four-cycles", ks_code_four_cycles(0));
+
+  int layer = 0;
+  int degree = 0;
+  for (int i = 0; i < 576; i++) {
+    unsigned word = ks_code_image_word(0, KS_IMG_SCHEDULE + i);
+    degree++;
+    if (word & 0x800000u) {
+      CHECK(degree == 36, "layer %d has degree %d", layer, degree);
+      layer++;
+      degree = 0;
+    }
+  }
+  CHECK(layer == 16, "default schedule has %d layers", layer);
+
+  int file_status = ks_code_load_file(1, "dv/cases/default_code.img");
+  CHECK(file_status == 0, "dv/cases/default_code.img does not load (%d)", file_status);
+  for (int address = 0; address < 0x1000 && file_status == 0; address++) {
+    if (ks_code_image_word(0, address) != ks_code_image_word(1, address)) {
+      CHECK(0, "committed default image differs from the generator at %03x", address);
+      break;
+    }
+  }
+}
+
+/* commit checks */
+
+static void test_commit_checks(void) {
+  ks_code_make_test(2, KS_TEST_SMALL, 1);
+  unsigned word = ks_code_image_word(2, KS_IMG_SCHEDULE);
+  ks_code_image_set(2, KS_IMG_SCHEDULE, (word & ~0xFFu) | 200u);
+  CHECK(ks_code_commit(2) & (KS_CE_SHIFT | KS_CE_MISMATCH), "shift of 200 with Z 128 accepted");
+  ks_code_make_test(2, KS_TEST_SMALL, 1);
+  ks_code_image_set(2, KS_IMG_PARAM, ks_code_image_word(2, KS_IMG_PARAM) & ~0x1F00u);
+  CHECK(ks_code_commit(2) & KS_CE_MB, "Mb of 0 accepted");
+  ks_code_make_test(2, KS_TEST_SMALL, 1);
+  word = ks_code_image_word(2, KS_IMG_SCHEDULE + 3);
+  ks_code_image_set(2, KS_IMG_SCHEDULE + 3, word ^ 0x1u);
+  CHECK(ks_code_commit(2) == KS_CE_MISMATCH, "schedule differing from the column view accepted");
+}
+
+/* encoder, scrambler and clean reads on every test code */
+
+static int bits_of_key(int channel, int die, int block, int page, int n) {
+  uint64_t x = (0x4B53ull << 48) | ((uint64_t)channel << 40) | ((uint64_t)die << 32) |
+               ((uint64_t)block << 16) | (uint64_t)page;
+  x ^= x << 13;
+  x ^= x >> 7;
+  x ^= x << 17;
+  return (int)((x >> n) & 1);
+}
+
+static void test_encoder(void) {
+  static const int kinds[] = {KS_TEST_SMALL,        KS_TEST_TRIPLE_LAYER, KS_TEST_MB2,
+                              KS_TEST_MIXED_DEGREE, KS_TEST_COL_DEGREE16, KS_TEST_RANDOM,
+                              KS_TEST_LARGEST,      KS_TEST_SMALL | KS_TEST_Z256,
+                              KS_TEST_RANDOM | KS_TEST_Z256};
+  for (unsigned k = 0; k < sizeof(kinds) / sizeof(kinds[0]); k++) {
+    for (int seed = 1; seed <= 3; seed++) {
+      int status = ks_code_make_test(3, kinds[k], seed);
+      CHECK(status == 0, "test code %x seed %d refused (%x)", kinds[k], seed, status);
+      if (status) continue;
+      CHECK(ks_code_param(3, KS_P_ENCODABLE) == 1, "test code %x is not encodable", kinds[k]);
+      int handle = ks_frame_new(3, KS_CH_CLEAN, 0, (unsigned)(seed * 7 + k));
+      CHECK(handle >= 0, "no frame on test code %x", kinds[k]);
+      if (handle < 0) continue;
+      CHECK(ks_frame_syndrome_weight(handle, 0) == 0, "clean read of test code %x has syndrome %d",
+            kinds[k], ks_frame_syndrome_weight(handle, 0));
+      CHECK(ks_frame_bit_errors(handle, 1) == 0, "clean read of replica B differs");
+      unsigned crc = ks_crc32c_frame(handle);
+      int bytes = ks_code_param(3, KS_P_DATA_BYTES);
+      unsigned stored = 0;
+      for (int i = 0; i < 4; i++) stored |= (unsigned)ks_frame_data_byte(handle, bytes - 4 + i) << (8 * i);
+      CHECK(crc == stored, "data crc of test code %x", kinds[k]);
+      ks_frame_free(handle);
+    }
+  }
+  CHECK(ks_code_make_test(3, KS_TEST_TRIPLE_LAYER, 1) == 0, "triple-layer code");
+
+  /* scrambler: delivered hard plane of a clean read is the codeword xor the key */
+  int handle = ks_frame_new_data(0, 99);
+  ks_frame_locator(handle, 0, 3, 1, 812, 40);
+  ks_frame_read(handle, 0, KS_CH_CLEAN, 0, 0, 1);
+  unsigned delivered = ks_frame_plane_word(handle, 0, KS_PLANE_HARD, 0);
+  unsigned codeword = ks_frame_codeword_word(handle, 0);
+  unsigned key = 0;
+  for (int b = 0; b < 32; b++) key |= (unsigned)bits_of_key(3, 1, 812, 40, b) << b;
+  CHECK((delivered ^ codeword) == key, "key stream of ch3/die1/blk812/pg40");
+  CHECK(ks_frame_syndrome_weight(handle, 0) == 0, "syndrome of a clean scrambled read");
+  ks_frame_free(handle);
+}
+
+/* merge arithmetic */
+
+static void test_merge(void) {
+  CHECK(ks_weighted(-7, 2) == -4 && ks_weighted(7, 2) == 4, "3/4 of 7");
+  CHECK(ks_weighted(-7, 1) == -3 && ks_weighted(-1, 1) == 0, "1/2 rounds toward zero");
+  CHECK(ks_weighted(-64, 3) == -64 && ks_weighted(63, 0) == 0, "full and zero weight");
+  CHECK(ks_merge(63, 3, 63, 3) == 63 && ks_merge(-64, 3, -64, 3) == -63, "merge saturates to 63");
+  CHECK(ks_merge(40, 3, -64, 0) == 40, "weight 0 contributes nothing");
+  CHECK(ks_merge(-64, 2, 20, 1) == -38, "-48 + 10");
+}
+
+/* decoder */
+
+static void test_decoder(void) {
+  ks_code_load_default(0);
+
+  int handle = ks_frame_new(0, KS_CH_CLEAN, 0, 5);
+  ks_frame_merge(handle, 0, 3, 0, 0);
+  CHECK(ks_decode(0, handle, 8) == 1, "clean frame does not converge");
+  CHECK(ks_dec_layers(handle) == 16 && ks_dec_iterations(handle) == 1,
+        "clean frame takes %d layers", ks_dec_layers(handle));
+  ks_frame_free(handle);
+
+  for (int seed = 1; seed <= 3; seed++) {
+    handle = ks_frame_new(0, KS_CH_AWGN, 5000, (unsigned)seed);
+    CHECK(ks_frame_bit_errors(handle, 0) > 100, "5 dB frame has only %d raw errors",
+          ks_frame_bit_errors(handle, 0));
+    ks_frame_merge(handle, 0, 3, 0, 3);
+    int converged = ks_decode(0, handle, 20);
+    CHECK(converged == 1 && ks_dec_bit_errors(handle) == 0 && ks_dec_crc_ok(handle) == 1,
+          "two replicas at 5 dB, seed %d: converged %d, %d errors", seed, converged,
+          ks_dec_bit_errors(handle));
+    ks_frame_merge(handle, 0, 3, 0, 0);
+    converged = ks_decode(0, handle, 20);
+    CHECK(converged == 1 && ks_dec_bit_errors(handle) == 0, "replica A at 5 dB, seed %d", seed);
+    CHECK(ks_dec_iterations(handle) == (ks_dec_layers(handle) + 15) / 16, "iterations of %d layers",
+          ks_dec_layers(handle));
+    ks_frame_free(handle);
+  }
+
+  /* a budget too small stops unconverged at budget x Mb layers */
+  handle = ks_frame_new(0, KS_CH_AWGN, 4000, 11);
+  ks_frame_merge(handle, 0, 3, 0, 0);
+  CHECK(ks_decode(0, handle, 1) == 0 && ks_dec_layers(handle) == 16 && ks_dec_iterations(handle) == 1,
+        "budget of one iteration");
+  ks_frame_free(handle);
+
+  for (int kind = KS_TEST_SMALL; kind <= KS_TEST_LARGEST; kind++) {
+    ks_code_make_test(4, kind, 2);
+    handle = ks_frame_new(4, KS_CH_AWGN, 7000, 21);
+    ks_frame_merge(handle, 0, 3, 0, 3);
+    int converged = ks_decode(4, handle, 30);
+    CHECK(converged == 1 && ks_dec_bit_errors(handle) == 0, "test code %d at 7 dB", kind);
+    ks_frame_free(handle);
+  }
+}
+
+/* classification and job status */
+
+static int run_job(int frame, int passes, int outcome_a, int outcome_b) {
+  int job = ks_job_new(0, frame, passes, 20);
+  while (!ks_job_field(job, KS_JF_DONE)) ks_job_pass(job, outcome_a, outcome_b);
+  return job;
+}
+
+static void test_status(void) {
+  ks_code_load_default(0);
+  ks_reg_defaults();
+  int threshold = ks_reg_get(KS_REG_ERASED_THRESHOLD);
+
+  int classified = ks_classify(1, 1, threshold, threshold, 0, 0);
+  CHECK(classified & KS_CL_ERASED_JOB, "both at the erased threshold");
+  classified = ks_classify(1, 1, threshold, threshold + 1, 2000, 100);
+  CHECK(!(classified & KS_CL_ERASED_JOB) && (classified & KS_CL_ERASED_A) &&
+            KS_CL_WEIGHT_A(classified) == 0 && KS_CL_WEIGHT_B(classified) == 3,
+        "one erased replica");
+  classified = ks_classify(0, 1, threshold, threshold, 0, 0);
+  CHECK(!(classified & KS_CL_ERASED_JOB) && (classified & KS_CL_ERASED_B) && (classified & KS_CL_NO_DECODE),
+        "erased plus not delivered");
+  int t1 = ks_reg_get(KS_REG_WEIGHT_THRESHOLD1);
+  int t2 = ks_reg_get(KS_REG_WEIGHT_THRESHOLD2);
+  int t3 = ks_reg_get(KS_REG_WEIGHT_THRESHOLD3);
+  CHECK(ks_classify(1, 1, 9000, 9000, 500 + t1, 500) == 0xF, "d at threshold 1");
+  CHECK(ks_classify(1, 1, 9000, 9000, 500 + t1 + 1, 500) == 0xE, "d above threshold 1");
+  CHECK(ks_classify(1, 1, 9000, 9000, 500, 500 + t2 + 1) == 0x7, "d above threshold 2");
+  CHECK(ks_classify(1, 1, 9000, 9000, 500 + t3 + 1, 500) == 0xC, "d above threshold 3");
+  int garbage = ks_reg_get(KS_REG_GARBAGE_THRESHOLD);
+  CHECK(ks_classify(1, 0, 9000, 0, garbage, 0) == 0x3, "lone replica at the garbage threshold");
+  CHECK(ks_classify(1, 0, 9000, 0, garbage + 1, 0) == KS_CL_NO_DECODE, "lone replica above it");
+  CHECK(ks_classify(1, 1, 9000, 9000, 4000, 100) == 0xC, "misdirected replica beside a good one");
+
+  /* erased */
+  int frame = ks_frame_new(0, KS_CH_ERASED, 0, 31);
+  int job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_DELIVERED);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_ERASED && ks_job_field(job, KS_JF_PASSES) == 1 &&
+            ks_job_field(job, KS_JF_DMA_BYTES) == 0,
+        "erased page");
+  ks_job_free(job);
+
+  /* one replica times out */
+  ks_frame_read(frame, 0, KS_CH_AWGN, 5500, 0, 1);
+  job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_TIMEOUT);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_CORRECTED_SINGLE &&
+            ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_B && (ks_job_field(job, KS_JF_FLAGS) & KS_FL_TIMEOUT),
+        "replica B timed out");
+  int bytes_match = ks_job_field(job, KS_JF_DMA_BYTES) == 4096;
+  for (int i = 0; i < 4096 && bytes_match; i++) bytes_match = ks_job_dma_byte(job, i) == ks_frame_data_byte(frame, i);
+  CHECK(bytes_match, "dma bytes of a corrected job");
+  ks_job_free(job);
+
+  /* both good */
+  ks_frame_read(frame, 1, KS_CH_AWGN, 5500, 0, 2);
+  job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_DELIVERED);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_CORRECTED && ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_NONE,
+        "two good replicas");
+  ks_job_free(job);
+
+  /* misdirected B beside a good A */
+  ks_frame_read(frame, 1, KS_CH_MISDIRECTED, 5500, 0, 3);
+  job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_DELIVERED);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_CORRECTED_SINGLE && ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_B,
+        "misdirected replica B");
+  ks_job_free(job);
+
+  /* uncorrectable only after every pass */
+  ks_frame_read(frame, 0, KS_CH_MISDIRECTED, 5500, 0, 4);
+  job = run_job(frame, 3, KS_OUT_DELIVERED, KS_OUT_DELIVERED);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_UNCORRECTABLE && ks_job_field(job, KS_JF_PASSES) == 3,
+        "two misdirected replicas, three passes");
+  ks_job_free(job);
+  job = run_job(frame, 2, KS_OUT_SHORT, KS_OUT_TIMEOUT);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_UNCORRECTABLE && ks_job_field(job, KS_JF_PASSES) == 2 &&
+            ks_job_field(job, KS_JF_FLAGS) == (KS_FL_TIMEOUT | KS_FL_PACKET),
+        "nothing delivered in two passes");
+  ks_job_free(job);
+
+  /* rejected */
+  job = ks_job_new(0, frame, 0, 20);
+  CHECK(ks_job_field(job, KS_JF_DONE) == 1 && ks_job_field(job, KS_JF_STATUS) == KS_ST_REJECTED, "zero passes");
+  ks_job_free(job);
+  job = ks_job_new(0, frame, 9, 20);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_REJECTED, "nine passes");
+  ks_job_free(job);
+  ks_frame_locator(frame, 1, ks_frame_locator_field(frame, 0, 0), 2, 3, 4);
+  job = ks_job_new(0, frame, 4, 20);
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_REJECTED, "replicas on one channel");
+  ks_job_free(job);
+  ks_frame_free(frame);
+
+  CHECK(ks_budget(0) == ks_reg_get(KS_REG_ITER_DEFAULT) && ks_budget(63) == ks_reg_get(KS_REG_ITER_MAX) &&
+            ks_budget(5) == 5,
+        "iteration budget");
+}
+
+/* calibration */
+
+static void test_calibration(void) {
+  CHECK(ks_cal_log2(1) == 0 && ks_cal_log2(2) == 8 && ks_cal_log2(3) == 12, "L of 1, 2, 3");
+  CHECK(ks_cal_log2(15) == 31 && ks_cal_log2(16) == 32 && ks_cal_log2(17) == 32 && ks_cal_log2(30) == 39,
+        "L of 15, 16, 17, 30");
+  CHECK(ks_cal_log2(0xFFFFFFFFu) == 8 * 31 + 7, "L of 2^32 - 1");
+  CHECK(ks_cal_entry(1023, 0, 16) == 63 && ks_cal_entry(1023, 0, 8) == 40, "entry of 1024 to 1");
+  CHECK(ks_cal_entry(0, 1023, 8) == -40 && ks_cal_entry(7, 7, 16) == 0, "negative and zero entries");
+  CHECK(ks_cal_entry(2, 0, 3) == 2, "(12 x 3 + 8) >> 4");
+
+  ks_code_load_default(0);
+  ks_cal_clear();
+  int frame = ks_frame_new(0, KS_CH_AWGN, 4500, 41);
+  ks_frame_merge(frame, 0, 3, 0, 3);
+  ks_decode(0, frame, 20);
+  ks_cal_count_frame(0, frame, 5, 3, 6, 0);
+  unsigned total = 0;
+  for (int p = 0; p < 8; p++) total += ks_cal_count(5, p, 0) + ks_cal_count(5, p, 1);
+  CHECK(total == 32768, "class 5 counted %u information bits", total);
+  CHECK(ks_cal_count(6, 0, 0) == 0, "weight-0 replica counted");
+  CHECK(ks_cal_count(5, 0, 0) > ks_cal_count(5, 0, 1) && ks_cal_count(5, 7, 1) > ks_cal_count(5, 7, 0),
+        "strong patterns agree with the decoded bits");
+  ks_reg_set(KS_REG_CAL_MIN_COUNT, 32768);
+  ks_reg_set(KS_REG_CAL_SCALE, 16);
+  int before = ks_llr_table_get(6, 0);
+  CHECK(ks_cal_derive() == (1 << 5), "derivation updates class 5 only");
+  CHECK(ks_llr_table_get(5, 0) == ks_cal_entry(ks_cal_count(5, 0, 0), ks_cal_count(5, 0, 1), 16) &&
+            ks_llr_table_get(6, 0) == before,
+        "derived entries");
+  ks_llr_table_default(5);
+  ks_reg_defaults();
+  ks_frame_free(frame);
+}
+
+int ks_model_selftest(void) {
+  errors = 0;
+  test_crc();
+  test_default_code();
+  test_commit_checks();
+  test_encoder();
+  test_merge();
+  test_decoder();
+  test_status();
+  test_calibration();
+  return errors;
+}
