@@ -64,11 +64,14 @@ static int detect_dual_diagonal(ks_code_t *code) {
   return 1;
 }
 
+/* the lowest-numbered failing check is reported */
+static void fail(int *result, int code) {
+  if (*result == 0 || code < *result) *result = code;
+}
+
 int ks_code_parse(ks_code_t *code) {
-  int errors = 0;
+  int result = KS_COMMIT_OK;
   uint32_t w0 = code->image[KS_IMG_PARAM];
-  int view_shift[KS_MAX_MB][KS_MAX_NB];
-  int sched_shift[KS_MAX_MB][KS_MAX_NB];
 
   code->valid = 0;
   code->encodable = 0;
@@ -76,55 +79,40 @@ int ks_code_parse(ks_code_t *code) {
   code->mb = (int)((w0 >> 8) & 0x1F);
   code->nb = (int)((w0 >> 16) & 0xFF);
   code->count = (int)(code->image[KS_IMG_COUNT] & 0x3FF);
-  if (code->mb < 2 || code->mb > KS_MAX_MB) errors |= KS_CE_MB;
-  if (code->nb > KS_MAX_NB || code->nb <= code->mb) errors |= KS_CE_NB;
-  if (code->count < 1 || code->count > KS_MAX_E) errors |= KS_CE_COUNT;
-  if (errors) return errors;
+  if (code->mb < 2 || code->mb > KS_MAX_MB) return KS_COMMIT_MB;
+  if (code->nb > KS_MAX_NB || code->nb <= code->mb) return KS_COMMIT_NB;
+  if (code->count < 1 || code->count > KS_MAX_E) return KS_COMMIT_COUNT;
 
-  for (int r = 0; r < KS_MAX_MB; r++) {
-    for (int c = 0; c < KS_MAX_NB; c++) {
-      view_shift[r][c] = -1;
-      sched_shift[r][c] = -1;
-    }
-  }
+  for (int r = 0; r < KS_MAX_MB; r++)
+    for (int c = 0; c < KS_MAX_NB; c++) code->shift_of[r][c] = -1;
 
   /* column view */
   int column = 0;
-  int previous_row = -1;
   int degree = 0;
   code->column_start[0] = 0;
   for (int i = 0; i < code->count; i++) {
     uint32_t word = code->image[KS_IMG_COLUMN_VIEW + i];
     int shift = (int)(word & 0xFF);
     int row = (int)((word >> 8) & 0xF);
-    int last = (int)((word >> 15) & 1);
-    if (shift >= code->z) errors |= KS_CE_SHIFT;
-    if (column >= code->nb || row >= code->mb || row <= previous_row) {
-      errors |= KS_CE_COLUMN_VIEW;
-      break;
-    }
+    if (shift >= code->z) fail(&result, KS_COMMIT_SHIFT);
+    if (row >= code->mb) fail(&result, KS_COMMIT_INDEX);
+    if (column >= code->nb) fail(&result, KS_COMMIT_COLUMN);
     code->view_row[i] = (uint8_t)row;
     code->view_shift[i] = (uint16_t)shift;
-    view_shift[row][column] = shift;
-    previous_row = row;
+    if (column < code->nb && row < code->mb) code->shift_of[row][column] = shift;
     degree++;
-    if (last) {
-      if (degree > 16) errors |= KS_CE_COL_DEGREE;
+    if ((word >> 15) & 1) {
+      if (degree > KS_MAX_MB) fail(&result, KS_COMMIT_COLUMN);
       column++;
-      code->column_start[column] = i + 1;
-      previous_row = -1;
+      if (column <= code->nb) code->column_start[column] = i + 1;
       degree = 0;
     }
   }
-  if (!(errors & KS_CE_COLUMN_VIEW) && (column != code->nb || degree != 0))
-    errors |= KS_CE_COLUMN_VIEW;
+  if (column != code->nb || degree != 0) fail(&result, KS_COMMIT_COLUMN);
 
-  /* schedule */
+  /* schedule, each layer's row taken from its first entry */
   int layer = 0;
-  int layer_row = -1;
   int rows_seen = 0;
-  int in_layer[KS_MAX_NB];
-  memset(in_layer, 0, sizeof(in_layer));
   degree = 0;
   code->layer_start[0] = 0;
   for (int i = 0; i < code->count; i++) {
@@ -132,49 +120,61 @@ int ks_code_parse(ks_code_t *code) {
     int shift = (int)(word & 0xFF);
     int col = (int)((word >> 8) & 0xFF);
     int row = (int)((word >> 16) & 0xF);
-    int last = (int)((word >> 23) & 1);
-    if (shift >= code->z) errors |= KS_CE_SHIFT;
-    if (layer >= code->mb || col >= code->nb || row >= code->mb) {
-      errors |= KS_CE_SCHEDULE;
-      break;
-    }
-    if (degree == 0) {
-      layer_row = row;
-      if (rows_seen & (1 << row)) errors |= KS_CE_SCHEDULE;
+    if (shift >= code->z) fail(&result, KS_COMMIT_SHIFT);
+    if (row >= code->mb || col >= code->nb) fail(&result, KS_COMMIT_INDEX);
+    if (layer >= code->mb) fail(&result, KS_COMMIT_LAYER);
+    if (degree == 0 && layer < code->mb) {
+      if (rows_seen & (1 << row)) fail(&result, KS_COMMIT_LAYER);
       rows_seen |= 1 << row;
+      code->layer_row[layer] = row;
     }
-    if (row != layer_row || in_layer[col]) {
-      errors |= KS_CE_SCHEDULE;
-      break;
-    }
-    in_layer[col] = 1;
     code->sched_column[i] = (uint8_t)col;
     code->sched_shift[i] = (uint16_t)shift;
-    sched_shift[row][col] = shift;
     degree++;
-    if (last) {
-      if (degree < 2 || degree > 64) errors |= KS_CE_ROW_DEGREE;
-      code->layer_row[layer] = layer_row;
+    if ((word >> 23) & 1) {
+      if (degree < 2 || degree > 64) fail(&result, KS_COMMIT_LAYER);
       layer++;
-      code->layer_start[layer] = i + 1;
-      memset(in_layer, 0, sizeof(in_layer));
+      if (layer <= code->mb) code->layer_start[layer] = i + 1;
       degree = 0;
     }
   }
-  if (!(errors & KS_CE_SCHEDULE) && (layer != code->mb || degree != 0)) errors |= KS_CE_SCHEDULE;
-  if (errors) return errors;
+  if (layer != code->mb || degree != 0) fail(&result, KS_COMMIT_LAYER);
+  if (result) return result;
 
-  for (int r = 0; r < code->mb; r++) {
-    for (int c = 0; c < code->nb; c++) {
-      if (view_shift[r][c] != sched_shift[r][c]) errors |= KS_CE_MISMATCH;
-      code->shift_of[r][c] = view_shift[r][c];
+  code->encodable = ks_code_views_agree_of(code) && detect_dual_diagonal(code);
+  code->valid = 1;
+  return KS_COMMIT_OK;
+}
+
+/* both views hold the same set of circulants, rows ascending within each column */
+int ks_code_views_agree_of(const ks_code_t *code) {
+  int entries = 0;
+  for (int c = 0; c < code->nb; c++) {
+    int previous = -1;
+    for (int i = code->column_start[c]; i < code->column_start[c + 1]; i++) {
+      if (code->view_row[i] <= previous) return 0;
+      previous = code->view_row[i];
     }
   }
-  if (errors) return errors;
+  for (int l = 0; l < code->mb; l++) {
+    int row = code->layer_row[l];
+    for (int i = code->layer_start[l]; i < code->layer_start[l + 1]; i++) {
+      uint32_t word = code->image[KS_IMG_SCHEDULE + i];
+      int col = code->sched_column[i];
+      if ((int)((word >> 16) & 0xF) != row) return 0;
+      if (code->shift_of[row][col] != code->sched_shift[i]) return 0;
+      for (int j = code->layer_start[l]; j < i; j++)
+        if (code->sched_column[j] == col) return 0;
+      entries++;
+    }
+  }
+  return entries == code->count;
+}
 
-  code->encodable = detect_dual_diagonal(code);
-  code->valid = 1;
-  return 0;
+int ks_code_views_agree(int slot) {
+  ks_code_t *code = ks_code_get(slot);
+  if (!code || !code->valid) return -1;
+  return ks_code_views_agree_of(code);
 }
 
 int ks_code_commit(int slot) {
@@ -220,7 +220,7 @@ int ks_code_load_file(int slot, const char *path) {
   ks_code_t *code = ks_code_get(slot);
   if (!code || !path) return -1;
   FILE *file = fopen(path, "r");
-  if (!file) return KS_CE_FILE;
+  if (!file) return KS_COMMIT_FILE;
   memset(code, 0, sizeof(*code));
   char line[256];
   while (fgets(line, sizeof(line), file)) {
@@ -231,7 +231,7 @@ int ks_code_load_file(int slot, const char *path) {
     unsigned int value;
     if (sscanf(text, "%x %x", &address, &value) != 2 || address >= KS_IMAGE_WORDS) {
       fclose(file);
-      return KS_CE_FILE;
+      return KS_COMMIT_FILE;
     }
     code->image[address] = value;
   }

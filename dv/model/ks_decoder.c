@@ -8,7 +8,8 @@
 static int8_t llr_table[KS_DIE_CLASSES][8];
 static int llr_table_ready = 0;
 
-static const int8_t default_entries[8] = {24, 0, 8, -8, 8, -8, 0, -24};
+/* reset table of every die class */
+static const int8_t default_entries[8] = {40, -4, 4, -12, 12, -12, 4, -40};
 
 int ks_llr_default_entry(int pattern) { return default_entries[pattern & 7]; }
 

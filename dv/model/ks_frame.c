@@ -7,17 +7,18 @@
 static ks_frame_t **frames = NULL;
 static int frame_capacity = 0;
 
-/* strobe delta, tlc sigma ratio, tlc drift, burst start, burst length, erased zeros, eb/n0 */
-static int channel_config[7] = {250, 1400, -300, 0, 256, 0, 1};
+/* strobe delta, tlc sigma ratio, tlc drift, burst start, burst length, erased zeros, eb/n0,
+   offset step, all in thousandths of the level distance where they are voltages */
+static int channel_config[8] = {250, 1400, -300, 0, 256, 0, 1, 10};
 
 int ks_channel_set(int which, int value) {
-  if (which < 0 || which > KS_CFG_RATE_IN_SNR) return -1;
+  if (which < 0 || which > KS_CFG_OFFSET_STEP) return -1;
   channel_config[which] = value;
   return 0;
 }
 
 int ks_channel_get(int which) {
-  if (which < 0 || which > KS_CFG_RATE_IN_SNR) return 0;
+  if (which < 0 || which > KS_CFG_OFFSET_STEP) return 0;
   return channel_config[which];
 }
 
@@ -175,7 +176,11 @@ static double noise_sigma(const ks_frame_t *frame, int snr_mdb) {
   return sqrt(1.0 / (2.0 * rate * snr));
 }
 
-int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int offset_milli,
+static double offset_of(int offsets, int lsb) {
+  return (int8_t)((offsets >> lsb) & 0xFF) * (channel_config[KS_CFG_OFFSET_STEP] / 1000.0);
+}
+
+int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int offsets,
                   unsigned int seed) {
   ks_frame_t *frame = ks_frame_get(handle);
   if (!frame || replica < 0 || replica > 1) return -1;
@@ -185,8 +190,10 @@ int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int of
   uint8_t *strobe2 = frame->plane[replica][KS_PLANE_STROBE2];
   const uint8_t *key = frame->key[replica];
   double sigma = noise_sigma(frame, snr_mdb);
-  double threshold = offset_milli / 1000.0;
   double delta = channel_config[KS_CFG_STROBE_DELTA] / 1000.0;
+  double threshold = offset_of(offsets, 16);
+  double threshold1 = offset_of(offsets, 8) - delta;
+  double threshold2 = offset_of(offsets, 0) + delta;
   double ratio = channel_config[KS_CFG_TLC_SIGMA_RATIO] / 1000.0;
   double drift = channel_config[KS_CFG_TLC_DRIFT] / 1000.0;
   int burst_start = channel_config[KS_CFG_BURST_START];
@@ -227,8 +234,8 @@ int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int of
       y = level + sigma * ks_rng_gauss(&rng);
 
     hard[bit] = (uint8_t)(y < threshold);
-    strobe1[bit] = (uint8_t)(y < threshold - delta);
-    strobe2[bit] = (uint8_t)(y < threshold + delta);
+    strobe1[bit] = (uint8_t)(y < threshold1);
+    strobe2[bit] = (uint8_t)(y < threshold2);
   }
   return 0;
 }

@@ -44,6 +44,7 @@ int ks_code_build_default(ks_code_t *code);
 int ks_code_from_matrix(ks_code_t *code, int z, int mb, int nb, int shift[KS_MAX_MB][KS_MAX_NB],
                         const int *layer_rows, int order_columns, ks_rng_t *rng);
 int ks_code_parse(ks_code_t *code);
+int ks_code_views_agree_of(const ks_code_t *code);
 int ks_code_syndrome_weight(const ks_code_t *code, const uint8_t *bits);
 int ks_code_encode(const ks_code_t *code, uint8_t *bits);
 

@@ -5,8 +5,8 @@
 
 /* registers */
 
-/* in the order of the KS_REG_ selectors */
-static const int register_defaults[KS_REG_COUNT] = {512, 1920, 96, 192, 384, 32, 8, 65536, 16};
+/* reset values, in the order of the KS_REG_ selectors */
+static const int register_defaults[KS_REG_COUNT] = {368, 1900, 96, 160, 256, 32, 8, 4096, 6};
 
 static int registers[KS_REG_COUNT];
 static int registers_ready = 0;
@@ -108,6 +108,7 @@ typedef struct {
   int passes;
   int iterations;
   int syndrome[2];
+  int zeros[2];
   int weight[2];
   int excluded;
   int flags;
@@ -170,14 +171,20 @@ int ks_job_pass(int handle, int outcome_a, int outcome_b) {
   job->passes++;
   for (int r = 0; r < 2; r++) {
     job->syndrome[r] = 0;
+    zeros[r] = 0;
     if (outcome[r] == KS_OUT_DELIVERED) {
       zeros[r] = ks_frame_zero_count(job->frame, r);
       job->syndrome[r] = ks_frame_syndrome_weight(job->frame, r);
     } else if (outcome[r] == KS_OUT_TIMEOUT) {
-      job->flags |= KS_FL_TIMEOUT;
+      job->flags |= r ? KS_FL_TIMEOUT_B : KS_FL_TIMEOUT_A;
     } else if (outcome[r] == KS_OUT_SHORT || outcome[r] == KS_OUT_LONG) {
-      job->flags |= KS_FL_PACKET;
+      job->flags |= r ? KS_FL_PACKET_B : KS_FL_PACKET_A;
+    } else if (outcome[r] == KS_OUT_SENSE_FAIL) {
+      job->flags |= r ? KS_FL_SENSE_FAIL_B : KS_FL_SENSE_FAIL_A;
+    } else if (outcome[r] == KS_OUT_BLOCKED) {
+      job->flags |= r ? KS_FL_BLOCKED_B : KS_FL_BLOCKED_A;
     }
+    job->zeros[r] = zeros[r];
   }
 
   int verdict = ks_classify(outcome[0] == KS_OUT_DELIVERED, outcome[1] == KS_OUT_DELIVERED, zeros[0],
@@ -187,9 +194,13 @@ int ks_job_pass(int handle, int outcome_a, int outcome_b) {
   job->weight[0] = KS_CL_WEIGHT_A(verdict);
   job->weight[1] = KS_CL_WEIGHT_B(verdict);
   job->excluded = (job->weight[0] ? 0 : KS_EX_A) | (job->weight[1] ? 0 : KS_EX_B);
+  for (int r = 0; r < 2; r++) {
+    int erased = verdict & (r ? KS_CL_ERASED_B : KS_CL_ERASED_A);
+    if (outcome[r] == KS_OUT_DELIVERED && !erased && !job->weight[r])
+      job->flags |= r ? KS_FL_GARBAGE_B : KS_FL_GARBAGE_A;
+  }
 
   if (verdict & KS_CL_ERASED_JOB) {
-    job->excluded = KS_EX_NONE;
     job->done = 1;
     job->status = KS_ST_ERASED;
     return 1;
@@ -202,7 +213,7 @@ int ks_job_pass(int handle, int outcome_a, int outcome_b) {
     job->iterations = frame->iterations;
     int crc_ok = ks_dec_crc_ok(job->frame);
     if (job->converged && crc_ok) corrected = 1;
-    if (job->converged && !crc_ok) job->flags |= KS_FL_CRC;
+    if (job->converged && !crc_ok) job->flags |= KS_FL_CRC_FAIL;
   }
 
   if (corrected) {
@@ -249,6 +260,8 @@ int ks_job_field(int handle, int which) {
     case KS_JF_CONVERGED: return job->converged;
     case KS_JF_DIE_CLASS_A: return job->die_class[0];
     case KS_JF_DIE_CLASS_B: return job->die_class[1];
+    case KS_JF_ZERO_A: return job->zeros[0];
+    case KS_JF_ZERO_B: return job->zeros[1];
     default: return -1;
   }
 }

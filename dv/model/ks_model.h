@@ -52,20 +52,19 @@ extern "C" {
 #define KS_TEST_LARGEST 6
 #define KS_TEST_Z256 0x100
 
-/* ks_code_commit error bits */
-#define KS_CE_Z 0x001
-#define KS_CE_MB 0x002
-#define KS_CE_NB 0x004
-#define KS_CE_COUNT 0x008
-#define KS_CE_SHIFT 0x010
-#define KS_CE_ROW_DEGREE 0x020
-#define KS_CE_COL_DEGREE 0x040
-#define KS_CE_COLUMN_VIEW 0x080
-#define KS_CE_SCHEDULE 0x100
-#define KS_CE_MISMATCH 0x200
-#define KS_CE_FILE 0x400
+/* ks_code_commit results, as CODE_STATUS reports them */
+#define KS_COMMIT_OK 0
+#define KS_COMMIT_Z 1
+#define KS_COMMIT_MB 2
+#define KS_COMMIT_NB 3
+#define KS_COMMIT_COUNT 4
+#define KS_COMMIT_COLUMN 5
+#define KS_COMMIT_LAYER 6
+#define KS_COMMIT_SHIFT 7
+#define KS_COMMIT_INDEX 8
+#define KS_COMMIT_FILE 15
 
-/* code slots, 0 on success or KS_CE_ error bits */
+/* code slots, 0 on success or a KS_COMMIT_ result */
 int ks_code_load_default(int slot);
 int ks_code_load_file(int slot, const char *path);
 int ks_code_make_test(int slot, int kind, int seed);
@@ -76,6 +75,7 @@ int ks_code_param(int slot, int which);
 unsigned int ks_code_image_word(int slot, int address);
 int ks_code_write_file(int slot, const char *path, const char *first_line);
 int ks_code_four_cycles(int slot);
+int ks_code_views_agree(int slot);
 
 /* channel kinds for ks_frame_read */
 #define KS_CH_AWGN 0
@@ -93,6 +93,7 @@ int ks_code_four_cycles(int slot);
 #define KS_CFG_BURST_LENGTH 4
 #define KS_CFG_ERASED_ZEROS 5
 #define KS_CFG_RATE_IN_SNR 6
+#define KS_CFG_OFFSET_STEP 7
 
 /* planes */
 #define KS_PLANE_HARD 0
@@ -111,7 +112,7 @@ int ks_frame_free(int handle);
 void ks_frame_free_all(void);
 int ks_frame_locator(int handle, int replica, int channel, int die, int block, int page);
 int ks_frame_locator_field(int handle, int replica, int field);
-int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int offset_milli,
+int ks_frame_read(int handle, int replica, int channel_kind, int snr_mdb, int offsets,
                   unsigned int seed);
 int ks_frame_set_plane_word(int handle, int replica, int plane, int word_index,
                             unsigned int value);
@@ -195,12 +196,20 @@ unsigned int ks_crc32c_frame(int handle);
 #define KS_OUT_BLOCKED 5
 
 /* completion flags */
-#define KS_FL_ERASED_A 0x01
-#define KS_FL_ERASED_B 0x02
-#define KS_FL_TIMEOUT 0x04
-#define KS_FL_PACKET 0x08
-#define KS_FL_CRC 0x10
-#define KS_FL_CALIBRATED 0x20
+#define KS_FL_TIMEOUT_A 0x0001
+#define KS_FL_TIMEOUT_B 0x0002
+#define KS_FL_PACKET_A 0x0004
+#define KS_FL_PACKET_B 0x0008
+#define KS_FL_ERASED_A 0x0010
+#define KS_FL_ERASED_B 0x0020
+#define KS_FL_CRC_FAIL 0x0040
+#define KS_FL_CALIBRATED 0x0080
+#define KS_FL_SENSE_FAIL_A 0x0100
+#define KS_FL_SENSE_FAIL_B 0x0200
+#define KS_FL_GARBAGE_A 0x0400
+#define KS_FL_GARBAGE_B 0x0800
+#define KS_FL_BLOCKED_A 0x1000
+#define KS_FL_BLOCKED_B 0x2000
 
 /* ks_job_field selectors */
 #define KS_JF_DONE 0
@@ -217,6 +226,8 @@ unsigned int ks_crc32c_frame(int handle);
 #define KS_JF_CONVERGED 11
 #define KS_JF_DIE_CLASS_A 12
 #define KS_JF_DIE_CLASS_B 13
+#define KS_JF_ZERO_A 14
+#define KS_JF_ZERO_B 15
 
 /* excluded replica field */
 #define KS_EX_NONE 0

@@ -86,14 +86,31 @@ static void test_commit_checks(void) {
   ks_code_make_test(2, KS_TEST_SMALL, 1);
   unsigned word = ks_code_image_word(2, KS_IMG_SCHEDULE);
   ks_code_image_set(2, KS_IMG_SCHEDULE, (word & ~0xFFu) | 200u);
-  CHECK(ks_code_commit(2) & (KS_CE_SHIFT | KS_CE_MISMATCH), "shift of 200 with Z 128 accepted");
+  CHECK(ks_code_commit(2) == KS_COMMIT_SHIFT, "shift of 200 with Z 128 accepted");
   ks_code_make_test(2, KS_TEST_SMALL, 1);
   ks_code_image_set(2, KS_IMG_PARAM, ks_code_image_word(2, KS_IMG_PARAM) & ~0x1F00u);
-  CHECK(ks_code_commit(2) & KS_CE_MB, "Mb of 0 accepted");
+  CHECK(ks_code_commit(2) == KS_COMMIT_MB, "Mb of 0 accepted");
   ks_code_make_test(2, KS_TEST_SMALL, 1);
   word = ks_code_image_word(2, KS_IMG_SCHEDULE + 3);
   ks_code_image_set(2, KS_IMG_SCHEDULE + 3, word ^ 0x1u);
-  CHECK(ks_code_commit(2) == KS_CE_MISMATCH, "schedule differing from the column view accepted");
+  CHECK(ks_code_commit(2) == KS_COMMIT_OK && ks_code_views_agree(2) == 0,
+        "views that disagree are committed but reported");
+  ks_code_make_test(2, KS_TEST_SMALL, 1);
+  CHECK(ks_code_views_agree(2) == 1, "views of a test code disagree");
+  word = ks_code_image_word(2, KS_IMG_COLUMN_VIEW + 2);
+  ks_code_image_set(2, KS_IMG_COLUMN_VIEW + 2, word | 0x0F00u);
+  CHECK(ks_code_commit(2) == KS_COMMIT_INDEX, "row 15 of Mb 4 accepted");
+  ks_code_make_test(2, KS_TEST_SMALL, 1);
+  ks_code_image_set(2, KS_IMG_COUNT, 641);
+  CHECK(ks_code_commit(2) == KS_COMMIT_COUNT, "641 circulants accepted");
+  ks_code_make_test(2, KS_TEST_SMALL, 1);
+  word = ks_code_image_word(2, KS_IMG_SCHEDULE + 1);
+  ks_code_image_set(2, KS_IMG_SCHEDULE + 1, word | 0x800000u);
+  CHECK(ks_code_commit(2) == KS_COMMIT_LAYER, "extra layer end accepted");
+  ks_code_make_test(2, KS_TEST_SMALL, 1);
+  word = ks_code_image_word(2, KS_IMG_COLUMN_VIEW + 1);
+  ks_code_image_set(2, KS_IMG_COLUMN_VIEW + 1, word ^ 0x8000u);
+  CHECK(ks_code_commit(2) == KS_COMMIT_COLUMN, "column count changed and accepted");
 }
 
 /* encoder, scrambler and clean reads on every test code */
@@ -242,7 +259,9 @@ static void test_status(void) {
   int frame = ks_frame_new(0, KS_CH_ERASED, 0, 31);
   int job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_DELIVERED);
   CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_ERASED && ks_job_field(job, KS_JF_PASSES) == 1 &&
-            ks_job_field(job, KS_JF_DMA_BYTES) == 0,
+            ks_job_field(job, KS_JF_DMA_BYTES) == 0 && ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_BOTH &&
+            ks_job_field(job, KS_JF_FLAGS) == (KS_FL_ERASED_A | KS_FL_ERASED_B) &&
+            ks_job_field(job, KS_JF_ITERATIONS) == 0,
         "erased page");
   ks_job_free(job);
 
@@ -250,7 +269,8 @@ static void test_status(void) {
   ks_frame_read(frame, 0, KS_CH_AWGN, 5500, 0, 1);
   job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_TIMEOUT);
   CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_CORRECTED_SINGLE &&
-            ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_B && (ks_job_field(job, KS_JF_FLAGS) & KS_FL_TIMEOUT),
+            ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_B && ks_job_field(job, KS_JF_FLAGS) == KS_FL_TIMEOUT_B &&
+            ks_job_field(job, KS_JF_SYNDROME_B) == 0 && ks_job_field(job, KS_JF_ZERO_B) == 0,
         "replica B timed out");
   int bytes_match = ks_job_field(job, KS_JF_DMA_BYTES) == 4096;
   for (int i = 0; i < 4096 && bytes_match; i++) bytes_match = ks_job_dma_byte(job, i) == ks_frame_data_byte(frame, i);
@@ -267,7 +287,8 @@ static void test_status(void) {
   /* misdirected B beside a good A */
   ks_frame_read(frame, 1, KS_CH_MISDIRECTED, 5500, 0, 3);
   job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_DELIVERED);
-  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_CORRECTED_SINGLE && ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_B,
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_CORRECTED_SINGLE && ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_B &&
+            ks_job_field(job, KS_JF_FLAGS) == KS_FL_GARBAGE_B,
         "misdirected replica B");
   ks_job_free(job);
 
@@ -279,7 +300,7 @@ static void test_status(void) {
   ks_job_free(job);
   job = run_job(frame, 2, KS_OUT_SHORT, KS_OUT_TIMEOUT);
   CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_UNCORRECTABLE && ks_job_field(job, KS_JF_PASSES) == 2 &&
-            ks_job_field(job, KS_JF_FLAGS) == (KS_FL_TIMEOUT | KS_FL_PACKET),
+            ks_job_field(job, KS_JF_FLAGS) == (KS_FL_TIMEOUT_B | KS_FL_PACKET_A),
         "nothing delivered in two passes");
   ks_job_free(job);
 
