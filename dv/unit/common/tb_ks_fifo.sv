@@ -72,6 +72,10 @@ module tb_ks_fifo;
         .o_empty     (empty)
     );
 
+    bit push_taken = 1'b0;
+
+    always @(posedge clk) push_taken <= push_valid && push_ready;
+
     // stimulus changes away from the sampling edge
     always @(negedge clk) begin
       int push_percent;
@@ -99,7 +103,7 @@ module tb_ks_fifo;
         end
       endcase
       // a valid stays up until taken, as a well-behaved source would do
-      if (!push_valid || push_ready) begin
+      if (!push_valid || push_taken) begin
         push_valid <= $urandom_range(99) < push_percent;
         push_data  <= WIDTH'({$urandom, $urandom, $urandom});
       end
