@@ -1,1 +1,1 @@
-// front unit sources
+rtl/front/ks_host_master.sv

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/front/front.f
+dv/unit/front/tb_host_master.sv
