@@ -14,6 +14,8 @@ module ks_ram_1p
     output logic [     WIDTH-1:0] o_rdata
 );
 
+  // Read data is defined only in the cycle after a read (two with OUT_REG). The macros leave it
+  // undefined after a write.
   logic [WIDTH-1:0] read_data;
 
   if (use_flops(WIDTH, DEPTH)) begin : g_flops
