@@ -249,7 +249,10 @@ def main():
     run_mode.add_argument("--sim-build-only", required=True)
     run_mode.add_argument("--sim-random-init", default="")
     args = parser.parse_args()
-    draw(args) if args.mode == "draw" else run(args)
+    if args.mode == "draw":
+        draw(args)
+    else:
+        run(args)
 
 
 if __name__ == "__main__":
