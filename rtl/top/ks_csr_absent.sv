@@ -11,7 +11,10 @@ module ks_csr_absent
   logic       absent;
   logic       ack_r;
 
+  logic       request_unused;
+
   assign region = i_csr_req.addr[CSR_ADDR_W-1 -: 4];
+  assign request_unused = ^{i_csr_req.write, i_csr_req.addr[CSR_ADDR_W-5:0], i_csr_req.wdata};
 
   always_comb begin
     case (region)

@@ -219,6 +219,12 @@ module ks_top
   core_t                  release_core;
   logic                   release_buffer;
 
+  // calibration is not built, so its ports stay idle
+  logic             cal_lock_grant_unused;
+  logic             cal_rd_ready_unused;
+  logic             cal_rd_data_valid_unused;
+  logic [LANES-1:0] cal_rd_data_unused [REPLICAS][PLANES];
+
   // pass results
   logic         result_valid;
   logic         result_ready;
@@ -468,6 +474,12 @@ module ks_top
     .i_cv_valid          (cv_valid),
     .i_cv_entry          (cv_entry),
     .i_params            (code_params),
+    .i_cal_rd_valid      (1'b0),
+    .o_cal_rd_ready      (cal_rd_ready_unused),
+    .i_cal_rd_slot       ('0),
+    .i_cal_rd_column     ('0),
+    .o_cal_rd_data_valid (cal_rd_data_valid_unused),
+    .o_cal_rd_data       (cal_rd_data_unused),
     .i_csr_req           (csr_req),
     .o_csr_rsp           (csr_rsp_sense)
   );
@@ -529,6 +541,12 @@ module ks_top
     .o_load_end_slot     (load_end_slot),
     .o_load_end_core     (load_end_core),
     .o_load_end_buffer   (load_end_buffer),
+    .i_cal_lock_req      (1'b0),
+    .o_cal_lock_grant    (cal_lock_grant_unused),
+    .i_cal_wr_valid      (1'b0),
+    .i_cal_wr_class      ('0),
+    .i_cal_wr_table      ('0),
+    .i_cal_swap_valid    (1'b0),
     .i_csr_req           (csr_req),
     .o_csr_rsp           (csr_rsp_mapper)
   );
