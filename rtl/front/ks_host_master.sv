@@ -72,6 +72,8 @@ module ks_host_master
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [HOST_ID_W-1:0] READ_ID = HOST_ID_W'(0);
   localparam logic [HOST_ID_W-1:0] WRITE_ID_BASE = HOST_ID_W'(1);
+  localparam logic [HOST_ID_W-1:0] WRITE_ID_END = HOST_ID_W'(1 + CLIENTS);
+  localparam logic [7:0] LEN_LIMIT = 8'(BURST_MAX);
 
   typedef struct packed {
     logic [HOST_ID_W-1:0] id;
@@ -295,7 +297,7 @@ module ks_host_master
 
   assign o_m_bready = i_rst_n;
   assign b_client = CLIENT_W'(i_m_bid - WRITE_ID_BASE);
-  assign b_known = i_m_bid >= WRITE_ID_BASE && i_m_bid < WRITE_ID_BASE + HOST_ID_W'(CLIENTS);
+  assign b_known = i_m_bid >= WRITE_ID_BASE && i_m_bid < WRITE_ID_END;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_response
     logic b_push;
@@ -338,7 +340,7 @@ module ks_host_master
 
 `ifndef SYNTHESIS
   function automatic bit fits_page(input axi_addr_t request);
-    return request.len < 8'(BURST_MAX) && request.addr[$clog2(BEAT_BYTES)-1:0] == '0 && int'(
+    return request.len < LEN_LIMIT && request.addr[$clog2(BEAT_BYTES)-1:0] == '0 && int'(
         request.addr[$clog2(PAGE_BYTES)-1:0]) + (int'(request.len) + 1) * BEAT_BYTES <= PAGE_BYTES;
   endfunction
 
