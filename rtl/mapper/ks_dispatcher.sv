@@ -54,11 +54,8 @@ module ks_dispatcher
   decode_job_t                      queue_head;
 
   // core buffers
-  buffer_state_e                    state_r           [NUM_CORES] [2];
-  decode_job_t                      job_r             [NUM_CORES] [2];
-  logic                             loaded_r          [NUM_CORES] [2];
-  logic                             copied_r          [NUM_CORES] [2];
-  logic                             first_r           [NUM_CORES];
+  buffer_state_e                    state             [NUM_CORES] [2];
+  logic                             loaded            [NUM_CORES] [2];
   logic          [   NUM_CORES-1:0] free_cores;
   logic          [   NUM_CORES-1:0] idle_cores;
   logic          [   NUM_CORES-1:0] grant;
@@ -112,8 +109,8 @@ module ks_dispatcher
   // assignment, idle cores first
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      free_cores[c] = state_r[c][0] == BUFFER_FREE || state_r[c][1] == BUFFER_FREE;
-      idle_cores[c] = state_r[c][0] == BUFFER_FREE && state_r[c][1] == BUFFER_FREE;
+      free_cores[c] = state[c][0] == BUFFER_FREE || state[c][1] == BUFFER_FREE;
+      idle_cores[c] = state[c][0] == BUFFER_FREE && state[c][1] == BUFFER_FREE;
     end
   end
 
@@ -130,15 +127,21 @@ module ks_dispatcher
   );
 
   assign assign_core = core_t'(grant_index);
-  assign assign_buffer = state_r[grant_index][0] != BUFFER_FREE;
+  assign assign_buffer = state[grant_index][0] != BUFFER_FREE;
   assign assign_fire = queue_valid && grant_valid && !load_valid_r && task_push_ready;
   assign queue_pop = assign_fire;
   assign assign_params = i_params[{queue_head.code, queue_head.version}];
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_cores
+    logic first_r;
+
     for (genvar b = 0; b < 2; b++) begin : g_buffers
       localparam logic BUFFER = b != 0;
 
+      buffer_state_e state_r;
+      decode_job_t job_r;
+      logic loaded_r;
+      logic copied_r;
       logic assigned;
       logic load_ended;
       logic copy_ended;
@@ -153,59 +156,63 @@ module ks_dispatcher
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          state_r[c][b]  <= BUFFER_FREE;
-          loaded_r[c][b] <= 1'b0;
-          copied_r[c][b] <= 1'b0;
+          state_r  <= BUFFER_FREE;
+          loaded_r <= 1'b0;
+          copied_r <= 1'b0;
         end else begin
-          case (state_r[c][b])
+          case (state_r)
             BUFFER_FREE: begin
-              if (assigned) state_r[c][b] <= BUFFER_LOADING;
-              loaded_r[c][b] <= 1'b0;
-              copied_r[c][b] <= 1'b0;
+              if (assigned) state_r <= BUFFER_LOADING;
+              loaded_r <= 1'b0;
+              copied_r <= 1'b0;
             end
             BUFFER_LOADING: begin
-              if (load_ended) loaded_r[c][b] <= 1'b1;
-              if (copy_ended) copied_r[c][b] <= 1'b1;
-              if (loaded_r[c][b] && copied_r[c][b]) state_r[c][b] <= BUFFER_LOADED;
+              if (load_ended) loaded_r <= 1'b1;
+              if (copy_ended) copied_r <= 1'b1;
+              if (loaded_r && copied_r) state_r <= BUFFER_LOADED;
             end
             BUFFER_LOADED:
-            if (start_fire[c] && start_buffer[c] == BUFFER) state_r[c][b] <= BUFFER_DECODING;
+            if (start_fire[c] && start_buffer[c] == BUFFER) state_r <= BUFFER_DECODING;
             // decoding lasts until the writeback releases the buffer, since the done handshake
             // passes between the core and the writeback only
-            BUFFER_DECODING: if (released) state_r[c][b] <= BUFFER_FREE;
-            BUFFER_DONE: state_r[c][b] <= BUFFER_FREE;
-            default: state_r[c][b] <= BUFFER_FREE;
+            BUFFER_DECODING: if (released) state_r <= BUFFER_FREE;
+            BUFFER_DONE: state_r <= BUFFER_FREE;
+            default: state_r <= BUFFER_FREE;
           endcase
         end
       end
 
       always_ff @(posedge i_clk) begin
-        if (assigned) job_r[c][b] <= queue_head;
+        if (assigned) job_r <= queue_head;
       end
 
-      assign o_buffer_job[c][b] = job_r[c][b];
+      assign state[c][b] = state_r;
+      assign loaded[c][b] = loaded_r;
+      assign o_buffer_job[c][b] = job_r;
     end
 
     // start order follows assignment order, the buffer still held being the older one
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) first_r[c] <= 1'b0;
+      if (!i_rst_n) first_r <= 1'b0;
       else if (assign_fire && grant[c])
-        first_r[c] <= state_r[c][!assign_buffer] == BUFFER_FREE ? assign_buffer : !assign_buffer;
+        first_r <= state[c][!assign_buffer] == BUFFER_FREE ? assign_buffer : !assign_buffer;
     end
 
     always_comb begin
-      if (state_r[c][0] == BUFFER_LOADED && state_r[c][1] == BUFFER_LOADED)
-        start_buffer[c] = first_r[c];
-      else start_buffer[c] = state_r[c][1] == BUFFER_LOADED;
+      if (state[c][0] == BUFFER_LOADED && state[c][1] == BUFFER_LOADED) start_buffer[c] = first_r;
+      else start_buffer[c] = state[c][1] == BUFFER_LOADED;
     end
 
-    assign o_start_valid[c] = (state_r[c][0] == BUFFER_LOADED || state_r[c][1] == BUFFER_LOADED)
+    assign o_start_valid[c] = (state[c][0] == BUFFER_LOADED || state[c][1] == BUFFER_LOADED)
         && i_rst_n;
     always_comb begin
       o_start[c] = '{
           buffer: start_buffer[c],
-          budget: job_r[c][start_buffer[c]].budget,
-          params: i_params[{job_r[c][start_buffer[c]].code, job_r[c][start_buffer[c]].version}]
+          budget: o_buffer_job[c][start_buffer[c]].budget,
+          params:
+          i_params[
+          {o_buffer_job[c][start_buffer[c]].code, o_buffer_job[c][start_buffer[c]].version}
+          ]
       };
     end
 
@@ -335,11 +342,11 @@ module ks_dispatcher
       a_load_end_while_loading :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_load_end_valid && i_load_end_core == core_t'(c) && i_load_end_buffer == BUFFER
-          |-> state_r[c][b] == BUFFER_LOADING && !loaded_r[c][b]);
+          |-> state[c][b] == BUFFER_LOADING && !loaded[c][b]);
       a_release_once :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_release_valid && i_release_core == core_t'(c) && i_release_buffer == BUFFER
-          |-> state_r[c][b] == BUFFER_DECODING);
+          |-> state[c][b] == BUFFER_DECODING);
     end
   end
 `endif
