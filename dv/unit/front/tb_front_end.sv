@@ -246,7 +246,6 @@ module tb_front_end #(
       fail("a ready, valid or pulse output is high in reset");
   end
 
-  // ---------------------------------------------------------------------------------------------
   // register access
 
   // the register port is taken in the order it was asked for
@@ -262,10 +261,6 @@ module tb_front_end #(
   task automatic csr_release();
     ticket_serving++;
   endtask
-
-  function automatic bit csr_idle();
-    return ticket_next == ticket_serving;
-  endfunction
 
   task automatic csr_write(input logic [15:0] addr, input logic [31:0] data,
                            output logic [1:0] resp);
@@ -364,7 +359,6 @@ module tb_front_end #(
     if (resp !== OKAY) fail($sformatf("read of %h: resp %0d", addr, resp));
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // other units on the register bus: regions 0x1 to 0x5 answer, any other region errs
 
   typedef struct {
@@ -414,7 +408,6 @@ module tb_front_end #(
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // host memory, as seen by the read client and write client 0
 
   logic [255:0] memory[longint unsigned];
@@ -614,7 +607,6 @@ module tb_front_end #(
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // sequencer and code table
 
   expected_job_s expected_jobs[$];
@@ -776,7 +768,6 @@ module tb_front_end #(
   bit tag_free[int];
   int free_tags[$];
 
-  // ---------------------------------------------------------------------------------------------
   // firmware: descriptors in, completions out
 
   descriptor_s expected_rejects[$];
@@ -1002,7 +993,6 @@ module tb_front_end #(
         if (binds[c][v] != 0) fail($sformatf("%s: code %0d version %0d still bound", name, c, v));
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // tests
 
   task automatic reset_models();
