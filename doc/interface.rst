@@ -177,7 +177,7 @@ bit  flag             set when
 Rings
 -----
 
-Both rings live in host memory. Their sizes are powers of two given as log2 of the entry count (1 to 12). A ring's base and size registers can be written only while its enable bit in CTRL is clear, and a write while it is set gets SLVERR.
+Both rings live in host memory. Their sizes are powers of two given as log2 of the entry count (1 to 12). A ring's base and size registers can be written only while its enable bit in CTRL is clear, and a write while it is set gets SLVERR. A size outside 1 to 12 is stored as the nearest limit. Descriptor reads still outstanding when SQ_BASE or SQ_SIZE is written are dropped, while descriptors already read are still checked.
 
 The submission ring is empty when SQ_HEAD equals SQ_TAIL. Firmware must keep at most size - 1 entries in it. SQ_HEAD advances when the block has read a descriptor, so firmware may reuse entries behind it.
 
@@ -188,7 +188,7 @@ A completion is written only after every data write of its job has been acknowle
 Registers
 ---------
 
-Registers are 32 bits. Undefined bits read as zero and ignore writes. An access to an undefined address, or to a region with no unit, gets SLVERR (reads return zero). Access types: RW read-write, RO read-only (writes ignored with OKAY), WO write-only (reads return zero), W1C write one to clear.
+Registers are 32 bits. Undefined bits read as zero and ignore writes. Every write stores the whole word, and AXI4-Lite write strobes are ignored. An access to an undefined address, or to a region with no unit, gets SLVERR (reads return zero). Access types: RW read-write, RO read-only (writes ignored with OKAY), WO write-only (reads return zero), W1C write one to clear.
 
 Region 0x0, front end
 ~~~~~~~~~~~~~~~~~~~~~
@@ -199,7 +199,7 @@ offset name              access reset       fields
 0x000  ID                RO     0x4B530100  block identifier
 0x004  BUILD             RO     build       3:0 NUM_CORES, 15:8 NUM_TAGS, 19:16 NUM_PORTS, 28:24 NUM_SLOTS
 0x008  CTRL              RW     0           0 SQ_ENABLE, 1 CQ_ENABLE
-0x00C  STATUS            RO     0x4         0 SQ_HALTED, 1 CQ_HALTED, 2 IDLE (no job in flight)
+0x00C  STATUS            RO     0x4         0 SQ_HALTED, 1 CQ_HALTED, 2 IDLE (no tag busy, no descriptor being read or checked, no completion queued or being written)
 0x010  IRQ_STATUS        W1C    0           0 COMPLETION, 1 FETCH_ERROR, 2 COMPLETION_ERROR, 3 CODE_COMMIT, 4 CALIBRATION
 0x014  IRQ_ENABLE        RW     0           same bits
 0x018  FETCH_ERR_INDEX   RO     0           11:0 ring index of the failed descriptor read
@@ -225,10 +225,10 @@ offset name              access reset       fields
 0x080  WEIGHT_THRESHOLD3 RW     256         12:0 weight code 1 at or below, above it code 0
 0x090  JOBS_ACCEPTED     RO     0           count, wraps
 0x094  JOBS_REJECTED     RO     0           count, wraps
-0x098  JOBS_COMPLETED    RO     0           completion entries written, wraps
+0x098  JOBS_COMPLETED    RO     0           completion entries written with an OKAY response, rejections included, wraps
 ====== ================= ====== =========== =====================================================
 
-A descriptor read that returns an error response halts the fetch. SQ_HALTED is set, FETCH_ERROR is raised, the ring index is logged, SQ_HEAD stays at the failed entry and no descriptor after it is read until HALT_CLEAR bit 0 is written. A completion write that returns an error response halts posting the same way (CQ_HALTED, COMPLETION_ERROR), and HALT_CLEAR bit 1 writes the same entry again. o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+A descriptor read that returns an error response halts the fetch. SQ_HALTED is set, FETCH_ERROR is raised, the ring index is logged, SQ_HEAD stays at the failed entry and no descriptor after it is read until HALT_CLEAR bit 0 is written. A completion write that returns an error response halts posting the same way (CQ_HALTED, COMPLETION_ERROR). HALT_CLEAR bit 1 writes every failed entry again, in order, with its original index and phase, at the ring base current at that time. o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
 
 Region 0x1, code table
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -114,9 +114,9 @@ package ks_pkg;
     REJECT_CODE = 4'd3,
     REJECT_PASSES = 4'd4,
     REJECT_RECIPE = 4'd5,
-    REJECT_SAME_CHANNEL = 4'd6,
-    REJECT_DEST_ALIGN = 4'd7,
-    REJECT_LOCATOR = 4'd8
+    REJECT_LOCATOR = 4'd6,
+    REJECT_SAME_CHANNEL = 4'd7,
+    REJECT_DEST_ALIGN = 4'd8
   } reject_e;
 
   // completion flag bits
