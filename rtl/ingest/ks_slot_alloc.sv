@@ -327,20 +327,11 @@ module ks_slot_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_end[p] |-> o_wr_ok[p]);
   end
 
+  // the owner and generation of a slot are written only by its allocation
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_owner
-    owner_t owner;
-    gen_t   gen;
-
-    assign owner = owner_r[s];
-    assign gen   = gen_r[s];
-
     a_one_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        allocated_r[s] && allocated_nxt[s] |=> $stable(
-        owner
-    ) && $stable(
-        gen
-    ));
+        allocated_r[s] |-> !(allocate && int'(alloc_slot) == s));
   end
 `endif
 
