@@ -3,6 +3,27 @@
 
 #include "ks_model.h"
 
+/* layer sharing of the schedule: columns read by layers at cyclic distance 1 and 2 */
+static void schedule_report(int slot) {
+  int mb = ks_code_param(slot, KS_P_MB);
+  int count = ks_code_param(slot, KS_P_E);
+  int layer_of_column[KS_MAX_NB][KS_MAX_MB];
+  int layer = 0;
+  memset(layer_of_column, 0, sizeof(layer_of_column));
+  for (int i = 0; i < count; i++) {
+    unsigned word = ks_code_image_word(slot, KS_IMG_SCHEDULE + i);
+    layer_of_column[(word >> 8) & 0xFF][layer] = 1;
+    if (word & 0x800000u) layer++;
+  }
+  int nb = ks_code_param(slot, KS_P_NB);
+  for (int distance = 1; distance <= 2; distance++) {
+    int shared = 0;
+    for (int l = 0; l < mb; l++)
+      for (int c = 0; c < nb; c++) shared += layer_of_column[c][l] && layer_of_column[c][(l + distance) % mb];
+    printf("columns shared by layers %d apart: %d\n", distance, shared);
+  }
+}
+
 int main(int argc, char **argv) {
   if (argc != 2) {
     fprintf(stderr, "usage: %s OUTPUT.img\n", argv[0]);
@@ -23,5 +44,6 @@ int main(int argc, char **argv) {
   }
   printf("default code: Z %d, Mb %d, Nb %d, %d circulants, no four-cycles\n", ks_code_param(0, KS_P_Z),
          ks_code_param(0, KS_P_MB), ks_code_param(0, KS_P_NB), ks_code_param(0, KS_P_E));
+  schedule_report(0);
   return 0;
 }

@@ -112,6 +112,7 @@ typedef struct {
   int weight[2];
   int excluded;
   int flags;
+  int cause;
   int converged;
   uint8_t *data;
   int data_bytes;
@@ -151,9 +152,17 @@ int ks_job_new(int code_slot, int frame_handle, int max_passes, int descriptor_i
   for (int r = 0; r < 2; r++)
     job->die_class[r] = ks_die_class_get(frame->locator[r][0] & 0xFF, frame->locator[r][1] & 0xFF);
 
-  /* descriptor checks that the model can see */
-  if (!code->valid || max_passes < 1 || max_passes > KS_MAX_PASSES ||
-      frame->locator[0][0] == frame->locator[1][0] || code->nb * code->z != frame->n) {
+  /* descriptor checks that the model can see, in the order of their causes */
+  int (*locator)[4] = frame->locator;
+  if (!code->valid || code->nb * code->z != frame->n)
+    job->cause = KS_CAUSE_CODE;
+  else if (max_passes < 1 || max_passes > KS_MAX_PASSES)
+    job->cause = KS_CAUSE_PASSES;
+  else if (locator[0][0] > 15 || locator[1][0] > 15 || locator[0][1] > 7 || locator[1][1] > 7)
+    job->cause = KS_CAUSE_LOCATOR;
+  else if (locator[0][0] == locator[1][0])
+    job->cause = KS_CAUSE_SAME_CHANNEL;
+  if (job->cause) {
     job->done = 1;
     job->status = KS_ST_REJECTED;
   }
@@ -262,6 +271,7 @@ int ks_job_field(int handle, int which) {
     case KS_JF_DIE_CLASS_B: return job->die_class[1];
     case KS_JF_ZERO_A: return job->zeros[0];
     case KS_JF_ZERO_B: return job->zeros[1];
+    case KS_JF_CAUSE: return job->cause;
     default: return -1;
   }
 }

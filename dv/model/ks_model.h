@@ -228,6 +228,13 @@ unsigned int ks_crc32c_frame(int handle);
 #define KS_JF_DIE_CLASS_B 13
 #define KS_JF_ZERO_A 14
 #define KS_JF_ZERO_B 15
+#define KS_JF_CAUSE 16
+
+/* reject causes that the model checks */
+#define KS_CAUSE_CODE 3
+#define KS_CAUSE_PASSES 4
+#define KS_CAUSE_LOCATOR 6
+#define KS_CAUSE_SAME_CHANNEL 7
 
 /* excluded replica field */
 #define KS_EX_NONE 0

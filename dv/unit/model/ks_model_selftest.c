@@ -313,7 +313,15 @@ static void test_status(void) {
   ks_job_free(job);
   ks_frame_locator(frame, 1, ks_frame_locator_field(frame, 0, 0), 2, 3, 4);
   job = ks_job_new(0, frame, 4, 20);
-  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_REJECTED, "replicas on one channel");
+  CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_REJECTED && ks_job_field(job, KS_JF_CAUSE) == KS_CAUSE_SAME_CHANNEL,
+        "replicas on one channel");
+  ks_job_free(job);
+  ks_frame_locator(frame, 1, 16, 2, 3, 4);
+  job = ks_job_new(0, frame, 0, 20);
+  CHECK(ks_job_field(job, KS_JF_CAUSE) == KS_CAUSE_PASSES, "passes checked before the locator");
+  ks_job_free(job);
+  job = ks_job_new(0, frame, 4, 20);
+  CHECK(ks_job_field(job, KS_JF_CAUSE) == KS_CAUSE_LOCATOR, "channel 16");
   ks_job_free(job);
   ks_frame_free(frame);
 

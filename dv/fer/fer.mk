@@ -1,0 +1,29 @@
+MODEL_BUILD := build/model
+MODEL_SOURCES := $(filter-out dv/model/ks_gen_code.c,$(wildcard dv/model/*.c))
+MODEL_HEADERS := $(wildcard dv/model/*.h)
+MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra -fPIC -Idv/model
+
+FER_FRAMES ?= 3000
+FER_JOBS ?= $(shell nproc)
+
+.PHONY: fer fer-quick default-code
+
+$(MODEL_BUILD)/libksfer.so: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/fer/ks_fer.c
+	@mkdir -p $(MODEL_BUILD)
+	$(CC) $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SOURCES) dv/fer/ks_fer.c -lm
+
+$(MODEL_BUILD)/ks_gen_code: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/model/ks_gen_code.c
+	@mkdir -p $(MODEL_BUILD)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SOURCES) dv/model/ks_gen_code.c -lm
+
+# regenerates the committed default code image
+default-code: $(MODEL_BUILD)/ks_gen_code
+	$(MODEL_BUILD)/ks_gen_code dv/cases/default_code.img
+
+# frame-error targets, outside CI (about half an hour on 8 cores)
+fer: $(MODEL_BUILD)/libksfer.so
+	$(PYTHON) dv/fer/fer.py --lib $< --frames $(FER_FRAMES) --jobs $(FER_JOBS) \
+	  --out $(MODEL_BUILD)/fer
+
+fer-quick: $(MODEL_BUILD)/libksfer.so
+	$(PYTHON) dv/fer/fer.py --lib $< --frames 300 --jobs $(FER_JOBS) --out $(MODEL_BUILD)/fer-quick
