@@ -77,6 +77,7 @@ module ks_seq_engine
     logic              sense_settled;
     logic [1:0]        sensed;
     logic              transfer_settled;
+    logic              settles_pending;
   } prep_t;
 
   typedef struct packed {
@@ -351,6 +352,11 @@ module ks_seq_engine
     if (ctx.budget == '0) prep.budget = i_config.iter_default;
     else if (ctx.budget > i_config.iter_max) prep.budget = i_config.iter_max;
     else prep.budget = ctx.budget;
+
+    // the request that settles must still be pending in the context
+    prep.settles_pending = s2_event_r.flash.kind == KIND_SENSE
+        ? s2_ctx_r.replica[event_replica].state == REPLICA_SENSING
+        : s2_ctx_r.replica[event_replica].state == REPLICA_TRANSFERRING;
 
     prep.class_a    = i_die_class[die_index(ctx.locator_a.channel[3:0], ctx.locator_a.die[2:0])];
     prep.class_b    = i_die_class[die_index(ctx.locator_b.channel[3:0], ctx.locator_b.die[2:0])];
@@ -675,6 +681,10 @@ module ks_seq_engine
           && settled_kind == KIND_SENSE && s3_r.ctx.state == JOB_SENSE)
       || ((s3_r.event_data.kind == EVENT_FLASH || s3_r.event_data.kind == EVENT_TIMEOUT)
           && settled_kind == KIND_TRANSFER && s3_r.ctx.state == JOB_TRANSFER));
+  a_settle_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && (s3_r.event_data.kind == EVENT_FLASH || s3_r.event_data.kind == EVENT_TIMEOUT)
+      |-> s3_r.settles_pending);
   a_pass_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_valid_r && w_ctx_r.state != JOB_IDLE |-> w_ctx_r.pass < w_ctx_r.passes

@@ -1094,6 +1094,7 @@ module tb_seq;
     run_pass_bound();
     run_timeouts();
     run_late_response();
+    run_expiry_race();
     run_dead_die();
     run_die_contention();
     run_credits();
@@ -1305,7 +1306,15 @@ module tb_seq;
     job_plan.pass[0].replica[1] = replica_with(BEH_BLOCKED, 0, 0);
     submit(job_plan);
     wait_idle(20000);
-    if (cycle > issue + 5 * TIMEOUT) fail("blocked pass ran too late to prove the block");
+    if (cycle > issue + 4 * TIMEOUT) fail("blocked pass ran too late to prove the block");
+    // the die stays blocked up to five timeouts after the issue of the expired sense
+    while (cycle < issue + 4 * TIMEOUT + TIMEOUT * 3 / 4) @(negedge clk);
+    job_plan = base_plan(5, 8 * 1 + 5, die_x);
+    job_plan.pass[0].replica[1] = replica_with(BEH_BLOCKED, 0, 0);
+    submit(job_plan);
+    while (cycle < issue + 5 * TIMEOUT - 20) @(negedge clk);
+    csr_expect(BLOCKED_DIES, 1, "BLOCKED_DIES just before five timeouts");
+    wait_idle(20000);
     while (cycle < issue + 5 * TIMEOUT + TIMEOUT / 4 + EXPIRY_SLACK) @(negedge clk);
     csr_expect(BLOCKED_DIES, 0, "BLOCKED_DIES after the block ends");
     job_plan = base_plan(6, die_x, 8 * 7 + 5);
@@ -1360,6 +1369,31 @@ module tb_seq;
     wait_idle(20000);
     sense_delay_max = 300;
     csr_expect(LATE_RESPONSES, 32'(expected_late), "LATE_RESPONSES");
+  endtask
+
+  // late responses that arrive while a burst of expiries is being served
+  task automatic run_expiry_race();
+    job_plan_t job_plan;
+    logic [31:0] blocked;
+    int first;
+    first = withheld_id.size();
+    for (int j = 0; j < 16; j++) begin
+      job_plan = base_plan(j, 8 * j + 6, 8 * ((j + 8) % 16) + 7);
+      job_plan.pass[0].replica[0] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
+      job_plan.pass[0].replica[1] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
+      submit(job_plan);
+    end
+    do csr_read(BLOCKED_DIES, blocked); while (blocked == 0);
+    // the dies that expired first are those of the requests issued first
+    for (int i = 0; i < int'(blocked); i++) begin
+      responses.push_back('{due: cycle, id: withheld_id[first + i], status: 2'd0});
+    end
+    expected_late += int'(blocked);
+    $display("tb_seq: %0d requests expired together", blocked);
+    wait_idle(40000);
+    csr_expect(LATE_RESPONSES, 32'(expected_late), "LATE_RESPONSES after the expiry race");
+    csr_expect(TIMEOUTS, 32'(expected_timeouts), "TIMEOUTS after the expiry race");
+    wait_cycles(6 * TIMEOUT);
   endtask
 
   // one dead die under load delays only the passes that use it
