@@ -49,45 +49,51 @@ module ks_dispatcher
   } copy_task_t;
 
   // ready queue
-  logic                             queue_valid;
-  logic                             queue_pop;
-  decode_job_t                      queue_head;
+  logic                                      queue_valid;
+  logic                                      queue_pop;
+  decode_job_t                               queue_head;
 
   // core buffers
-  buffer_state_e                    state             [NUM_CORES] [2];
-  logic                             loaded            [NUM_CORES] [2];
-  logic          [   NUM_CORES-1:0] free_cores;
-  logic          [   NUM_CORES-1:0] idle_cores;
-  logic          [   NUM_CORES-1:0] grant;
-  logic          [CORE_INDEX_W-1:0] grant_index;
-  logic                             grant_valid;
-  core_t                            assign_core;
-  logic                             assign_buffer;
-  logic                             assign_fire;
-  code_params_t                     assign_params;
-  logic                             start_buffer      [NUM_CORES];
-  logic                             start_fire        [NUM_CORES];
+  buffer_state_e                             state                    [NUM_CORES] [2];
+  logic                                      loaded                   [NUM_CORES] [2];
+  logic          [            NUM_CORES-1:0] free_cores;
+  logic          [            NUM_CORES-1:0] idle_cores;
+  logic          [            NUM_CORES-1:0] grant;
+  logic          [         CORE_INDEX_W-1:0] grant_index;
+  logic                                      grant_valid;
+  core_t                                     assign_core;
+  logic                                      assign_buffer;
+  logic                                      assign_fire;
+  code_params_t                              assign_params;
+  logic                                      start_buffer             [NUM_CORES];
+  logic                                      start_fire               [NUM_CORES];
 
   // load command
-  logic                             load_valid_r;
-  load_cmd_t                        load_r;
+  logic                                      load_valid_r;
+  load_cmd_t                                 load_r;
 
   // schedule copy
-  logic                             task_push_ready;
-  logic                             task_valid;
-  logic                             task_pop;
-  copy_task_t                       task_head;
-  copy_task_t                       task_r;
-  logic                             copy_active_r;
-  logic          [        CIRC_W:0] issue_index_r;
-  logic          [        CIRC_W:0] return_index_r;
-  logic                             issuing;
-  logic                             last_return;
-  logic                             sched_wr_valid_r;
-  core_t                            sched_wr_core_r;
-  logic                             sched_wr_buffer_r;
-  logic          [      CIRC_W-1:0] sched_wr_addr_r;
-  sched_entry_t                     sched_wr_entry_r;
+  logic                                      task_push_ready;
+  logic                                      task_valid;
+  logic                                      task_pop;
+  copy_task_t                                task_head;
+  copy_task_t                                task_r;
+  logic                                      copy_active_r;
+  logic          [                 CIRC_W:0] issue_index_r;
+  logic          [                 CIRC_W:0] return_index_r;
+  logic                                      issuing;
+  logic                                      last_return;
+  logic                                      sched_wr_valid_r;
+  core_t                                     sched_wr_core_r;
+  logic                                      sched_wr_buffer_r;
+  logic          [               CIRC_W-1:0] sched_wr_addr_r;
+  sched_entry_t                              sched_wr_entry_r;
+
+
+
+  logic          [$clog2(NUM_SLOTS + 1)-1:0] ready_queue_count_unused;
+  logic                                      ready_queue_full_unused;
+  logic                                      ready_queue_empty_unused;
 
   ks_fifo #(
       .WIDTH($bits(decode_job_t)),
@@ -101,9 +107,9 @@ module ks_dispatcher
       .o_pop_valid (queue_valid),
       .i_pop_ready (queue_pop),
       .o_pop_data  (queue_head),
-      .o_count     (),
-      .o_full      (),
-      .o_empty     ()
+      .o_count     (ready_queue_count_unused),
+      .o_full      (ready_queue_full_unused),
+      .o_empty     (ready_queue_empty_unused)
   );
 
   // assignment, idle cores first
@@ -243,6 +249,12 @@ module ks_dispatcher
   assign o_load = load_r;
 
   // schedule copy, one entry a cycle alongside the load
+
+
+  logic [$clog2(TASKS + 1)-1:0] copy_tasks_count_unused;
+  logic copy_tasks_full_unused;
+  logic copy_tasks_empty_unused;
+
   ks_fifo #(
       .WIDTH($bits(copy_task_t)),
       .DEPTH(TASKS)
@@ -257,9 +269,9 @@ module ks_dispatcher
       .o_pop_valid(task_valid),
       .i_pop_ready(task_pop),
       .o_pop_data(task_head),
-      .o_count(),
-      .o_full(),
-      .o_empty()
+      .o_count(copy_tasks_count_unused),
+      .o_full(copy_tasks_full_unused),
+      .o_empty(copy_tasks_empty_unused)
   );
 
   assign task_pop = task_valid && !copy_active_r;

@@ -121,6 +121,12 @@ module ks_wb_dma
   assign o_busy = addr_active_r;
 
   // data beats, sent in address order
+
+
+  logic [$clog2(BURST_DEPTH + 1)-1:0] bursts_count_unused;
+  logic bursts_full_unused;
+  logic bursts_empty_unused;
+
   ks_fifo #(
       .WIDTH($bits(burst_t)),
       .DEPTH(BURST_DEPTH)
@@ -133,10 +139,15 @@ module ks_wb_dma
       .o_pop_valid (burst_valid),
       .i_pop_ready (burst_pop),
       .o_pop_data  (burst_head),
-      .o_count     (),
-      .o_full      (),
-      .o_empty     ()
+      .o_count     (bursts_count_unused),
+      .o_full      (bursts_full_unused),
+      .o_empty     (bursts_empty_unused)
   );
+
+
+
+  logic beats_full_unused;
+  logic beats_empty_unused;
 
   ks_fifo #(
       .WIDTH(BEAT_W),
@@ -151,8 +162,8 @@ module ks_wb_dma
       .i_pop_ready (beat_pop),
       .o_pop_data  (beat_head),
       .o_count     (o_beat_count),
-      .o_full      (),
-      .o_empty     ()
+      .o_full      (beats_full_unused),
+      .o_empty     (beats_empty_unused)
   );
 
   assign data_last = beat_index_r == burst_head.beats - 1'b1;
@@ -171,6 +182,12 @@ module ks_wb_dma
   end
 
   // one response a burst, in order; the last burst of a job ends it
+
+
+  logic [$clog2(RESPONSE_DEPTH + 1)-1:0] records_count_unused;
+  logic records_full_unused;
+  logic records_empty_unused;
+
   ks_fifo #(
       .WIDTH(1),
       .DEPTH(RESPONSE_DEPTH)
@@ -183,9 +200,9 @@ module ks_wb_dma
       .o_pop_valid (record_valid),
       .i_pop_ready (response_fire),
       .o_pop_data  (record_last),
-      .o_count     (),
-      .o_full      (),
-      .o_empty     ()
+      .o_count     (records_count_unused),
+      .o_full      (records_full_unused),
+      .o_empty     (records_empty_unused)
   );
 
   assign o_wr_resp_ready = i_rst_n;

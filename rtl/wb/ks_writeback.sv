@@ -130,6 +130,7 @@ module ks_writeback
   logic                           record_valid;
   logic                           record_pop;
   job_record_t                    record_head;
+  logic                           outcome_push_ready;
   logic                           outcome_valid;
   logic                           outcome_error;
 
@@ -156,6 +157,12 @@ module ks_writeback
     for (int c = 0; c < NUM_CORES; c++) o_done_ready[c] = done_grant[c] && done_push_ready;
   end
 
+
+
+  logic [$clog2(2 * NUM_CORES + 1)-1:0] finished_count_unused;
+  logic finished_full_unused;
+  logic finished_empty_unused;
+
   ks_fifo #(
       .WIDTH($bits(finished_t)),
       .DEPTH(2 * NUM_CORES)
@@ -168,9 +175,9 @@ module ks_writeback
       .o_pop_valid (finished_valid),
       .i_pop_ready (finished_pop),
       .o_pop_data  (finished_head),
-      .o_count     (),
-      .o_full      (),
-      .o_empty     ()
+      .o_count     (finished_count_unused),
+      .o_full      (finished_full_unused),
+      .o_empty     (finished_empty_unused)
   );
 
   // read engine: a CRC pass over the information columns, then a data pass if it converged
@@ -367,6 +374,12 @@ module ks_writeback
           dma: converged_r && crc_match
       };
 
+
+
+  logic [$clog2(JOB_DEPTH + 1)-1:0] records_count_unused;
+  logic records_full_unused;
+  logic records_empty_unused;
+
   ks_fifo #(
       .WIDTH($bits(job_record_t)),
       .DEPTH(JOB_DEPTH)
@@ -379,10 +392,16 @@ module ks_writeback
       .o_pop_valid (record_valid),
       .i_pop_ready (record_pop),
       .o_pop_data  (record_head),
-      .o_count     (),
-      .o_full      (),
-      .o_empty     ()
+      .o_count     (records_count_unused),
+      .o_full      (records_full_unused),
+      .o_empty     (records_empty_unused)
   );
+
+
+
+  logic [$clog2(JOB_DEPTH + 1)-1:0] outcomes_count_unused;
+  logic outcomes_full_unused;
+  logic outcomes_empty_unused;
 
   ks_fifo #(
       .WIDTH(1),
@@ -391,14 +410,14 @@ module ks_writeback
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(dma_done_valid),
-      .o_push_ready(),
+      .o_push_ready(outcome_push_ready),
       .i_push_data (dma_done_error),
       .o_pop_valid (outcome_valid),
       .i_pop_ready (record_pop && record_head.dma),
       .o_pop_data  (outcome_error),
-      .o_count     (),
-      .o_full      (),
-      .o_empty     ()
+      .o_count     (outcomes_count_unused),
+      .o_full      (outcomes_full_unused),
+      .o_empty     (outcomes_empty_unused)
   );
 
   assign o_result_valid = record_valid && (!record_head.dma || outcome_valid) && i_rst_n;
@@ -414,6 +433,8 @@ module ks_writeback
 `ifndef SYNTHESIS
   a_done_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_any |-> done_push_ready);
+  a_outcome_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dma_done_valid |-> outcome_push_ready);
   a_record_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_push |-> record_push_ready);
   a_columns :
