@@ -143,8 +143,8 @@ module ks_code_check
   assign sched_check = sched_pipe_r[1];
   assign check_last  = last_pipe_r[1];
   assign check_lane  = lane_pipe_r[1];
-  assign view_entry  = i_view_word[check_lane*VIEW_ENTRY_W+:VIEW_ENTRY_W];
-  assign sched_entry = i_sched_word[check_lane*SCHED_ENTRY_W+:SCHED_ENTRY_W];
+  assign view_entry  = view_lane(i_view_word, check_lane);
+  assign sched_entry = sched_lane(i_sched_word, check_lane);
 
   always_ff @(posedge i_clk) begin
     if (walk_r == WALK_IDLE) begin

@@ -39,4 +39,25 @@ package ks_code_pkg;
     return LANE_W'(index - base);
   endfunction
 
+  // entry of a RAM word; lane 3 never occurs and reads as lane 2
+  function automatic column_entry_t view_lane(input logic [VIEW_WORD_W-1:0] word,
+                                              input logic [LANE_W-1:0] lane);
+    case (lane)
+      2'd0: return word[0+:VIEW_ENTRY_W];
+      2'd1: return word[VIEW_ENTRY_W+:VIEW_ENTRY_W];
+      default: return word[2*VIEW_ENTRY_W+:VIEW_ENTRY_W];
+    endcase
+  endfunction
+
+  function automatic sched_entry_t sched_lane(input logic [SCHED_WORD_W-1:0] word,
+                                              input logic [LANE_W-1:0] lane);
+    logic pad_unused;
+    pad_unused = ^word[SCHED_WORD_W-1:ENTRIES_PER_WORD*SCHED_ENTRY_W];
+    case (lane)
+      2'd0: return word[0+:SCHED_ENTRY_W];
+      2'd1: return word[SCHED_ENTRY_W+:SCHED_ENTRY_W];
+      default: return word[2*SCHED_ENTRY_W+:SCHED_ENTRY_W];
+    endcase
+  endfunction
+
 endpackage

@@ -146,14 +146,31 @@ module ks_code_table
   assign op_lane = entry_lane(CIRC_W'(image_index));
 
   always_comb begin
+    column_entry_t view_entry;
+    sched_entry_t  sched_entry;
+    view_entry = '{last: op_value_r[15], row: op_value_r[11:8], shift: op_value_r[7:0]};
+    sched_entry = '{
+        last: op_value_r[23],
+        row: op_value_r[19:16],
+        column: op_value_r[15:8],
+        shift: op_value_r[7:0]
+    };
     merged_view = maint_view_data;
-    merged_view[op_lane*VIEW_ENTRY_W+:VIEW_ENTRY_W] = VIEW_ENTRY_W'({
-      op_value_r[15], op_value_r[11:8], op_value_r[7:0]
-    });
     merged_sched = maint_sched_data;
-    merged_sched[op_lane*SCHED_ENTRY_W+:SCHED_ENTRY_W] = SCHED_ENTRY_W'({
-      op_value_r[23], op_value_r[19:16], op_value_r[15:8], op_value_r[7:0]
-    });
+    case (op_lane)
+      2'd0: begin
+        merged_view[0+:VIEW_ENTRY_W]   = view_entry;
+        merged_sched[0+:SCHED_ENTRY_W] = sched_entry;
+      end
+      2'd1: begin
+        merged_view[VIEW_ENTRY_W+:VIEW_ENTRY_W] = view_entry;
+        merged_sched[SCHED_ENTRY_W+:SCHED_ENTRY_W] = sched_entry;
+      end
+      default: begin
+        merged_view[2*VIEW_ENTRY_W+:VIEW_ENTRY_W] = view_entry;
+        merged_sched[2*SCHED_ENTRY_W+:SCHED_ENTRY_W] = sched_entry;
+      end
+    endcase
   end
 
   always_comb begin
@@ -223,10 +240,10 @@ module ks_code_table
         else begin
           respond = 1'b1;
           if (op_view_r) begin
-            respond_data = CSR_DATA_W'(maint_view_data[op_lane*VIEW_ENTRY_W+:VIEW_ENTRY_W]);
+            respond_data = CSR_DATA_W'(view_lane(maint_view_data, op_lane));
             respond_data = {16'h0000, respond_data[12], 3'b000, respond_data[11:0]};
           end else begin
-            respond_data = CSR_DATA_W'(maint_sched_data[op_lane*SCHED_ENTRY_W+:SCHED_ENTRY_W]);
+            respond_data = CSR_DATA_W'(sched_lane(maint_sched_data, op_lane));
             respond_data = {8'h00, respond_data[20], 3'b000, respond_data[19:0]};
           end
         end
@@ -485,7 +502,7 @@ module ks_code_table
     );
 
     assign o_cv_valid[p] = valid2_r;
-    assign o_cv_entry[p] = data[lane2_r*VIEW_ENTRY_W+:VIEW_ENTRY_W];
+    assign o_cv_entry[p] = view_lane(data, lane2_r);
   end
 
   // schedule copy of the dispatcher
@@ -535,7 +552,7 @@ module ks_code_table
   );
 
   assign o_sch_valid = sch_valid2_r;
-  assign o_sch_entry = sch_data[sch_lane2_r*SCHED_ENTRY_W+:SCHED_ENTRY_W];
+  assign o_sch_entry = sched_lane(sch_data, sch_lane2_r);
 
 `ifndef SYNTHESIS
   a_one_ack :
