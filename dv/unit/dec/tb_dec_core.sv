@@ -1,0 +1,577 @@
+module tb_dec_core;
+  import ks_pkg::*;
+
+  // reference model
+  import "DPI-C" function int ks_code_load_default(input int slot);
+  import "DPI-C" function int ks_code_make_test(
+    input int slot,
+    input int kind,
+    input int seed
+  );
+  import "DPI-C" function int ks_code_param(
+    input int slot,
+    input int which
+  );
+  import "DPI-C" function int ks_code_clear(input int slot);
+  import "DPI-C" function int ks_code_image_set(
+    input int slot,
+    input int address,
+    input int unsigned value
+  );
+  import "DPI-C" function int ks_code_commit(input int slot);
+  import "DPI-C" function int unsigned ks_code_image_word(
+    input int slot,
+    input int address
+  );
+  import "DPI-C" function int ks_frame_new(
+    input int code_slot,
+    input int channel_kind,
+    input int snr_mdb,
+    input int unsigned seed
+  );
+  import "DPI-C" function int ks_frame_new_data(
+    input int code_slot,
+    input int unsigned seed
+  );
+  import "DPI-C" function int ks_frame_set_llr(
+    input int handle,
+    input int bit_index,
+    input int value
+  );
+  import "DPI-C" function int ks_frame_merge(
+    input int handle,
+    input int class_a,
+    input int weight_a,
+    input int class_b,
+    input int weight_b
+  );
+  import "DPI-C" function int ks_frame_llr(
+    input int handle,
+    input int bit_index
+  );
+  import "DPI-C" function int ks_frame_free(input int handle);
+  import "DPI-C" function int ks_decode(
+    input int code_slot,
+    input int handle,
+    input int budget
+  );
+  import "DPI-C" function int ks_dec_layers(input int handle);
+  import "DPI-C" function int ks_dec_iterations(input int handle);
+  import "DPI-C" function int unsigned ks_dec_word(
+    input int handle,
+    input int word_index
+  );
+
+  localparam int KS_IMG_PARAM = 'h000;
+  localparam int KS_IMG_COUNT = 'h001;
+  localparam int KS_IMG_COLUMN_VIEW = 'h400;
+  localparam int KS_IMG_SCHEDULE = 'h800;
+  localparam int KS_P_Z = 1;
+  localparam int KS_P_MB = 2;
+  localparam int KS_P_NB = 3;
+  localparam int KS_P_E = 4;
+  localparam int KS_TEST_SMALL = 0;
+  localparam int KS_TEST_TRIPLE_LAYER = 1;
+  localparam int KS_TEST_MB2 = 2;
+  localparam int KS_TEST_MIXED_DEGREE = 3;
+  localparam int KS_TEST_COL_DEGREE16 = 4;
+  localparam int KS_TEST_RANDOM = 5;
+  localparam int KS_TEST_Z256 = 'h100;
+  localparam int KS_CH_AWGN = 0;
+
+  localparam string NAME = "tb_dec_core";
+  localparam int SLOT_DEFAULT = 0;
+  localparam int SLOT_TEST = 1;
+  localparam int WEIGHT_FULL = 3;
+  localparam int CYCLE_TARGET = 5200;
+  localparam int CYCLE_FRAMES = 4;
+`ifdef VERILATOR
+  localparam int FRAMES_PER_CASE = 6;
+`else
+  localparam int FRAMES_PER_CASE = 4;
+`endif
+
+  typedef struct {
+    int slot;
+    int handle;
+    int budget;
+    int z;
+    int mb;
+    int nb;
+    int count;
+    int converged;
+    int iterations;
+    int layers;
+  } frame_t;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #1 i_clk = !i_clk;
+
+  // dut
+  logic                                  load_valid;
+  logic                                  load_buffer;
+  column_t                               load_column;
+  logic          [ LANES-1:0][LLR_W-1:0] load_llr;
+  logic                                  sched_valid;
+  logic                                  sched_buffer;
+  logic          [CIRC_W-1:0]            sched_addr;
+  sched_entry_t                          sched_entry;
+  logic                                  start_valid;
+  logic                                  start_ready;
+  decode_start_t                         start;
+  logic                                  done_valid;
+  logic                                  done_ready;
+  decode_done_t                          done;
+  logic                                  unload_valid;
+  logic                                  unload_buffer;
+  column_t                               unload_column;
+  logic                                  unload_data_valid;
+  logic          [ LANES-1:0]            unload_data;
+  logic                                  release_valid;
+  logic                                  release_buffer;
+
+  ks_dec_core dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_load_valid    (load_valid),
+      .i_load_buffer   (load_buffer),
+      .i_load_column   (load_column),
+      .i_load_llr      (load_llr),
+      .i_sched_valid   (sched_valid),
+      .i_sched_buffer  (sched_buffer),
+      .i_sched_addr    (sched_addr),
+      .i_sched_entry   (sched_entry),
+      .i_start_valid   (start_valid),
+      .o_start_ready   (start_ready),
+      .i_start         (start),
+      .o_done_valid    (done_valid),
+      .i_done_ready    (done_ready),
+      .o_done          (done),
+      .i_unload_valid  (unload_valid),
+      .i_unload_buffer (unload_buffer),
+      .i_unload_column (unload_column),
+      .o_unload_valid  (unload_data_valid),
+      .o_unload_data   (unload_data),
+      .i_release_valid (release_valid),
+      .i_release_buffer(release_buffer)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+  longint watchdog_limit = 0;
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+      $fatal(1, "%s: watchdog expired at cycle %0d", NAME, cycle);
+    end
+  end
+
+  // frames of the running case, in start order
+  frame_t jobs        [$];
+  frame_t buffer_frame[2];
+  bit     buffer_busy [2];
+  int     frames_done;
+  longint start_cycle [$];
+  longint done_cycle  [$];
+
+  function automatic void check(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $error("%s: %s", NAME, what);
+    end
+  endfunction
+
+  function automatic frame_t new_frame(int slot, int unsigned seed, int snr_mdb, int budget);
+    int handle;
+    handle = ks_frame_new(slot, KS_CH_AWGN, snr_mdb, seed);
+    void'(ks_frame_merge(handle, 0, WEIGHT_FULL, 0, WEIGHT_FULL));
+    return decode_frame(slot, handle, budget);
+  endfunction
+
+  function automatic frame_t decode_frame(int slot, int handle, int budget);
+    frame_t frame;
+    frame.slot = slot;
+    frame.z = ks_code_param(slot, KS_P_Z);
+    frame.mb = ks_code_param(slot, KS_P_MB);
+    frame.nb = ks_code_param(slot, KS_P_NB);
+    frame.count = ks_code_param(slot, KS_P_E);
+    frame.budget = budget;
+    frame.handle = handle;
+    frame.converged = ks_decode(slot, handle, budget);
+    frame.layers = ks_dec_layers(handle);
+    frame.iterations = ks_dec_iterations(handle);
+    return frame;
+  endfunction
+
+  // channel LLRs of the all-zero codeword with some bits flipped, for codes without an encoder
+  function automatic frame_t zero_word_frame(int slot, int unsigned seed, int budget);
+    int handle;
+    handle = ks_frame_new_data(slot, seed);
+    for (int n = 0; n < ks_code_param(slot, KS_P_NB) * ks_code_param(slot, KS_P_Z); n++) begin
+      void'(ks_frame_set_llr(
+            handle, n, $urandom_range(99) < 10 ? -$urandom_range(30, 1) : $urandom_range(40, 1)));
+    end
+    return decode_frame(slot, handle, budget);
+  endfunction
+
+  // Layers of 64 and of 4 columns alternate, and no short layer shares a column with the long
+  // layer before it, so only the write-phase hand-off rule keeps the short layer back.
+  task automatic long_short_code(input int slot);
+    localparam int MB = 4;
+    localparam int NB = 72;
+    int shift [MB][NB];
+    int entry;
+    for (int r = 0; r < MB; r++) begin
+      for (int c = 0; c < NB; c++) begin
+        bit used;
+        used = (r % 2 == 0) ? c < 64 : (c >= 64 + 4 * (r / 2) && c < 68 + 4 * (r / 2));
+        shift[r][c] = used ? $urandom_range(127) : -1;
+      end
+    end
+    void'(ks_code_clear(slot));
+    void'(ks_code_image_set(slot, KS_IMG_PARAM, (MB << 8) | (NB << 16)));
+    entry = 0;
+    for (int c = 0; c < NB; c++) begin
+      int last_row;
+      for (int r = 0; r < MB; r++) if (shift[r][c] >= 0) last_row = r;
+      for (int r = 0; r < MB; r++) begin
+        if (shift[r][c] >= 0) begin
+          void'(ks_code_image_set(
+              slot, KS_IMG_COLUMN_VIEW + entry, shift[r][c] | (r << 8) | ((r == last_row) << 15)
+          ));
+          entry++;
+        end
+      end
+    end
+    void'(ks_code_image_set(slot, KS_IMG_COUNT, entry));
+    entry = 0;
+    for (int r = 0; r < MB; r++) begin
+      int last_column;
+      for (int c = 0; c < NB; c++) if (shift[r][c] >= 0) last_column = c;
+      for (int c = 0; c < NB; c++) begin
+        if (shift[r][c] >= 0) begin
+          void'(ks_code_image_set(
+              slot,
+              KS_IMG_SCHEDULE + entry,
+              shift[r][c] | (c << 8) | (r << 16) | ((c == last_column) << 23)
+          ));
+          entry++;
+        end
+      end
+    end
+    check(ks_code_commit(slot) == 0, "model refused the code of long and short layers");
+  endtask
+
+  // dispatcher side: schedule copy, columns, start
+  task automatic fill_buffer(input bit buffer, input frame_t frame);
+    for (int i = 0; i < frame.count; i++) begin
+      int unsigned word;
+      word = ks_code_image_word(frame.slot, KS_IMG_SCHEDULE + i);
+      sched_valid <= 1'b1;
+      sched_buffer <= buffer;
+      sched_addr <= CIRC_W'(i);
+      sched_entry <= '{
+          last: word[23],
+          row: row_t'(word[19:16]),
+          column: column_t'(word[15:8]),
+          shift: shift_t'(word[7:0])
+      };
+      @(posedge i_clk);
+    end
+    sched_valid <= 1'b0;
+    for (int c = 0; c < frame.nb; c++) begin
+      logic [LANES-1:0][LLR_W-1:0] llr;
+      for (int k = 0; k < LANES; k++) begin
+        llr[k] = k < frame.z ? LLR_W'(ks_frame_llr(frame.handle, c * frame.z + k)) : '0;
+      end
+      load_valid <= 1'b1;
+      load_buffer <= buffer;
+      load_column <= column_t'(c);
+      load_llr <= llr;
+      @(posedge i_clk);
+    end
+    load_valid <= 1'b0;
+  endtask
+
+  task automatic start_buffer(input bit buffer, input frame_t frame);
+    start_valid <= 1'b1;
+    start.buffer <= buffer;
+    start.budget <= iter_t'(frame.budget);
+    start.params <= '{
+        valid: 1'b1,
+        z256: frame.z == 256,
+        mb: (ROW_W + 1)'(frame.mb),
+        nb: COL_W'(frame.nb),
+        circulants: (CIRC_W + 1)'(frame.count)
+    };
+    do @(posedge i_clk); while (!start_ready);
+    start_valid <= 1'b0;
+    start_cycle.push_back(cycle);
+  endtask
+
+  task automatic dispatch();
+    while (jobs.size() != 0) begin
+      frame_t frame;
+      bit     buffer;
+      while (buffer_busy[0] && buffer_busy[1]) @(posedge i_clk);
+      buffer = buffer_busy[0];
+      frame = jobs.pop_front();
+      buffer_busy[buffer] = 1'b1;
+      buffer_frame[buffer] = frame;
+      fill_buffer(buffer, frame);
+      start_buffer(buffer, frame);
+    end
+  endtask
+
+  // writeback side: done, unload and compare, release
+  typedef struct {
+    frame_t frame;
+    int     column;
+  } unload_t;
+
+  unload_t expected_unloads[$];
+
+  always @(posedge i_clk) begin
+    if (unload_data_valid) begin
+      if (expected_unloads.size() == 0) begin
+        check(0, "unload data without a request");
+      end else begin
+        unload_t expect_item;
+        int      mismatches;
+        expect_item = expected_unloads.pop_front();
+        mismatches  = 0;
+        for (int k = 0; k < LANES; k++) begin
+          logic bit_expected;
+          if (k < expect_item.frame.z) begin
+            int n;
+            int unsigned word;
+            n = expect_item.column * expect_item.frame.z + k;
+            word = ks_dec_word(expect_item.frame.handle, n / 32);
+            bit_expected = word[n%32];
+          end else begin
+            bit_expected = 1'b0;
+          end
+          if (unload_data[k] !== bit_expected) mismatches++;
+        end
+        check(mismatches == 0, $sformatf(
+              "frame %0d column %0d: %0d decoded bits differ",
+              expect_item.frame.handle,
+              expect_item.column,
+              mismatches
+              ));
+      end
+    end
+  end
+
+  task automatic writeback(input int frames);
+    for (int f = 0; f < frames; f++) begin
+      frame_t frame;
+      bit     buffer;
+      done_ready <= 1'b0;
+      repeat ($urandom_range(3)) @(posedge i_clk);
+      done_ready <= 1'b1;
+      do @(posedge i_clk); while (!done_valid);
+      done_ready <= 1'b0;
+      done_cycle.push_back(cycle);
+      buffer = done.buffer;
+      frame  = buffer_frame[buffer];
+      check(buffer_busy[buffer], "done for a buffer that was not started");
+      check(done.converged == frame.converged[0], $sformatf(
+            "frame %0d converged %0d, model %0d", frame.handle, done.converged, frame.converged));
+      check(int'(done.iterations) == frame.iterations, $sformatf(
+            "frame %0d took %0d iterations, model %0d",
+            frame.handle,
+            done.iterations,
+            frame.iterations
+            ));
+      for (int c = 0; c < frame.nb; c++) begin
+        unload_valid  <= 1'b1;
+        unload_buffer <= buffer;
+        unload_column <= column_t'(c);
+        expected_unloads.push_back('{frame: frame, column: c});
+        @(posedge i_clk);
+      end
+      unload_valid <= 1'b0;
+      while (expected_unloads.size() != 0) @(posedge i_clk);
+      release_valid  <= 1'b1;
+      release_buffer <= buffer;
+      @(posedge i_clk);
+      release_valid <= 1'b0;
+      buffer_busy[buffer] = 1'b0;
+      void'(ks_frame_free(frame.handle));
+      frames_done++;
+    end
+  endtask
+
+  task automatic run_case(input string label, input longint limit);
+    int frames;
+    frames = jobs.size();
+    frames_done = 0;
+    start_cycle.delete();
+    done_cycle.delete();
+    watchdog_limit = cycle + limit;
+    fork
+      dispatch();
+      writeback(frames);
+    join
+    watchdog_limit = 0;
+    $display("%s: %s, %0d frames in %0d cycles", NAME, label, frames,
+             done_cycle[$] - start_cycle[0]);
+  endtask
+
+  task automatic random_frames(input int slot, input int frames, input int snr_low,
+                               input int snr_high, input int budget_low, input int budget_high);
+    for (int i = 0; i < frames; i++) begin
+      jobs.push_back(new_frame(
+                     slot,
+                     $urandom(),
+                     $urandom_range(
+                         snr_high, snr_low
+                     ),
+                     $urandom_range(
+                         budget_high, budget_low)
+                     ));
+    end
+  endtask
+
+  task automatic test_code(input string label, input int kind, input int seed);
+    check(ks_code_make_test(SLOT_TEST, kind, seed) == 0, {label, ": model refused the code"});
+    random_frames(SLOT_TEST, FRAMES_PER_CASE, 4000, 8000, 2, 12);
+    run_case(label, 400000);
+  endtask
+
+  // A frame that converges in mid-iteration, with the next frame of the same code already
+  // started in the other buffer.
+  task automatic test_stop_then_loaded();
+    frame_t first;
+    int unsigned seed;
+    seed = 1000;
+    do begin
+      first = new_frame(SLOT_DEFAULT, seed, 4500, 20);
+      if (!(first.converged != 0 && first.layers % first.mb != 0))
+        void'(ks_frame_free(first.handle));
+      seed++;
+    end while (!(first.converged != 0 && first.layers % first.mb != 0));
+    jobs.push_back(first);
+    jobs.push_back(new_frame(SLOT_DEFAULT, seed, 4500, 20));
+    run_case("stop in mid-iteration, then a loaded frame", 400000);
+    check(start_cycle[1] < done_cycle[0], "second frame was not started before the first stopped");
+  endtask
+
+  // reset in the middle of a decode, with the other buffer being filled, then traffic from the
+  // first cycle after reset
+  task automatic test_reset();
+    jobs.push_back(new_frame(SLOT_DEFAULT, 3000, 2000, 20));
+    jobs.push_back(new_frame(SLOT_DEFAULT, 3001, 2000, 20));
+    frames_done = 0;
+    watchdog_limit = cycle + 100000;
+    fork
+      begin
+        fork
+          dispatch();
+          writeback(2);
+        join
+      end
+      repeat (1500) @(posedge i_clk);
+    join_any
+    disable fork;
+    check(frames_done == 0, "reset came after the first decode had ended");
+
+    i_rst_n <= 1'b0;
+    load_valid <= 1'b0;
+    sched_valid <= 1'b0;
+    start_valid <= 1'b0;
+    done_ready <= 1'b1;
+    unload_valid <= 1'b0;
+    release_valid <= 1'b0;
+    repeat (3) begin
+      @(posedge i_clk);
+      check(!start_ready && !done_valid && !unload_data_valid, "a port is active in reset");
+    end
+    while (jobs.size() != 0) void'(ks_frame_free(jobs.pop_front().handle));
+    for (int b = 0; b < 2; b++) begin
+      if (buffer_busy[b]) void'(ks_frame_free(buffer_frame[b].handle));
+      buffer_busy[b] = 1'b0;
+    end
+    expected_unloads.delete();
+    i_rst_n <= 1'b1;
+
+    random_frames(SLOT_DEFAULT, 2, 4000, 6000, 2, 20);
+    run_case("after a reset in mid-decode", 400000);
+  endtask
+
+  // back to back decodes of the default code at exactly 8 iterations
+  task automatic measure_cycles(output int per_codeword);
+    int unsigned seed;
+    seed = 2000;
+    while (jobs.size() < CYCLE_FRAMES) begin
+      frame_t frame;
+      frame = new_frame(SLOT_DEFAULT, seed, 2500, 8);
+      if (frame.iterations == 8 && frame.layers == 8 * frame.mb) jobs.push_back(frame);
+      else void'(ks_frame_free(frame.handle));
+      seed++;
+    end
+    run_case("back to back at 8 iterations", 400000);
+    per_codeword = int'((done_cycle[$] - done_cycle[0]) / (CYCLE_FRAMES - 1));
+    $display("%s: cycles per codeword at 8 iterations, default code: %0d (target %0d)", NAME,
+             per_codeword, CYCLE_TARGET);
+  endtask
+
+  initial begin
+    int per_codeword;
+
+    load_valid = 1'b0;
+    sched_valid = 1'b0;
+    start_valid = 1'b0;
+    done_ready = 1'b0;
+    unload_valid = 1'b0;
+    release_valid = 1'b0;
+    load_buffer = 1'b0;
+    load_column = '0;
+    load_llr = '0;
+    sched_buffer = 1'b0;
+    sched_addr = '0;
+    sched_entry = '0;
+    start = '0;
+    unload_buffer = 1'b0;
+    unload_column = '0;
+    release_buffer = 1'b0;
+    buffer_busy[0] = 1'b0;
+    buffer_busy[1] = 1'b0;
+    process::self().srandom(1);
+
+    check(ks_code_load_default(SLOT_DEFAULT) == 0, "model refused the default code");
+
+    repeat (4) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+
+    random_frames(SLOT_DEFAULT, FRAMES_PER_CASE, 3000, 6000, 2, 20);
+    run_case("default code", 800000);
+    test_stop_then_loaded();
+    test_code("z 128", KS_TEST_SMALL, 1);
+    test_code("column in three consecutive layers", KS_TEST_TRIPLE_LAYER, 2);
+    test_code("column in three consecutive layers, z 256", KS_TEST_TRIPLE_LAYER | KS_TEST_Z256, 3);
+    test_code("mb 2", KS_TEST_MB2, 4);
+    test_code("row degrees 4 and 64", KS_TEST_MIXED_DEGREE, 5);
+    test_code("column degree 16", KS_TEST_COL_DEGREE16, 6);
+    for (int seed = 7; seed < 10; seed++) test_code("random code", KS_TEST_RANDOM, seed);
+    long_short_code(SLOT_TEST);
+    for (int i = 0; i < FRAMES_PER_CASE; i++) begin
+      jobs.push_back(zero_word_frame(SLOT_TEST, $urandom(), $urandom_range(12, 2)));
+    end
+    run_case("short layers after long ones", 400000);
+    test_reset();
+    measure_cycles(per_codeword);
+    check(per_codeword <= CYCLE_TARGET, $sformatf(
+          "%0d cycles per codeword, target %0d", per_codeword, CYCLE_TARGET));
+
+    if (errors == 0) $display("PASS %s", NAME);
+    else $display("FAIL %s %0d errors", NAME, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,459 @@
+module ks_dec_core
+  import ks_pkg::*;
+  import ks_dec_pkg::*;
+#(
+    parameter int Q_DEPTH = 80
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_load_valid,
+    input  logic                                  i_load_buffer,
+    input  column_t                               i_load_column,
+    input  logic          [ LANES-1:0][LLR_W-1:0] i_load_llr,
+    input  logic                                  i_sched_valid,
+    input  logic                                  i_sched_buffer,
+    input  logic          [CIRC_W-1:0]            i_sched_addr,
+    input  sched_entry_t                          i_sched_entry,
+    input  logic                                  i_start_valid,
+    output logic                                  o_start_ready,
+    input  decode_start_t                         i_start,
+    output logic                                  o_done_valid,
+    input  logic                                  i_done_ready,
+    output decode_done_t                          o_done,
+    input  logic                                  i_unload_valid,
+    input  logic                                  i_unload_buffer,
+    input  column_t                               i_unload_column,
+    output logic                                  o_unload_valid,
+    output logic          [ LANES-1:0]            o_unload_data,
+    input  logic                                  i_release_valid,
+    input  logic                                  i_release_buffer
+);
+
+  localparam int FIRST_STAGE = 2;
+  localparam int LAST_STAGE = 8;
+
+  logic                     start_queue_r [2];
+  logic          [     1:0] start_count_r;
+  logic                     start_head;
+
+  // buffer states
+  buffer_state_e            state_r       [2];
+  decode_start_t            params_r      [2];
+  logic                     z256_of       [2];
+  logic                     start_accept;
+  logic                     start_ready_r;
+  logic                     begin_decode;
+  logic                     finish;
+  logic                     decoding_r;
+  logic                     flush_r;
+  logic                     start_pulse_r;
+  logic                     current_r;
+  logic                     z256_r;
+  logic          [ ROW_W:0] mb_r;
+  logic          [CIRC_W:0] count_r;
+  iter_t                    budget_r;
+
+  assign o_start_ready = start_ready_r && i_rst_n;
+  assign start_accept  = i_start_valid && o_start_ready;
+
+  for (genvar b = 0; b < 2; b++) begin : g_buffers
+    logic filling;
+    logic started;
+
+    assign filling = (i_load_valid && i_load_buffer == (b != 0))
+        || (i_sched_valid && i_sched_buffer == (b != 0));
+    assign started = start_accept && i_start.buffer == (b != 0);
+    assign z256_of[b] = params_r[b].params.z256;
+
+    always_ff @(posedge i_clk) begin
+      if (started) params_r[b] <= i_start;
+
+      if (!i_rst_n) begin
+        state_r[b] <= BUFFER_FREE;
+      end else begin
+        case (state_r[b])
+          BUFFER_FREE: begin
+            if (started) state_r[b] <= BUFFER_LOADED;
+            else if (filling) state_r[b] <= BUFFER_LOADING;
+          end
+          BUFFER_LOADING: if (started) state_r[b] <= BUFFER_LOADED;
+          BUFFER_LOADED: if (begin_decode && start_head == (b != 0)) state_r[b] <= BUFFER_DECODING;
+          BUFFER_DECODING: if (finish && current_r == (b != 0)) state_r[b] <= BUFFER_DONE;
+          BUFFER_DONE:
+          if (i_release_valid && i_release_buffer == (b != 0)) state_r[b] <= BUFFER_FREE;
+          default: state_r[b] <= BUFFER_FREE;
+        endcase
+      end
+    end
+  end
+
+  // started buffers, decoded in start order
+  assign start_head = start_queue_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_count_r <= '0;
+      start_ready_r <= 1'b0;
+    end else begin
+      start_ready_r <= 1'b1;
+      if (begin_decode) begin
+        start_queue_r[0] <= start_queue_r[1];
+        if (start_accept) start_queue_r[start_count_r[1]] <= i_start.buffer;
+      end else if (start_accept) begin
+        start_queue_r[start_count_r[0]] <= i_start.buffer;
+      end
+      start_count_r <= start_count_r + 2'(start_accept) - 2'(begin_decode);
+    end
+  end
+
+  // one decode at a time, with a one-cycle flush after it
+  assign begin_decode = !decoding_r && !flush_r && start_count_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (begin_decode) begin
+      current_r <= start_head;
+      z256_r <= params_r[start_head].params.z256;
+      mb_r <= params_r[start_head].params.mb;
+      count_r <= params_r[start_head].params.circulants;
+      budget_r <= params_r[start_head].budget;
+    end
+    if (!i_rst_n) begin
+      decoding_r <= 1'b0;
+      flush_r <= 1'b0;
+      start_pulse_r <= 1'b0;
+    end else begin
+      start_pulse_r <= begin_decode;
+      flush_r <= finish;
+      if (begin_decode) decoding_r <= 1'b1;
+      else if (flush_r) decoding_r <= 1'b0;
+    end
+  end
+
+  // schedule copies and issue
+  logic         run;
+  logic         head_valid;
+  sched_entry_t head_entry;
+  edge_addr_t   head_address;
+  logic         head_wrap;
+  degree_t      head_degree;
+  logic         pop_head;
+  logic         commit_valid;
+  column_t      commit_column;
+  shift_t       commit_shift;
+  layer_t       commit_layer;
+  post_vec_t    commit_data;
+  logic         issue_valid;
+  edge_t        issue_edge;
+
+  assign run = decoding_r && !flush_r;
+
+  ks_dec_sched u_sched (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write_valid  (i_sched_valid),
+      .i_write_buffer (i_sched_buffer),
+      .i_write_address(i_sched_addr),
+      .i_write_entry  (i_sched_entry),
+      .i_clear_valid  (i_release_valid),
+      .i_clear_buffer (i_release_buffer),
+      .i_start        (start_pulse_r),
+      .i_buffer       (current_r),
+      .i_count        (count_r),
+      .i_run          (run),
+      .i_pop          (pop_head),
+      .o_head_valid   (head_valid),
+      .o_head_entry   (head_entry),
+      .o_head_address (head_address),
+      .o_head_wrap    (head_wrap),
+      .o_head_degree  (head_degree)
+  );
+
+  ks_dec_issue u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (start_pulse_r),
+      .i_run         (run),
+      .i_flush       (flush_r),
+      .i_budget      (budget_r),
+      .i_head_valid  (head_valid),
+      .i_head_entry  (head_entry),
+      .i_head_address(head_address),
+      .i_head_wrap   (head_wrap),
+      .i_head_degree (head_degree),
+      .o_pop         (pop_head),
+      .i_clear_valid (commit_valid),
+      .i_clear_column(commit_column),
+      .i_clear_layer (commit_layer),
+      .o_edge_valid  (issue_valid),
+      .o_edge        (issue_edge)
+  );
+
+  // read pipeline control
+  logic  stage_valid_r[FIRST_STAGE:LAST_STAGE];
+  edge_t stage_edge_r [FIRST_STAGE:LAST_STAGE];
+
+  always_ff @(posedge i_clk) begin
+    stage_edge_r[FIRST_STAGE] <= issue_edge;
+    for (int s = FIRST_STAGE + 1; s <= LAST_STAGE; s++) stage_edge_r[s] <= stage_edge_r[s-1];
+    if (!i_rst_n || flush_r) begin
+      for (int s = FIRST_STAGE; s <= LAST_STAGE; s++) stage_valid_r[s] <= 1'b0;
+    end else begin
+      stage_valid_r[FIRST_STAGE] <= issue_valid;
+      for (int s = FIRST_STAGE + 1; s <= LAST_STAGE; s++) stage_valid_r[s] <= stage_valid_r[s-1];
+    end
+  end
+
+  // posteriors
+  post_vec_t             read_data;
+  shift_t                read_rotation;
+  logic                  unload_read_valid;
+  logic                  unload_read_buffer;
+  column_t               unload_read_column;
+  logic      [LANES-1:0] unload_hard;
+  shift_t                unload_rotation;
+
+  ks_dec_posterior u_posterior (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_load_valid     (i_load_valid),
+      .i_load_buffer    (i_load_buffer),
+      .i_load_column    (i_load_column),
+      .i_load_llr       (i_load_llr),
+      .i_read_valid     (issue_valid),
+      .i_read_buffer    (current_r),
+      .i_read_column    (issue_edge.column),
+      .o_read_data      (read_data),
+      .o_read_rotation  (read_rotation),
+      .i_commit_valid   (commit_valid),
+      .i_commit_buffer  (current_r),
+      .i_commit_column  (commit_column),
+      .i_commit_shift   (commit_shift),
+      .i_commit_data    (commit_data),
+      .i_unload_valid   (unload_read_valid),
+      .i_unload_buffer  (unload_read_buffer),
+      .i_unload_column  (unload_read_column),
+      .o_unload_hard    (unload_hard),
+      .o_unload_rotation(unload_rotation)
+  );
+
+  // rotation from the stored alignment to this layer's shift
+  shift_t    amount;
+  post_vec_t aligned;
+
+  assign amount = (stage_edge_r[2].shift - read_rotation)
+      & (z256_r ? shift_t'(LANES - 1) : shift_t'(HALF_LANES - 1));
+
+  ks_dec_shifter u_shifter (
+      .i_clk   (i_clk),
+      .i_z256  (z256_r),
+      .i_amount(amount),
+      .i_data  (read_data),
+      .o_data  (aligned)
+  );
+
+  // read phase
+  post_vec_t              push_q;
+  logic       [LANES-1:0] push_hard;
+  logic                   handoff_valid;
+  check_vec_t             handoff_state;
+  logic       [LANES-1:0] handoff_parity;
+
+  ks_dec_read u_read (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (flush_r),
+      .i_read_valid    (stage_valid_r[4]),
+      .i_read_first    (stage_edge_r[4].first),
+      .i_read_address  (stage_edge_r[4].address),
+      .i_read_row      (stage_edge_r[4].row),
+      .i_old_first     (stage_valid_r[5] && stage_edge_r[5].first),
+      .i_old_position  (stage_edge_r[5].position),
+      .i_old_zero      (stage_edge_r[5].iteration == '0),
+      .i_min_valid     (stage_valid_r[7]),
+      .i_min_first     (stage_edge_r[7].first),
+      .i_min_position  (stage_edge_r[7].position),
+      .i_write_valid   (stage_valid_r[8]),
+      .i_write_last    (stage_edge_r[8].last),
+      .i_write_address (stage_edge_r[8].address),
+      .i_write_row     (stage_edge_r[8].row),
+      .i_aligned       (aligned),
+      .o_push_q        (push_q),
+      .o_push_hard     (push_hard),
+      .o_handoff_valid (handoff_valid),
+      .o_handoff_state (handoff_state),
+      .o_handoff_parity(handoff_parity)
+  );
+
+  // q fifo
+  q_entry_t push_entry;
+  q_entry_t pop_entry;
+  logic     fifo_nonempty;
+  logic     pop;
+  logic     lookahead;
+
+  always_comb begin
+    push_entry.q = push_q;
+    push_entry.hard = push_hard;
+    for (int g = 0; g < GROUPS; g++) push_entry.position[g] = stage_edge_r[8].position;
+    push_entry.tag = '{
+        column: stage_edge_r[8].column,
+        shift: stage_edge_r[8].shift,
+        last: stage_edge_r[8].last,
+        layer: stage_edge_r[8].layer,
+        iteration: stage_edge_r[8].iteration,
+        final_layer: stage_edge_r[8].final_layer
+    };
+  end
+
+  ks_dec_qfifo #(
+      .DEPTH(Q_DEPTH)
+  ) u_qfifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (flush_r),
+      .i_push      (stage_valid_r[8]),
+      .i_push_entry(push_entry),
+      .i_pop       (pop),
+      .o_nonempty  (fifo_nonempty),
+      .o_pop_entry (pop_entry)
+  );
+
+  assign lookahead = (stage_valid_r[6] && stage_edge_r[6].last)
+      || (stage_valid_r[7] && stage_edge_r[7].last) || (stage_valid_r[8] && stage_edge_r[8].last);
+
+  // write phase and stop verdict
+  logic  finish_converged;
+  iter_t finish_iterations;
+
+  ks_dec_write u_write (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (flush_r),
+      .i_z256             (z256_r),
+      .i_mb               (mb_r),
+      .i_lookahead        (lookahead),
+      .i_handoff_valid    (handoff_valid),
+      .i_handoff_degree   (degree_t'(stage_edge_r[8].position) + 1'b1),
+      .i_handoff_layer    (stage_edge_r[8].layer),
+      .i_handoff_state    (handoff_state),
+      .i_handoff_parity   (handoff_parity),
+      .i_fifo_nonempty    (fifo_nonempty),
+      .o_pop              (pop),
+      .i_pop_entry        (pop_entry),
+      .o_commit_valid     (commit_valid),
+      .o_commit_column    (commit_column),
+      .o_commit_shift     (commit_shift),
+      .o_commit_layer     (commit_layer),
+      .o_commit_data      (commit_data),
+      .o_finish_valid     (finish),
+      .o_finish_converged (finish_converged),
+      .o_finish_iterations(finish_iterations)
+  );
+
+  // done reports, at most one per buffer
+  decode_done_t       done_queue_r [2];
+  logic         [1:0] done_count_r;
+  logic               done_pop;
+
+  assign o_done_valid = done_count_r != '0 && i_rst_n;
+  assign o_done = done_queue_r[0];
+  assign done_pop = o_done_valid && i_done_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (done_pop) begin
+      done_queue_r[0] <= done_queue_r[1];
+      if (finish)
+        done_queue_r[done_count_r[1]] <= '{
+            buffer: current_r,
+            converged: finish_converged,
+            iterations: finish_iterations
+        };
+    end else if (finish) begin
+      done_queue_r[done_count_r[0]] <= '{
+          buffer: current_r,
+          converged: finish_converged,
+          iterations: finish_iterations
+      };
+    end
+    if (!i_rst_n) done_count_r <= '0;
+    else done_count_r <= done_count_r + 2'(finish) - 2'(done_pop);
+  end
+
+  // unload
+  ks_dec_unload u_unload (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_unload_valid (i_unload_valid),
+      .i_unload_buffer(i_unload_buffer),
+      .i_unload_column(i_unload_column),
+      .i_z256         (z256_of),
+      .o_read_valid   (unload_read_valid),
+      .o_read_buffer  (unload_read_buffer),
+      .o_read_column  (unload_read_column),
+      .i_hard         (unload_hard),
+      .i_rotation     (unload_rotation),
+      .o_unload_valid (o_unload_valid),
+      .o_unload_data  (o_unload_data)
+  );
+
+`ifndef SYNTHESIS
+  function automatic logic fillable(buffer_state_e state);
+    return state == BUFFER_FREE || state == BUFFER_LOADING;
+  endfunction
+
+  a_load_to_free_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_valid |-> fillable(
+      state_r[i_load_buffer]
+  ));
+
+  a_schedule_to_free_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched_valid |-> fillable(
+      state_r[i_sched_buffer]
+  ));
+
+  a_start_of_free_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> fillable(
+      state_r[i_start.buffer]
+  ));
+
+  a_start_params :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_accept |-> i_start.budget != '0 && i_start.params.mb >= 2
+      && i_start.params.mb <= MB_MAX[ROW_W:0]
+      && i_start.params.circulants <= CIRC_MAX[CIRC_W:0]
+      && i_start.params.circulants >= (CIRC_W + 1)'(2 * i_start.params.mb));
+
+  a_unload_done_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unload_valid |-> state_r[i_unload_buffer] == BUFFER_DONE);
+
+  a_release_done_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> state_r[i_release_buffer] == BUFFER_DONE);
+
+  a_begin_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      begin_decode |-> state_r[start_head] == BUFFER_LOADED);
+
+  a_done_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && !i_done_ready |=> o_done_valid && $stable(
+      o_done
+  ));
+
+  a_done_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> done_count_r != 2'd2);
+
+  a_start_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> start_count_r != 2'd2);
+
+  a_finish_while_decoding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      finish |-> decoding_r && state_r[current_r] == BUFFER_DECODING);
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_start_ready && !o_done_valid && !o_unload_valid);
+`endif
+
+endmodule

@@ -1,0 +1,80 @@
+module ks_dec_qfifo
+  import ks_dec_pkg::*;
+#(
+    parameter int DEPTH = 80,
+    localparam int POINTER_W = $clog2(DEPTH),
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  logic     i_flush,
+    input  logic     i_push,
+    input  q_entry_t i_push_entry,
+    input  logic     i_pop,
+    output logic     o_nonempty,
+    output q_entry_t o_pop_entry
+);
+
+  localparam logic [POINTER_W-1:0] LAST_ENTRY = DEPTH[POINTER_W-1:0] - 1'b1;
+  localparam logic [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
+
+  // An entry may be popped from the cycle after its push. Its data leaves three cycles after the
+  // pop, from the output register of the RAM.
+  logic                     wr_en_r;
+  logic     [POINTER_W-1:0] wr_addr_r;
+  q_entry_t                 wr_data_r;
+  logic                     rd_en_r;
+  logic     [POINTER_W-1:0] rd_addr_r;
+  logic     [POINTER_W-1:0] write_pointer_r;
+  logic     [POINTER_W-1:0] read_pointer_r;
+  logic     [  COUNT_W-1:0] count_r;
+
+  function automatic logic [POINTER_W-1:0] advance(logic [POINTER_W-1:0] pointer);
+    return (pointer == LAST_ENTRY) ? '0 : pointer + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    wr_addr_r <= write_pointer_r;
+    wr_data_r <= i_push_entry;
+    rd_addr_r <= read_pointer_r;
+    if (!i_rst_n || i_flush) begin
+      wr_en_r <= 1'b0;
+      rd_en_r <= 1'b0;
+      write_pointer_r <= '0;
+      read_pointer_r <= '0;
+      count_r <= '0;
+    end else begin
+      wr_en_r <= i_push;
+      rd_en_r <= i_pop;
+      if (i_push) write_pointer_r <= advance(write_pointer_r);
+      if (i_pop) read_pointer_r <= advance(read_pointer_r);
+      count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
+    end
+  end
+
+  assign o_nonempty = count_r != '0;
+
+  ks_ram_1r1w #(
+      .WIDTH  ($bits(q_entry_t)),
+      .DEPTH  (DEPTH),
+      .OUT_REG(1'b1)
+  ) u_entries (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_en_r),
+      .i_wr_addr(wr_addr_r),
+      .i_wr_data(wr_data_r),
+      .i_rd_en  (rd_en_r),
+      .i_rd_addr(rd_addr_r),
+      .o_rd_data(o_pop_entry)
+  );
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_push |-> count_r < FULL || i_pop);
+
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> o_nonempty);
+`endif
+
+endmodule
