@@ -64,7 +64,7 @@ tb_mapper compares every LLR of every load with the merge of the C reference mod
 
 tb_dispatcher runs a four-core, 16-slot build with a schedule latency of one cycle beside a one-core, four-slot build with a latency of two. It checks arrival order, the load commands, idle cores chosen first, the schedule copy of each buffer entry by entry before its start, start order, budgets, o_buffer_job, buffer reuse after release, a reset under full load and a job in the first cycle after reset.
 
-Both tests pass under the simulator and under Verilator, also from a random initial state of the unit.
+Both tests pass under the simulator and under Verilator, also from a random initial state of the unit. Under Verilator they reach every line of both units except the default arms of the state machines.
 
 Synthesis
 ---------

@@ -182,7 +182,6 @@ module ks_dispatcher
             // decoding lasts until the writeback releases the buffer, since the done handshake
             // passes between the core and the writeback only
             BUFFER_DECODING: if (released) state_r <= BUFFER_FREE;
-            BUFFER_DONE: state_r <= BUFFER_FREE;
             default: state_r <= BUFFER_FREE;
           endcase
         end
