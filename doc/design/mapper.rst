@@ -44,7 +44,7 @@ LOAD_DRAIN   waits for the write of column Nb - 1
 
 Read data passes through two register stages (ks_mapper_lanes): the descrambled planes are registered, then each lane looks up both patterns, adds the two weighted entries and saturates, and the sum is registered as o_core_wr_llr. A column is therefore written to the core two cycles after its read data arrives. o_load_end is pulsed one cycle after the write of the last column, and the next load can be accepted in that cycle.
 
-A load of Nb columns takes Nb + L + 5 cycles from the cycle it is accepted to o_load_end, where L is the number of cycles from a read handshake to its data, when the soft buffer never holds the reads back. That is 153 cycles for the default code with L of 4.
+A load of Nb columns takes Nb + L + 5 cycles from the cycle it is accepted to o_load_end, where L is the number of cycles from a read handshake to its data, when the soft buffer never holds the reads back. That is 153 cycles for the default code with L of 4, and tb_mapper measured 154 cycles with its soft-buffer model.
 
 Dispatcher
 ----------

@@ -25,6 +25,7 @@ module tb_mapper;
     llr_table_t table_a;
     llr_table_t table_b;
     int         written;
+    int         accepted_at;
   } load_record_t;
 
   typedef struct {
@@ -84,6 +85,7 @@ module tb_mapper;
   int loads_done = 0;
   int columns_checked = 0;
   int weight_pairs_seen[16];
+  int fastest_load = 1 << 30;
 
   ks_mapper dut (
       .i_clk               (clk),
@@ -124,6 +126,10 @@ module tb_mapper;
   end
 
   // helpers
+  function automatic int min_of(input int a, input int b);
+    return a < b ? a : b;
+  endfunction
+
   function automatic llr_table_t default_table();
     llr_table_t entries;
     for (int p = 0; p < PATTERNS; p++) entries[p] = entry_t'(ks_llr_default_entry(p));
@@ -415,6 +421,8 @@ module tb_mapper;
                 load_end_buffer == command.buffer,
               "load end fields");
           weight_pairs_seen[{command.weight_a, command.weight_b}]++;
+          if (read_ready_percent == 100 && command.params.nb == 8'd144)
+            fastest_load = min_of(fastest_load, cycle - loads[0].accepted_at);
           void'(loads.pop_front());
           loads_done++;
         end
@@ -427,6 +435,7 @@ module tb_mapper;
         record.table_a = model_active[load.class_a];
         record.table_b = model_active[load.class_b];
         record.written = 0;
+        record.accepted_at = cycle;
         check(loads.size() == 0, "load accepted while another runs");
         loads.push_back(record);
       end
@@ -742,6 +751,8 @@ module tb_mapper;
           "weight pair %0d loaded %0d times", pair, weight_pairs_seen[pair]));
     check(loads_done > 150, $sformatf("only %0d loads ended", loads_done));
     $display("tb_mapper: %0d loads, %0d columns checked", loads_done, columns_checked);
+    $display("tb_mapper: a 144-column load took %0d cycles from acceptance to its end",
+             fastest_load);
     if (errors == 0) $display("PASS tb_mapper");
     else $display("FAIL tb_mapper %0d errors", errors);
     $finish;

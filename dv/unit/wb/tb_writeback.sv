@@ -33,6 +33,7 @@ module tb_writeback;
     bit error_first;
     int bursts_done;
     int iterations;
+    int first_read = -1;
     addr_t dest;
     byte unsigned data[];
     logic [LANES-1:0] garbage;
@@ -141,6 +142,8 @@ module tb_writeback;
   int partial_beats = 0;
   int results_seen = 0;
   int simultaneous_dones = 0;
+  int fastest_data = 1 << 30;
+  int fastest_check = 1 << 30;
 
   ks_writeback #(
       .NUM_CORES(NUM_CORES)
@@ -413,6 +416,7 @@ module tb_writeback;
           check(job != null && use_of[c][unload_buffer] == BUFFER_READABLE, $sformatf(
                 "read of core %0d buffer %0d that is not done", c, unload_buffer));
           if (job != null) begin
+            if (job.first_read < 0) job.first_read = cycle;
             check(int'(unload_column) < job.columns, $sformatf(
                   "read of column %0d of %0d", unload_column, job.columns));
             due = cycle + $urandom_range(unload_latency_max);
@@ -433,6 +437,13 @@ module tb_writeback;
       if (release_valid) begin
         wb_job job;
         job = held[release_core][release_buffer];
+        // reading time of a default-code word with the host always ready
+        if (job != null && job.code_index == 0 && ready_percent == 100) begin
+          int span;
+          span = cycle - job.first_read;
+          if (job.dma_expected() && span < fastest_data) fastest_data = span;
+          if (!job.dma_expected() && span < fastest_check) fastest_check = span;
+        end
         check(job != null && use_of[release_core][release_buffer] == BUFFER_READABLE,
               "release of a buffer that is not done");
         check(replies[release_core].size() == 0, "release before the reads returned");
@@ -628,6 +639,8 @@ module tb_writeback;
           ));
     $display("tb_writeback: %0d results, %0d with data, %0d crc failures, %0d unconverged",
              results_seen, dma_jobs, crc_failures, unconverged);
+    $display("tb_writeback: default code, first read to release: %0d cycles with data, %0d without",
+             fastest_data, fastest_check);
     if (errors == 0) $display("PASS tb_writeback");
     else $display("FAIL tb_writeback %0d errors", errors);
     $finish;
