@@ -33,7 +33,12 @@ module ks_dec_scoreboard
     end
   end
 
-  assign o_pending = pending_r[i_lookup_column];
+  always_comb begin
+    o_pending = 1'b0;
+    for (int c = 0; c < NB_MAX; c++) begin
+      if (i_lookup_column == column_t'(c)) o_pending = pending_r[c];
+    end
+  end
 
 `ifndef SYNTHESIS
   a_clear_pending :
