@@ -9,3 +9,4 @@ dv/model/ks_decoder.c
 dv/model/ks_job.c
 dv/unit/ingest/tb_code_table.sv
 dv/unit/ingest/tb_sense_path.sv
+dv/unit/ingest/tb_sense_path_small.sv

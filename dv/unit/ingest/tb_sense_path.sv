@@ -1,6 +1,11 @@
 `timescale 1ns / 1ps
 
-module tb_sense_path;
+module tb_sense_path #(
+    parameter int    PORTS = 4,
+    parameter int    SLOTS = 16,
+    parameter int    TAGS  = 128,
+    parameter string NAME  = "tb_sense_path"
+);
   import ks_pkg::*;
 
   import "DPI-C" function int ks_code_load_default(input int slot);
@@ -58,9 +63,6 @@ module tb_sense_path;
   );
   import "DPI-C" function int ks_frame_free(input int handle);
 
-  localparam int PORTS = 4;
-  localparam int SLOTS = 16;
-  localparam int TAGS = 128;
   localparam int VERSIONS = NUM_CODES * NUM_VERSIONS;
   localparam int WATCHDOG = 400000;
   localparam int VIEW_BASE = 'h400;
@@ -100,7 +102,7 @@ module tb_sense_path;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) $fatal(1, "tb_sense_path: watchdog at cycle %0d", cycle);
+    if (cycle > WATCHDOG) $fatal(1, "%s: watchdog at cycle %0d", NAME, cycle);
   end
 
   // streams
@@ -299,8 +301,7 @@ module tb_sense_path;
       int unsigned status;
       bit error;
       do csr(1'b0, CODE_STATUS, 0, status, error); while (status[0]);
-      if (status[7:4] != 0)
-        $fatal(1, "tb_sense_path: code %0d refused with %0d", code, status[7:4]);
+      if (status[7:4] != 0) $fatal(1, "%s: code %0d refused with %0d", NAME, code, status[7:4]);
     end
   endtask
 
@@ -336,7 +337,7 @@ module tb_sense_path;
     locator_t locator;
     frame_seed++;
     handle = ks_frame_new_data(code, frame_seed);
-    if (handle < 0) $fatal(1, "tb_sense_path: no frame");
+    if (handle < 0) $fatal(1, "%s: no frame", NAME);
     for (int r = 0; r < REPLICAS; r++) begin
       locator = locator_of(handle, r);
       void'(ks_frame_locator(handle, r, locator.channel, locator.die, locator.block, locator.page));
@@ -653,9 +654,11 @@ module tb_sense_path;
   endtask
 
   // jobs whose two replicas arrive on the given ports, checked end to end
-  task automatic run_jobs(input int code, input int count, input bit check_banks,
+  task automatic run_jobs(input int code, input int jobs_wanted, input bit check_banks,
                           input string what);
-    job_t jobs[$];
+    job_t jobs  [$];
+    int   count;
+    count = jobs_wanted > SLOTS ? SLOTS : jobs_wanted;
     for (int j = 0; j < count; j++) begin
       job_t job;
       job = new_job(code);
@@ -739,7 +742,7 @@ module tb_sense_path;
         ) != 0 || ks_code_make_test(
             CODE_DEGREE16, KS_TEST_COL_DEGREE16 | KS_TEST_Z256, 4
         ) != 0) begin
-      $fatal(1, "tb_sense_path: the model refused its codes");
+      $fatal(1, "%s: the model refused its codes", NAME);
     end
 
     repeat (4) @(negedge clk);
@@ -774,8 +777,8 @@ module tb_sense_path;
       expect_report(job, 0, PACKET_SHORT, zeros_sent(short_packet, 700));
       expect_report(job, 1, PACKET_LONG, 0);
       fork
-        send(1, short_packet);
-        send(2, long_packet);
+        send(0, short_packet);
+        send(1, long_packet);
       join
       wait_reports("short and long");
       expected_short++;
@@ -796,15 +799,17 @@ module tb_sense_path;
       decoy = packet_of(job, 0);
       decoy.handle = make_frame(CODE_SMALL);
       fork
-        send(1, packet_of(job, 0));
-        send(2, decoy);
+        send(0, packet_of(job, 0));
+        send(1, decoy);
+      join
+      fork
         begin
-          send(3, packet_of(job, 1));
-          send(3, packet_of(job, 1));
+          send(0, packet_of(job, 1));
+          send(0, packet_of(job, 1));
         end
         begin
           repeat (30) @(negedge clk);
-          send(0, packet_of(job, 1));
+          send(1, packet_of(job, 1));
         end
       join
       gaps = 1'b1;
@@ -850,8 +855,9 @@ module tb_sense_path;
       for (int r = 0; r < REPLICAS; r++) expect_report(new_job_same_slot, r, PACKET_OK, 0);
       fork
         send(1, packet_of(new_job_same_slot, 0));
-        send(2, packet_of(new_job_same_slot, 1));
+        if (PORTS > 2) send(2, packet_of(new_job_same_slot, 1));
       join
+      if (PORTS <= 2) send(1, packet_of(new_job_same_slot, 1));
       wait_reports("reused slot");
       stall_hold[0] = 1'b0;
       wait (busy_ports[0] == 0);
@@ -876,7 +882,7 @@ module tb_sense_path;
       wait_reports("replica without a transfer");
       expected_dropped++;
       pulse_close(job.slot, 0);
-      send(2, packet_of(job, 0));
+      send(PORTS - 1, packet_of(job, 0));
       repeat (20) @(negedge clk);
       expected_dropped++;
       check_counters("closed transfers");
@@ -914,13 +920,15 @@ module tb_sense_path;
         for (int p = 0; p < PORTS; p++) begin
           automatic int port = p;
           fork
-            send(port, packet_of(filled[port/2], port % 2));
+            for (int k = port; k < 2 * REPLICAS; k += PORTS) begin
+              send(port, packet_of(filled[k/2], k % 2));
+            end
           join_none
         end
       join
       wait fork;
       wait_reports("slots to load");
-      for (int j = 0; j < 4; j++) begin
+      for (int j = 0; j < PORTS; j++) begin
         job_t job;
         job = new_job(CODE_DEFAULT);
         request_slot(job, 2'b11);
@@ -947,8 +955,8 @@ module tb_sense_path;
           for (int p = 0; p < PORTS; p++) begin
             real rate;
             rate = real'(beats_taken[p] - taken_before[p]) / real'(cycles);
-            $display("tb_sense_path: port %0d took %0.3f beats a cycle over %0d cycles of loads",
-                     p, rate, cycles);
+            $display("%s: port %0d took %0.3f beats a cycle over %0d cycles of loads", NAME, p,
+                     rate, cycles);
             if (rate < INGEST_TARGET) begin
               $error("port %0d ingest rate %0.3f during loads, below %0.2f", p, rate,
                      INGEST_TARGET);
@@ -980,15 +988,20 @@ module tb_sense_path;
         jobs.push_back(job);
       end
       fork
-        send(0, packet_of(jobs[0], 0));
-        send(1, packet_of(jobs[0], 1));
-        send(2, packet_of(jobs[1], 0));
-        send(3, packet_of(jobs[1], 1));
+        for (int p = 0; p < PORTS; p++) begin
+          automatic int port = p;
+          fork
+            for (int k = port; k < 2 * REPLICAS; k += PORTS) begin
+              send(port, packet_of(jobs[k/2], k % 2));
+            end
+          join_none
+        end
         begin
           repeat (600) @(negedge clk);
           rst_n = 1'b0;
         end
       join
+      wait fork;
       repeat (3) @(negedge clk);
       expected.delete();
       foreach (jobs[j]) void'(ks_frame_free(jobs[j].handle));
@@ -999,10 +1012,9 @@ module tb_sense_path;
     check_counters("after reset");
 
     repeat (20) @(negedge clk);
-    $display("tb_sense_path: %0d reports and %0d load columns checked", reports_seen,
-             columns_checked);
-    if (errors == 0) $display("PASS tb_sense_path");
-    else $display("FAIL tb_sense_path %0d errors", errors);
+    $display("%s: %0d reports and %0d load columns checked", NAME, reports_seen, columns_checked);
+    if (errors == 0) $display("PASS %s", NAME);
+    else $display("FAIL %s %0d errors", NAME, errors);
     $finish;
   end
 
