@@ -118,4 +118,4 @@ ingest rate of each of 4 ports during 8 loads     1.000 beats a cycle (target 0.
 commit of the largest image, busy read to idle    1,272 cycles (limit 1,400)
 ================================================= ==========================================
 
-Both testbenches pass under the simulator and Verilator, also from a random initial state of the unit. The small build's parameters (2 ports, 4 slots) are linted but not simulated by these testbenches.
+tb_sense_path_small runs the same cases with the small build's parameters (2 ports, 4 slots), with at most as many jobs at once as there are slots. All three testbenches pass under the simulator and Verilator, also from a random initial state of the unit under test.
