@@ -71,7 +71,7 @@ i_s_tlast                      in    NUM_PORTS
 i_s_tuser                      in    16 x NUM_PORTS  transfer id of the beat
 ============================== ===== ======== ===========================================
 
-The AXI4 master issues INCR bursts of 32-byte beats, at most 16 beats long, never across a 4 KiB boundary. It uses ID 0 for descriptor reads, ID 1 for completion writes and ID 2 for data writes. Write data follows the order of the write addresses. The master accepts read data and write responses at any time (o_m_rready and o_m_bready are high outside reset). Port vectors of the streams are indexed by port, port p in bits 64p + 63 down to 64p of i_s_tdata.
+The AXI4 master issues INCR bursts of 32-byte beats, at most 16 beats long, never across a 4 KiB boundary. It uses ID 0 for descriptor reads, ID 1 for completion writes and ID 2 for data writes. Write data follows the order of the write addresses. A response of OKAY or EXOKAY counts as success, and SLVERR or DECERR as an error. The master accepts read data and write responses at any time (o_m_rready and o_m_bready are high outside reset). Port vectors of the streams are indexed by port, port p in bits 64p + 63 down to 64p of i_s_tdata.
 
 Job flow
 --------
@@ -262,7 +262,7 @@ address            contents
 0x800 + i, i < E   schedule entry i: 7:0 shift, 15:8 column, 19:16 row, 23 last entry of its layer
 ================== ===================================================================
 
-The column view lists the circulants column by column in ascending column order. The schedule lists the layers in processing order, each layer's entries in processing order, and every entry of a layer has that layer's block row. Both views must describe the same matrix. The commit checks the limits above but not that the two views agree. The information length is (Nb - Mb) x Z bits, and (Nb - Mb) x Z / 8 data bytes are written for a corrected job. The default code is not held by the block. Firmware loads it like any other code.
+The column view lists the circulants column by column in ascending column order. The schedule lists the layers in processing order, each layer's entries in processing order, and every entry of a layer has that layer's block row. Both views must describe the same matrix. The commit checks the limits above but not that the two views agree. The information length is (Nb - Mb) x Z bits, and (Nb - Mb) x Z / 8 data bytes are written for a corrected job, starting at dest. With Z of 128 and an odd number of information columns, the last beat carries one column with only its low 16 strobes set. The default code is not held by the block. Firmware loads it like any other code.
 
 Region 0x2, LLR mapper
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -281,7 +281,7 @@ offset name              access reset  fields
 0x2028 LLR_READ1         RO     table  entries 4 to 7
 ====== ================= ====== ====== =============================================================
 
-A write to LLR_CLASS or LLR_SWAP while firmware does not hold the shadow tables gets SLVERR. A swap makes active exactly the classes written since the last swap. Other classes keep their active entries, and the shadow of every class then equals its active table. The swap takes effect between two loads, so a load always uses one set of tables. After reset both copies of every class hold the default table:
+A refused request to take the shadow tables gets OKAY and leaves LLR_LOCK at 0, so firmware reads the bit back. A write to LLR_CLASS or LLR_SWAP while firmware does not hold the shadow tables gets SLVERR. A swap makes active exactly the classes written since the last swap. Other classes keep their active entries, and the shadow of every class then equals its active table. The swap takes effect between two loads, so a load always uses one set of tables. After reset both copies of every class hold the default table:
 
 ======== ==== ==== ==== ==== ==== ==== ==== ====
 pattern  0    1    2    3    4    5    6    7

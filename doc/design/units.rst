@@ -89,6 +89,8 @@ i_load_end_valid, i_load_end_slot          in                       pulse at the
 o_cv_en[P], o_cv_code[P], o_cv_version[P], o_cv_index[P]  out       column-view reads, one per port
 i_cv_valid[P], i_cv_entry[P]               in    column_entry_t
 i_params[NUM_CODES*NUM_VERSIONS]           in    code_params_t
+i_cal_rd_valid/o_cal_rd_ready, i_cal_rd_slot, i_cal_rd_column  in  calibration reads, first in arbitration
+o_cal_rd_data_valid, o_cal_rd_data[REPLICAS][PLANES][LANES]  out    raw planes of one column
 i_csr_req, o_csr_rsp                       in/out                   region 0x5
 ========================================== ===== ================== =================================
 
@@ -120,6 +122,9 @@ i_load_valid/o_load_ready, i_load          in    load_cmd_t         from the dis
 o_load_rd_*, i_load_rd_data_*              out/in                   soft-buffer reads
 o_core_wr_valid, o_core_wr_core, o_core_wr_buffer, o_core_wr_column, o_core_wr_llr[LANES]  out  LLR columns to the cores
 o_load_end_valid, o_load_end_slot, o_load_end_core, o_load_end_buffer  out  pulse after the last column
+i_cal_lock_req, o_cal_lock_grant           in/out                   calibration takes the shadow tables
+i_cal_wr_valid, i_cal_wr_class, i_cal_wr_table  in  llr_table_t     pulse, one whole class into the shadow
+i_cal_swap_valid                           in                       pulse, swap request that gives the tables back
 i_csr_req, o_csr_rsp                       in/out                   region 0x2
 ========================================== ===== ================== =================================
 

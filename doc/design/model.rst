@@ -1,0 +1,120 @@
+Reference model
+===============
+
+The reference model is a C library that computes, from the specification alone, every value that the testbenches compare with the RTL. It builds codes and their images, encodes frames, generates soft reads on fixed seeds, maps and merges LLRs, decodes layer by layer in the schedule order of the code, checks the CRC, classifies replicas, decides the completion of a job and derives calibration tables. Its arithmetic is that of the section "Codeword and arithmetic rules". The library keeps no hidden random state and starts no threads. Every random draw comes from xoshiro256** seeded through splitmix64 with a seed that the caller passes, so a test on a fixed seed sees the same frames on every run and in both simulators.
+
+The functions take and return int, unsigned int or a string, so the testbenches import them over DPI-C as they are declared in dv/model/ks_model.h. The sources compile as C11 and also as C++, because Verilator builds C files with the C++ compiler.
+
+Default code
+------------
+
+The default code has Z = 256, Mb = 16 and Nb = 144, with 576 circulants and a row degree of 36 in every layer. Its information part has 97 columns of degree 4 and 31 of degree 5. The parity part is dual-diagonal: column 128 holds shift 1 in rows 0 and 15 and shift 0 in row 14, and column 128 + j (j from 1 to 15) holds shift 0 in rows j - 1 and j. The sum of the rows of column 128 is the identity, so the first parity column is the sum of all row syndromes of the information part and the others follow row by row.
+
+Layer l processes block row 3l mod 16, so rows 0, 3, 6, ... 13 are read in that order and neighbouring rows lie five layers apart. The rows of every information column are at least three layers apart in this cyclic order, and the parity columns at least five. No column is therefore shared by two layers one or two apart, within an iteration or across its end, and the decoder meets no column-overlap hazard on this code. Within a layer the columns are ordered by the distance to their next reader minus the distance to their previous writer, so that where sharing exists a column needed soon is written early and a column written recently is read late.
+
+The shifts of the information part are drawn one at a time from a fixed seed. Each shift closes no 4-cycle and as few 6-cycles as possible, which leaves the lifted graph with girth 6 and 68 base-matrix 6-cycles. The generator (make default-code) checks that no 4-cycle is left and writes the image as text, one address and word in hexadecimal per line after a comment line. The model builds the same code in memory when a testbench asks for the default code, and the model self-test checks that the committed image equals it.
+
+Test codes
+----------
+
+The decoder tests need codes that stress the hazard logic. Each kind below is built on a seed with Z = 128, or with Z = 256 when the kind is ORed with KS_TEST_Z256, and always with a dual-diagonal parity part so that one encoder serves every code. Where the order is "adverse", each layer reads first the columns written by the layer just before it and writes last the columns that the next layer reads.
+
+============== ==== ==== ====================================================== ==========
+kind           Mb   Nb   structure                                              order
+============== ==== ==== ====================================================== ==========
+SMALL          4    12   information columns of degree 2                        random
+TRIPLE_LAYER   4    16   four columns in layers 0 to 2 and four in layers 1 to 3 adverse
+MB2            2    12   every information column in both layers                adverse
+MIXED_DEGREE   4    66   layers of degree 64, 4, 64 and 4                       adverse
+COL_DEGREE16   16   24   column 0 in all 16 layers                              adverse
+RANDOM         2-16 any  random within every limit, random layer order          random
+LARGEST        16   160  640 circulants                                         random
+============== ==== ==== ====================================================== ==========
+
+A code image can also be written word by word and committed. The commit reports the result codes of the interface specification, the lowest-numbered when several checks fail, and KS_COMMIT_FILE for an unreadable image file. Whether the two views agree is not a commit check, and a separate function reports it.
+
+Channel
+-------
+
+A frame holds K / 8 data bytes drawn from its seed, the last four of them the CRC-32C of the others, and the codeword encoded from them. Each replica has its own locator, and the cell contents of a replica are the codeword XOR the key stream of that locator. A read gives every codeword bit a level of +1 for a stored 0 and -1 for a stored 1, adds noise and compares the result with three read thresholds:
+
+========== ======================== =====================================
+plane      threshold                 plane bit
+========== ======================== =====================================
+hard       t\ :sub:`h`              1 when the level is below t\ :sub:`h`
+strobe 1   t\ :sub:`1` - delta      1 when the level is below it
+strobe 2   t\ :sub:`2` + delta      1 when the level is below it
+========== ======================== =====================================
+
+Strobe 1 therefore reads toward the 1 state and strobe 2 toward the 0 state, as the interface specification assumes. The planes are delivered as read, still scrambled. After descrambling, a key bit of 1 turns the read patterns 0, 4, 5 and 7 into 7, 3, 2 and 0, so patterns 2 and 4 are both a weak 0 and patterns 3 and 5 both a weak 1. Patterns 1 and 6 never occur.
+
+The thresholds t\ :sub:`h`, t\ :sub:`1` and t\ :sub:`2` are the three signed sense offsets of the flash request (bits 23:16, 15:8 and 7:0) times an offset step of 0.01. The strobe distance delta is 0.35. Noise is Gaussian with variance 1 / (2 R Eb/N0), where R = K / N and Eb/N0 is given per replica in thousandths of a dB.
+
+================ ==============================================================================
+kind             read
+================ ==============================================================================
+AWGN             the levels above with Gaussian noise
+TLC              levels shifted by a drift of -0.3 and noise on the 1 state 1.4 times wider, so recipe offsets that lower the thresholds recover errors
+BURST            AWGN, and a range of bits (256 from bit 0 unless set) whose cells hold random bits
+ERASED           every plane all ones, with a chosen number of hard-plane zeros (0 unless set)
+MISDIRECTED      AWGN on random cell contents, as a page of another address reads after descrambling
+CLEAN            the levels without noise
+================ ==============================================================================
+
+The Gaussian samples come from the Box-Muller transform through the C library's log, sqrt and cos. A different C library could round one sample differently and move one plane bit, so frame-error figures are reproducible on one build host and exact comparisons with the RTL never depend on it, because the testbench delivers the planes that the model made.
+
+Job model
+---------
+
+A job is built from a frame, a pass count and the descriptor's iteration field. The testbench reads the replicas of each pass with the channel and offsets its flash model used, and then tells the model how each replica of the pass ended (delivered, sense failure, timeout, short or long packet, blocked die). The model computes the zero counts and syndrome weights of the delivered replicas, classifies them, merges with the die-class tables, decodes and checks the CRC, and returns once the job completes. The completion fields and the DMA bytes are then read one by one. Where the specification leaves a choice, the model takes the following:
+
+* The excluded field of an erased job has both bits set, because neither replica has a weight.
+* An erased job sets both ERASED flags.
+* The iterations field holds the iterations of the last decode of the job, from whichever pass ran it, and 0 when no pass decoded.
+* GARBAGE is flagged for a delivered, not erased replica that gets weight code 0.
+* Calibration counts the information bits only, because it reads in step with the data read of the writeback, and the CALIBRATED flag is not predicted. The testbench reads it from the completion and, when it is set, passes the frame to the counting function.
+* The derivation computes n + 1 with 33 bits, so a saturated count gives L = 256.
+
+Programming interface
+---------------------
+
+================== ================================================================================
+group              functions
+================== ================================================================================
+codes              ks_code_load_default, ks_code_load_file, ks_code_make_test, ks_code_image_set, ks_code_commit, ks_code_param, ks_code_image_word, ks_code_views_agree, ks_code_four_cycles
+channel            ks_channel_set and ks_channel_get (strobe distance, TLC drift and width, burst range, erased zeros, offset step)
+frames             ks_frame_new, ks_frame_new_data, ks_frame_locator, ks_frame_read, ks_frame_plane_word, ks_frame_set_plane_word, ks_frame_data_byte, ks_frame_codeword_word, ks_frame_pattern, ks_frame_zero_count, ks_frame_syndrome_weight, ks_frame_free
+LLR path           ks_llr_table_set and _get, ks_llr_table_default, ks_weighted, ks_merge, ks_frame_merge, ks_frame_llr, ks_frame_set_llr, ks_classify
+decoder            ks_decode, ks_dec_converged, ks_dec_layers, ks_dec_iterations, ks_dec_word, ks_dec_posterior, ks_dec_data_byte, ks_dec_crc_ok
+registers          ks_reg_set, ks_reg_get, ks_reg_defaults (reset values of the interface specification), ks_budget, ks_die_class_set
+jobs               ks_job_new, ks_job_pass, ks_job_host_error, ks_job_field, ks_job_dma_byte, ks_job_free
+calibration        ks_cal_clear, ks_cal_count_frame, ks_cal_count, ks_cal_log2, ks_cal_entry, ks_cal_derive
+CRC                ks_crc32c_byte (one update step, start at 0xFFFFFFFF and invert at the end), ks_crc32c_string, ks_crc32c_frame
+================== ================================================================================
+
+Plane, codeword and decoded words are 32 bits, word i holding bits 32i to 32i + 31 with bit n at position n mod 32, so two words make one 64-bit beat of a sense stream.
+
+Frame-error rates
+-----------------
+
+make fer measures the frame-error targets on the C model with the AWGN channel above, the default code and a budget of 20 iterations. It runs outside CI. The floating-point reference is a layered sum-product decoder in NumPy (float64, same schedule, same budget), which stops on a zero syndrome and takes the exact LLR of each pattern at the Eb/N0 of the run. Both decoders see the same frames and the same replica reads, drawn from frame seeds 0x4B530000 upward, 3,000 frames at each grid point of 0.1 dB. The crossing of FER 1e-2 is interpolated on log FER between the two grid points that bracket it. A frame is in error unless the decoder stopped converged on the transmitted codeword. The good-plus-misdirected comparison runs the whole job model (classification with the reset thresholds, merge, decode and CRC) with replica B misdirected, against the same job with replica B timed out.
+
+RESULTS_TABLE
+
+Default register values
+-----------------------
+
+The model's channel gives these statistics on the default code. A page of random data has a syndrome weight of 2,048 with a standard deviation of 32, and a scrambled page has a zero count of 18,432 with a deviation of about 100. At the Eb/N0 where one replica alone reaches FER 1e-2 its syndrome weight is about 1,470, and at the point where two equal replicas reach it each has about 2,010, so two equal replicas differ by 45 on average.
+
+================== ================================== =========================================================
+register           value                              reason
+================== ================================== =========================================================
+ERASED_THRESHOLD   368                                1 % of the codeword bits, far below 18,432 and above the few zeros of an erased page
+GARBAGE_THRESHOLD  1,900                              4.6 deviations below random data and far above any replica that can decode alone
+WEIGHT_THRESHOLD1  96                                 about twice the typical difference of two equal replicas
+WEIGHT_THRESHOLD2  160
+WEIGHT_THRESHOLD3  256                                a misdirected replica beside one that decodes alone lies 500 or more above it
+LLR table          12, 0, 3, -3, 3, -3, 0, -12        see below
+================== ================================== =========================================================
+
+The ratio of the strong to the weak entry follows the exact pattern LLRs, which have a ratio close to 4 at both operating points. The scale was chosen by running the fixed-point decoder on 800 frames at 4.1 and 4.2 dB for one replica and at 1.4 and 1.5 dB for two, over strong entries from 10 to 20 and weak entries from 2 to 5. A larger scale helps a single replica but hurts two merged replicas, whose sum then exceeds what a check message (at most 23) can overturn. Entries 12 and 3 were best for two replicas and lost nothing for one. Patterns 1 and 6 cannot occur and take 0.
