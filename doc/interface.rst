@@ -246,7 +246,7 @@ offset name              access reset  fields
 
 A version can be written only while it is not current and no job is bound to it. A write to CODE_DATA or CODE_COMMIT for any other version gets SLVERR and changes nothing. The first write to a valid version clears its valid bit. While a commit runs (BUSY, at most 1,400 cycles), every access to region 0x1 except a read of CODE_STATUS gets SLVERR. A commit that passes its checks sets the version valid and current for its code, and descriptors checked from the next cycle on bind to it, while jobs already bound keep theirs. CODE_COMMIT raises the CODE_COMMIT interrupt when it ends.
 
-Commit results: 0 OK, 1 Z not 128 or 256, 2 Mb outside 2 to 16, 3 Nb not above Mb or above 160, 4 circulant count 0 or above 640, 5 a column with no entry or more than 16, or a column count other than Nb, 6 a layer with fewer than 2 or more than 64 entries, or a layer count other than Mb, or a row used by two layers, 7 a shift of Z or more, 8 a row of Mb or more or a column of Nb or more.
+Commit results: 0 OK, 1 reserved (the Z field has one bit, so it cannot be out of range), 2 Mb outside 2 to 16, 3 Nb not above Mb or above 160, 4 circulant count 0 or above 640, 5 a column with no entry or more than 16, or a column count other than Nb, 6 a layer with fewer than 2 or more than 64 entries, or a layer count other than Mb, or a row used by two layers, 7 a shift of Z or more, 8 a row of Mb or more or a column of Nb or more. A schedule entry whose row differs from the first row of its layer fails with result 6. When several checks fail, the lowest result number is reported. The commit does not check the order of rows within a column or that the two views agree.
 
 Code image
 ~~~~~~~~~~
@@ -261,6 +261,8 @@ address            contents
 0x400 + i, i < E   column view entry i: 7:0 shift, 11:8 row, 15 last entry of its column
 0x800 + i, i < E   schedule entry i: 7:0 shift, 15:8 column, 19:16 row, 23 last entry of its layer
 ================== ===================================================================
+
+Writes to image addresses outside the three areas above are ignored and read back as zero. Words of an area that were never written read back undefined.
 
 The column view lists the circulants column by column in ascending column order. The schedule lists the layers in processing order, each layer's entries in processing order, and every entry of a layer has that layer's block row. Both views must describe the same matrix. The commit checks the limits above but not that the two views agree. The information length is (Nb - Mb) x Z bits, and (Nb - Mb) x Z / 8 data bytes are written for a corrected job, starting at dest. With Z of 128 and an odd number of information columns, the last beat carries one column with only its low 16 strobes set. The default code is not held by the block. Firmware loads it like any other code.
 
