@@ -32,16 +32,14 @@ module ks_dec_core
   localparam int FIRST_STAGE = 2;
   localparam int LAST_STAGE = 8;
 
-  logic                     start_queue_r [2];
-  logic          [     1:0] start_count_r;
   logic                     start_head;
+  logic                     start_waiting;
 
   // buffer states
   buffer_state_e            state_r       [2];
   decode_start_t            params_r      [2];
   logic                     z256_of       [2];
   logic                     start_accept;
-  logic                     start_ready_r;
   logic                     begin_decode;
   logic                     finish;
   logic                     decoding_r;
@@ -53,8 +51,7 @@ module ks_dec_core
   logic          [CIRC_W:0] count_r;
   iter_t                    budget_r;
 
-  assign o_start_ready = start_ready_r && i_rst_n;
-  assign start_accept  = i_start_valid && o_start_ready;
+  assign start_accept = i_start_valid && o_start_ready;
 
   for (genvar b = 0; b < 2; b++) begin : g_buffers
     logic filling;
@@ -88,26 +85,29 @@ module ks_dec_core
   end
 
   // started buffers, decoded in start order
-  assign start_head = start_queue_r[0];
+  logic [1:0] start_count_unused;
+  logic       start_full_unused;
+  logic       start_empty_unused;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_count_r <= '0;
-      start_ready_r <= 1'b0;
-    end else begin
-      start_ready_r <= 1'b1;
-      if (begin_decode) begin
-        start_queue_r[0] <= start_queue_r[1];
-        if (start_accept) start_queue_r[start_count_r[1]] <= i_start.buffer;
-      end else if (start_accept) begin
-        start_queue_r[start_count_r[0]] <= i_start.buffer;
-      end
-      start_count_r <= start_count_r + 2'(start_accept) - 2'(begin_decode);
-    end
-  end
+  ks_fifo #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_start_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_start_valid),
+      .o_push_ready(o_start_ready),
+      .i_push_data (i_start.buffer),
+      .o_pop_valid (start_waiting),
+      .i_pop_ready (!decoding_r && !flush_r),
+      .o_pop_data  (start_head),
+      .o_count     (start_count_unused),
+      .o_full      (start_full_unused),
+      .o_empty     (start_empty_unused)
+  );
 
   // one decode at a time, with a one-cycle flush after it
-  assign begin_decode = !decoding_r && !flush_r && start_count_r != '0;
+  assign begin_decode = !decoding_r && !flush_r && start_waiting;
 
   always_ff @(posedge i_clk) begin
     if (begin_decode) begin
@@ -351,33 +351,34 @@ module ks_dec_core
   );
 
   // done reports, at most one per buffer
-  decode_done_t       done_queue_r [2];
-  logic         [1:0] done_count_r;
-  logic               done_pop;
+  decode_done_t       done_report;
+  logic               done_push_ready;
+  logic         [1:0] done_count_unused;
+  logic               done_full_unused;
+  logic               done_empty_unused;
 
-  assign o_done_valid = done_count_r != '0 && i_rst_n;
-  assign o_done = done_queue_r[0];
-  assign done_pop = o_done_valid && i_done_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (done_pop) begin
-      done_queue_r[0] <= done_queue_r[1];
-      if (finish)
-        done_queue_r[done_count_r[1]] <= '{
-            buffer: current_r,
-            converged: finish_converged,
-            iterations: finish_iterations
-        };
-    end else if (finish) begin
-      done_queue_r[done_count_r[0]] <= '{
+  assign done_report = '{
           buffer: current_r,
           converged: finish_converged,
           iterations: finish_iterations
       };
-    end
-    if (!i_rst_n) done_count_r <= '0;
-    else done_count_r <= done_count_r + 2'(finish) - 2'(done_pop);
-  end
+
+  ks_fifo #(
+      .WIDTH($bits(decode_done_t)),
+      .DEPTH(2)
+  ) u_done_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(finish),
+      .o_push_ready(done_push_ready),
+      .i_push_data(done_report),
+      .o_pop_valid(o_done_valid),
+      .i_pop_ready(i_done_ready),
+      .o_pop_data(o_done),
+      .o_count(done_count_unused),
+      .o_full(done_full_unused),
+      .o_empty(done_empty_unused)
+  );
 
   // unload
   ks_dec_unload u_unload (
@@ -435,17 +436,8 @@ module ks_dec_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       begin_decode |-> state_r[start_head] == BUFFER_LOADED);
 
-  a_done_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done_valid && !i_done_ready |=> o_done_valid && $stable(
-      o_done
-  ));
-
   a_done_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> done_count_r != 2'd2);
-
-  a_start_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_accept |-> start_count_r != 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> done_push_ready);
 
   a_finish_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
