@@ -22,7 +22,7 @@ i_sched_buffer       in    logic                           buffer written
 i_sched_addr         in    logic [CIRC_W-1:0]              entry index in schedule order
 i_sched_entry        in    sched_entry_t                   last of its layer, block row, column, shift
 i_start_valid        in    logic                           start of a filled buffer
-o_start_ready        out   logic                           high out of reset
+o_start_ready        out   logic                           low in reset and while two starts wait
 i_start              in    decode_start_t                  buffer, iteration budget, code parameters
 o_done_valid         out   logic                           a decode has ended
 i_done_ready         in    logic
@@ -67,7 +67,7 @@ I2    shift difference (layer shift minus stored rotation, modulo Z), shifter in
 I3-I6 cyclic shifter, two of its eight levels a stage; sign and check-state reads in I4
 I6    old message of each lane from the layer's old check state and the edge's stored sign
 I7    Q from the aligned posterior and the old message
-I8    minimum, index and sign-product update, check parity, Q FIFO push, new signs written
+I8    minimum, index and sign-product update, check parity, Q FIFO push, new signs to the sign RAM
 W0    Q FIFO pop
 W3    new message from the write-phase register, new posterior
 W4    flipped hard decisions, OR over groups of 16 lanes
@@ -120,7 +120,7 @@ Early stop and drain
 
 The clean verdict of a layer combines the parity of the hard decisions it read, reduced in the two cycles after hand-off, with the OR of every flip of its writes. It is formed at the layer's last edge in W5 and reaches W6 with that edge. A run of Mb clean layers, or the last layer of the budget, ends the decode. The verdict travels with the layer's last write, every write behind it belongs to a later layer, and the commit stage squashes all of them. No write of a later layer can commit first, because writes commit in order.
 
-In the cycle after the last committed write, the core flushes every valid bit of the read and write pipelines, the scoreboard, the Q FIFO pointers, the pop credit and the clean-run count, and reports the decode. The minimum search and the write-phase register restart at every layer's first edge and need no clearing. The next started buffer is taken in the second cycle after the last committed write. Writes to the sign and check-state memories that were in flight at the flush are harmless, since the next codeword ignores both in its first iteration and rewrites them before it reads them.
+In the cycle after the last committed write, the core flushes every valid bit of the read and write pipelines, the scoreboard, the Q FIFO pointers, the pop credit and the clean-run count, and reports the decode. The minimum search and the write-phase register restart at every layer's first edge and need no clearing. The next started buffer is taken in the cycle after the flush. Writes to the sign and check-state memories that were in flight at the flush are harmless, since the next codeword ignores both in its first iteration and rewrites them before it reads them.
 
 The iteration count of the last processed layer is carried with its edges, and the report gives that count plus one, which equals the layers processed divided by Mb, rounded up.
 
@@ -149,3 +149,5 @@ degree-4 layers after disjoint degree-64 layers        pass, 60 hand-off bubbles
 reset in mid-decode, traffic from the next cycle       pass
 cycles per codeword, default code, 8 iterations        4,662 (target 5,200), no hazard bubbles
 ====================================================== ==================================================
+
+Synthesis of the core alone against the slow-corner RVT cells, with the RAMs mapped onto the register-file macros, gives 198,000 cells, 54,000 of them registers, and meets the 1,667 ps clock by the estimate that synthesis makes before layout. The longest path is the new-posterior stage (W3). The core has not been placed and routed.
