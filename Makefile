@@ -65,5 +65,29 @@ mutants:
 	  --sim-cmd='$(SIM_CMD)' --sim-build-only='$(SIM_BUILD_ONLY)' \
 	  --sim-random-init='$(SIM_RANDOM_INIT)'
 
+# synthesis at the slow corner, outside CI; a unit is built alone with its default parameters
+SYNTH_OUT := build/syn
+SYNTH_SDC := syn/ks.sdc
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+
+.PHONY: synth synth-unit
+
+synth:
+	@$(MAKE) --no-print-directory synth-unit UNIT=ks_large
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 2; }
+	@mkdir -p $(SYNTH_OUT)/$(UNIT)
+	@$(PYTHON) dv/scripts/flist.py --top $(UNIT) --design $(FILES_ks_large) \
+	  > $(SYNTH_OUT)/$(UNIT)/design.f || { echo "FAIL synth $(UNIT)"; exit 1; }
+	@rm -f $(SYNTH_OUT)/$(UNIT)/summary.txt
+	@$(call SYNTH_RUN,$(UNIT),$(SYNTH_OUT)/$(UNIT)/design.f,$(SYNTH_SDC),$(SYNTH_OUT)/$(UNIT),$(ASAP7_DIR)) \
+	  > $(SYNTH_OUT)/$(UNIT)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_OUT)/$(UNIT)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
+	@cat $(SYNTH_OUT)/$(UNIT)/summary.txt
+	@awk '$$1 == "slack_estimate" { found = 1; met = ($$2 >= 0) } END { exit !(found && met) }' \
+	  $(SYNTH_OUT)/$(UNIT)/summary.txt \
+	  && echo "PASS synth $(UNIT)" || { echo "FAIL synth $(UNIT): negative setup slack"; exit 1; }
+
 clean:
 	rm -rf $(BUILD)
