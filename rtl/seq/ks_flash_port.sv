@@ -6,43 +6,43 @@ module ks_flash_port
     parameter  int FLASH_CREDITS = 32,
     localparam int CREDIT_W      = $clog2(FLASH_CREDITS + 1)
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic        [    1:0] i_cmd_valid,
-    input  flash_cmd_t  [    1:0] i_cmd,
-    output logic                  o_freq_valid,
-    input  logic                  i_freq_ready,
-    output logic                  o_freq_kind,
-    output logic        [   23:0] o_freq_id,
-    output logic        [    7:0] o_freq_channel,
-    output logic        [    7:0] o_freq_die,
-    output logic        [   15:0] o_freq_block,
-    output logic        [   15:0] o_freq_page,
-    output logic        [   23:0] o_freq_offsets,
-    output logic        [   15:0] o_freq_xfer,
-    input  logic                  i_fcredit,
-    input  logic                  i_fresp_valid,
-    output logic                  o_fresp_ready,
-    input  logic        [   23:0] i_fresp_id,
-    input  logic        [    1:0] i_fresp_status,
-    input  logic                  i_report_valid,
-    output logic                  o_report_ready,
-    input  ingest_report_t        i_report,
-    output logic                  o_done_valid,
-    input  logic                  i_done_ready,
-    output flash_done_t           o_done,
-    output logic                  o_timeout_valid,
-    input  logic                  i_timeout_ready,
-    output timeout_t              o_timeout,
-    output logic        [DIES-1:0] o_release,
-    output logic        [DIES-1:0] o_blocked,
-    input  logic        [   31:0] i_timeout_cycles,
-    input  logic                  i_unblock_valid,
-    input  die_t                  i_unblock_die,
-    output logic                  o_unblock_done,
-    output logic [CREDIT_W-1:0]   o_credits,
-    output logic                  o_late,
-    output logic                  o_expired
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic           [         1:0] i_cmd_valid,
+    input  flash_cmd_t     [         1:0] i_cmd,
+    output logic                          o_freq_valid,
+    input  logic                          i_freq_ready,
+    output logic                          o_freq_kind,
+    output logic           [        23:0] o_freq_id,
+    output logic           [         7:0] o_freq_channel,
+    output logic           [         7:0] o_freq_die,
+    output logic           [        15:0] o_freq_block,
+    output logic           [        15:0] o_freq_page,
+    output logic           [        23:0] o_freq_offsets,
+    output logic           [        15:0] o_freq_xfer,
+    input  logic                          i_fcredit,
+    input  logic                          i_fresp_valid,
+    output logic                          o_fresp_ready,
+    input  logic           [        23:0] i_fresp_id,
+    input  logic           [         1:0] i_fresp_status,
+    input  logic                          i_report_valid,
+    output logic                          o_report_ready,
+    input  ingest_report_t                i_report,
+    output logic                          o_done_valid,
+    input  logic                          i_done_ready,
+    output flash_done_t                   o_done,
+    output logic                          o_timeout_valid,
+    input  logic                          i_timeout_ready,
+    output timeout_t                      o_timeout,
+    output logic           [    DIES-1:0] o_release,
+    output logic           [    DIES-1:0] o_blocked,
+    input  logic           [        31:0] i_timeout_cycles,
+    input  logic                          i_unblock_valid,
+    input  die_t                          i_unblock_die,
+    output logic                          o_unblock_done,
+    output logic           [CREDIT_W-1:0] o_credits,
+    output logic                          o_late,
+    output logic                          o_expired
 );
 
   localparam int ENTRIES = 2 * NUM_TAGS;
@@ -56,13 +56,13 @@ module ks_flash_port
   typedef logic [INDEX_W-1:0] entry_index_t;
 
   // request queues, one per replica
-  logic       [1:0] queue_valid;
-  logic       [1:0] queue_pop;
-  logic       [1:0] queue_ready;
-  flash_cmd_t       queue_head [2];
-  logic [$clog2(NUM_TAGS + 1)-1:0] queue_count [2];
-  logic [1:0] queue_full;
-  logic [1:0] queue_empty;
+  logic       [                     1:0] queue_valid;
+  logic       [                     1:0] queue_pop;
+  logic       [                     1:0] queue_ready;
+  flash_cmd_t                            queue_head  [2];
+  logic       [$clog2(NUM_TAGS + 1)-1:0] queue_count [2];
+  logic       [                     1:0] queue_full;
+  logic       [                     1:0] queue_empty;
 
   for (genvar r = 0; r < 2; r++) begin : g_queue
     ks_fifo #(
@@ -84,28 +84,28 @@ module ks_flash_port
   end
 
   // issue
-  logic                issue_pop;
-  logic                issue_pick;
-  logic                prefer_b_r;
-  logic                stage_valid_r;
-  flash_cmd_t          stage_cmd_r;
-  logic                out_valid_r;
-  flash_req_t          out_req_r;
-  die_t                out_die_r;
-  logic                out_fire;
-  logic [CREDIT_W-1:0] credits_r;
-  logic [CREDIT_W-1:0] credits_nxt;
-  logic [SEQ_W-1:0]    seq_rdata;
-  logic [SEQ_W-1:0]    seq_now;
-  logic [NUM_TAGS-1:0] seq_valid_r;
-  flash_req_t          stage_req;
-  request_entry_t      stage_entry;
+  logic                          issue_pop;
+  logic                          issue_pick;
+  logic                          prefer_b_r;
+  logic                          stage_valid_r;
+  flash_cmd_t                    stage_cmd_r;
+  logic                          out_valid_r;
+  flash_req_t                    out_req_r;
+  die_t                          out_die_r;
+  logic                          out_fire;
+  logic           [CREDIT_W-1:0] credits_r;
+  logic           [CREDIT_W-1:0] credits_nxt;
+  logic           [   SEQ_W-1:0] seq_rdata;
+  logic           [   SEQ_W-1:0] seq_now;
+  logic           [NUM_TAGS-1:0] seq_valid_r;
+  flash_req_t                    stage_req;
+  request_entry_t                stage_entry;
 
-  assign out_fire   = out_valid_r && i_freq_ready;
+  assign out_fire = out_valid_r && i_freq_ready;
   assign issue_pick = queue_valid[1] && (prefer_b_r || !queue_valid[0]);
   assign issue_pop  = (queue_valid != 2'b00) && credits_r != '0 && !stage_valid_r
       && (!out_valid_r || out_fire);
-  assign queue_pop  = issue_pop ? (issue_pick ? 2'b10 : 2'b01) : 2'b00;
+  assign queue_pop = issue_pop ? (issue_pick ? 2'b10 : 2'b01) : 2'b00;
 
   ks_ram_1r1w #(
       .WIDTH(SEQ_W),
@@ -124,19 +124,19 @@ module ks_flash_port
   assign seq_now = seq_valid_r[TAG_INDEX_W'(stage_cmd_r.tag)] ? seq_rdata : '0;
 
   always_comb begin
-    stage_req.kind        = stage_cmd_r.kind;
-    stage_req.id.tag      = 8'(stage_cmd_r.tag);
-    stage_req.id.kind     = stage_cmd_r.kind;
-    stage_req.id.replica  = stage_cmd_r.replica;
-    stage_req.id.seq      = seq_now;
-    stage_req.locator     = stage_cmd_r.locator;
-    stage_req.offsets     = stage_cmd_r.offsets;
-    stage_req.xfer        = stage_cmd_r.xfer;
-    stage_entry.kind      = stage_cmd_r.kind;
-    stage_entry.seq       = seq_now;
-    stage_entry.die       = die_index(stage_cmd_r.locator.channel[3:0], stage_cmd_r.locator.die[2:0]);
-    stage_entry.slot      = stage_cmd_r.xfer.slot;
-    stage_entry.gen       = stage_cmd_r.xfer.gen;
+    stage_req.kind = stage_cmd_r.kind;
+    stage_req.id.tag = 8'(stage_cmd_r.tag);
+    stage_req.id.kind = stage_cmd_r.kind;
+    stage_req.id.replica = stage_cmd_r.replica;
+    stage_req.id.seq = seq_now;
+    stage_req.locator = stage_cmd_r.locator;
+    stage_req.offsets = stage_cmd_r.offsets;
+    stage_req.xfer = stage_cmd_r.xfer;
+    stage_entry.kind = stage_cmd_r.kind;
+    stage_entry.seq = seq_now;
+    stage_entry.die = die_index(stage_cmd_r.locator.channel[3:0], stage_cmd_r.locator.die[2:0]);
+    stage_entry.slot = stage_cmd_r.xfer.slot;
+    stage_entry.gen = stage_cmd_r.xfer.gen;
   end
 
   always_comb begin
@@ -185,11 +185,11 @@ module ks_flash_port
   assign o_credits      = credits_r;
 
   // request table
-  logic [ENTRIES-1:0] outstanding_r;
-  logic [ENTRIES-1:0] outstanding_nxt;
-  entry_index_t       out_index;
-  entry_index_t       lookup_index;
-  request_entry_t     lookup_entry;
+  logic           [ENTRIES-1:0] outstanding_r;
+  logic           [ENTRIES-1:0] outstanding_nxt;
+  entry_index_t                 out_index;
+  entry_index_t                 lookup_index;
+  request_entry_t               lookup_entry;
 
   assign out_index = {TAG_INDEX_W'(out_req_r.id.tag), out_req_r.id.replica};
 
@@ -207,31 +207,31 @@ module ks_flash_port
   );
 
   // response and packet end lookup, responses first because they cannot wait
-  req_id_t        fresp_id;
-  logic           fresp_known;
-  logic           lookup_take;
-  logic           lookup_valid_r;
-  logic           lookup_report_r;
-  entry_index_t   lookup_index_r;
-  req_kind_e      lookup_kind_r;
-  logic [SEQ_W-1:0] lookup_seq_r;
-  logic           lookup_fail_r;
-  slot_t          lookup_slot_r;
-  gen_t           lookup_gen_r;
-  packet_status_e lookup_packet_r;
-  sweight_t       lookup_sweight_r;
-  zcount_t        lookup_zcount_r;
-  logic           lookup_live;
-  logic           match;
-  logic           release_die;
-  logic           late_now;
-  flash_done_t    done_push_data;
+  req_id_t                    fresp_id;
+  logic                       fresp_known;
+  logic                       lookup_take;
+  logic                       lookup_valid_r;
+  logic                       lookup_report_r;
+  entry_index_t               lookup_index_r;
+  req_kind_e                  lookup_kind_r;
+  logic           [SEQ_W-1:0] lookup_seq_r;
+  logic                       lookup_fail_r;
+  slot_t                      lookup_slot_r;
+  gen_t                       lookup_gen_r;
+  packet_status_e             lookup_packet_r;
+  sweight_t                   lookup_sweight_r;
+  zcount_t                    lookup_zcount_r;
+  logic                       lookup_live;
+  logic                       match;
+  logic                       release_die;
+  logic                       late_now;
+  flash_done_t                done_push_data;
 
-  assign fresp_id       = i_fresp_id;
-  assign fresp_known    = fresp_id.tag < 8'(NUM_TAGS);
-  assign o_fresp_ready  = i_rst_n;
+  assign fresp_id = i_fresp_id;
+  assign fresp_known = fresp_id.tag < 8'(NUM_TAGS);
+  assign o_fresp_ready = i_rst_n;
   assign o_report_ready = i_rst_n && !i_fresp_valid;
-  assign lookup_take    = i_fresp_valid ? fresp_known : i_report_valid;
+  assign lookup_take = i_fresp_valid ? fresp_known : i_report_valid;
   assign lookup_index   = i_fresp_valid ? {TAG_INDEX_W'(fresp_id.tag), fresp_id.replica}
                                         : {TAG_INDEX_W'(i_report.tag), i_report.replica};
 
@@ -242,16 +242,16 @@ module ks_flash_port
 
   always_ff @(posedge i_clk) begin
     if (lookup_take) begin
-      lookup_report_r      <= !i_fresp_valid;
-      lookup_index_r       <= lookup_index;
-      lookup_kind_r        <= fresp_id.kind;
-      lookup_seq_r         <= fresp_id.seq;
-      lookup_fail_r        <= i_fresp_status != RESP_OK;
-      lookup_slot_r        <= i_report.slot;
-      lookup_gen_r         <= i_report.gen;
-      lookup_packet_r      <= i_report.status;
-      lookup_sweight_r     <= i_report.sweight;
-      lookup_zcount_r      <= i_report.zcount;
+      lookup_report_r  <= !i_fresp_valid;
+      lookup_index_r   <= lookup_index;
+      lookup_kind_r    <= fresp_id.kind;
+      lookup_seq_r     <= fresp_id.seq;
+      lookup_fail_r    <= i_fresp_status != RESP_OK;
+      lookup_slot_r    <= i_report.slot;
+      lookup_gen_r     <= i_report.gen;
+      lookup_packet_r  <= i_report.status;
+      lookup_sweight_r <= i_report.sweight;
+      lookup_zcount_r  <= i_report.zcount;
     end
   end
 
@@ -337,13 +337,13 @@ module ks_flash_port
   end
 
   // per-die age counters; a die carries at most one outstanding request
-  logic [AGE_W-1:0] age_r          [DIES];
-  logic [DIES-1:0]  fire_now;
-  logic [DIES-1:0]  complete_now;
-  logic [DIES-1:0]  expire;
-  logic [DIES-1:0]  unblock;
-  logic [DIES-1:0]  serve_clear;
-  logic [DIES-1:0]  unblock_request;
+  logic [AGE_W-1:0] age_r           [DIES];
+  logic [ DIES-1:0] fire_now;
+  logic [ DIES-1:0] complete_now;
+  logic [ DIES-1:0] expire;
+  logic [ DIES-1:0] unblock;
+  logic [ DIES-1:0] serve_clear;
+  logic [ DIES-1:0] unblock_request;
   logic             unblock_now;
 
   always_comb begin
@@ -363,8 +363,7 @@ module ks_flash_port
   always_comb begin
     for (int d = 0; d < DIES; d++) begin
       expire[d] = tick && active_r[d] && age_r[d] == AGE_EXPIRE - 1'b1 && !complete_now[d];
-      unblock[d] = blocked_r[d] && !pending_r[d] && (age_r[d] >= AGE_UNBLOCK
-          || unblock_request[d]);
+      unblock[d] = blocked_r[d] && !pending_r[d] && (age_r[d] >= AGE_UNBLOCK || unblock_request[d]);
     end
   end
 
@@ -483,8 +482,7 @@ module ks_flash_port
 
 `ifndef SYNTHESIS
   a_cmd_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_cmd_valid & ~queue_ready) == 2'b00);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cmd_valid & ~queue_ready) == 2'b00);
   a_done_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) match |-> done_room);
   a_timeout_room :
@@ -492,17 +490,17 @@ module ks_flash_port
   a_credit_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_pop |-> credits_r != '0);
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      credits_r <= CREDIT_W'(FLASH_CREDITS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(FLASH_CREDITS));
   a_one_request_per_die :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_fire |-> !active_r[out_die_r] && !blocked_r[out_die_r]);
   a_one_request_per_replica :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_fire |-> !outstanding_r[out_index]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_fire |-> !outstanding_r[out_index]);
   a_freq_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_freq_valid && !i_freq_ready |=> o_freq_valid && $stable(o_freq_id));
+      o_freq_valid && !i_freq_ready |=> o_freq_valid && $stable(
+      o_freq_id
+  ));
   a_serve_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       serve_valid_r |-> pending_r[serve_die_r]);

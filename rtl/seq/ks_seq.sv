@@ -6,84 +6,84 @@ module ks_seq
     parameter int NUM_SLOTS     = 16,
     parameter int FLASH_CREDITS = 32
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_job_valid,
-    output logic                 o_job_ready,
-    input  job_t                 i_job,
-    output logic                 o_cpl_valid,
-    input  logic                 i_cpl_ready,
-    output completion_t          o_cpl,
-    output logic                 o_freq_valid,
-    input  logic                 i_freq_ready,
-    output logic                 o_freq_kind,
-    output logic          [23:0] o_freq_id,
-    output logic          [ 7:0] o_freq_channel,
-    output logic          [ 7:0] o_freq_die,
-    output logic          [15:0] o_freq_block,
-    output logic          [15:0] o_freq_page,
-    output logic          [23:0] o_freq_offsets,
-    output logic          [15:0] o_freq_xfer,
-    input  logic                 i_fcredit,
-    input  logic                 i_fresp_valid,
-    output logic                 o_fresp_ready,
-    input  logic          [23:0] i_fresp_id,
-    input  logic          [ 1:0] i_fresp_status,
-    output logic                 o_slot_req_valid,
-    input  logic                 i_slot_req_ready,
-    output slot_request_t        o_slot_req,
-    input  logic                 i_slot_grant_valid,
-    input  slot_grant_t          i_slot_grant,
-    output logic                 o_slot_close_valid,
-    output slot_t                o_slot_close_slot,
-    output logic                 o_slot_close_replica,
-    output logic                 o_slot_free_valid,
-    output slot_t                o_slot_free_slot,
-    input  logic                 i_report_valid,
-    output logic                 o_report_ready,
-    input  ingest_report_t       i_report,
-    output logic                 o_dispatch_valid,
-    input  logic                 i_dispatch_ready,
-    output decode_job_t          o_dispatch,
-    input  logic                 i_result_valid,
-    output logic                 o_result_ready,
-    input  pass_result_t         i_result,
-    input  config_t              i_config,
-    input  csr_req_t             i_csr_req,
-    output csr_rsp_t             o_csr_rsp,
-    output logic   [RECIPES-1:0] o_recipe_valid
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_job_valid,
+    output logic                         o_job_ready,
+    input  job_t                         i_job,
+    output logic                         o_cpl_valid,
+    input  logic                         i_cpl_ready,
+    output completion_t                  o_cpl,
+    output logic                         o_freq_valid,
+    input  logic                         i_freq_ready,
+    output logic                         o_freq_kind,
+    output logic           [       23:0] o_freq_id,
+    output logic           [        7:0] o_freq_channel,
+    output logic           [        7:0] o_freq_die,
+    output logic           [       15:0] o_freq_block,
+    output logic           [       15:0] o_freq_page,
+    output logic           [       23:0] o_freq_offsets,
+    output logic           [       15:0] o_freq_xfer,
+    input  logic                         i_fcredit,
+    input  logic                         i_fresp_valid,
+    output logic                         o_fresp_ready,
+    input  logic           [       23:0] i_fresp_id,
+    input  logic           [        1:0] i_fresp_status,
+    output logic                         o_slot_req_valid,
+    input  logic                         i_slot_req_ready,
+    output slot_request_t                o_slot_req,
+    input  logic                         i_slot_grant_valid,
+    input  slot_grant_t                  i_slot_grant,
+    output logic                         o_slot_close_valid,
+    output slot_t                        o_slot_close_slot,
+    output logic                         o_slot_close_replica,
+    output logic                         o_slot_free_valid,
+    output slot_t                        o_slot_free_slot,
+    input  logic                         i_report_valid,
+    output logic                         o_report_ready,
+    input  ingest_report_t               i_report,
+    output logic                         o_dispatch_valid,
+    input  logic                         i_dispatch_ready,
+    output decode_job_t                  o_dispatch,
+    input  logic                         i_result_valid,
+    output logic                         o_result_ready,
+    input  pass_result_t                 i_result,
+    input  config_t                      i_config,
+    input  csr_req_t                     i_csr_req,
+    output csr_rsp_t                     o_csr_rsp,
+    output logic           [RECIPES-1:0] o_recipe_valid
 );
 
   localparam int CREDIT_W = $clog2(FLASH_CREDITS + 1);
   localparam int RECIPE_ADDR_W = RECIPE_W + 3;
 
-  logic                     wait_valid;
-  die_wait_t                wait_data;
-  logic                     grant_valid;
-  logic                     grant_ready;
-  die_grant_t               grant;
-  logic       [        1:0] cmd_valid;
-  flash_cmd_t [        1:0] cmd;
-  logic                     done_valid;
-  logic                     done_ready;
-  flash_done_t              done;
-  logic                     timeout_valid;
-  logic                     timeout_ready;
-  timeout_t                 timeout;
-  logic       [   DIES-1:0] release_dies;
-  logic       [   DIES-1:0] blocked;
-  logic       [   DIES-1:0] owned;
-  logic                     recipe_rd_en;
-  logic [RECIPE_ADDR_W-1:0] recipe_rd_addr;
-  offsets_t                 recipe_rd_data;
-  class_t                   die_class      [DIES];
-  logic                     unblock_valid;
-  die_t                     unblock_die;
-  logic                     unblock_done;
-  logic       [CREDIT_W-1:0] credits;
-  logic                     late;
-  logic                     expired;
-  logic                     miscorrection;
+  logic                            wait_valid;
+  die_wait_t                       wait_data;
+  logic                            grant_valid;
+  logic                            grant_ready;
+  die_grant_t                      grant;
+  logic        [              1:0] cmd_valid;
+  flash_cmd_t  [              1:0] cmd;
+  logic                            done_valid;
+  logic                            done_ready;
+  flash_done_t                     done;
+  logic                            timeout_valid;
+  logic                            timeout_ready;
+  timeout_t                        timeout;
+  logic        [         DIES-1:0] release_dies;
+  logic        [         DIES-1:0] blocked;
+  logic        [         DIES-1:0] owned;
+  logic                            recipe_rd_en;
+  logic        [RECIPE_ADDR_W-1:0] recipe_rd_addr;
+  offsets_t                        recipe_rd_data;
+  class_t                          die_class      [DIES];
+  logic                            unblock_valid;
+  die_t                            unblock_die;
+  logic                            unblock_done;
+  logic        [     CREDIT_W-1:0] credits;
+  logic                            late;
+  logic                            expired;
+  logic                            miscorrection;
 
   ks_seq_engine #(
       .NUM_TAGS (NUM_TAGS),
@@ -217,8 +217,9 @@ module ks_seq
 `ifndef SYNTHESIS
   // a die with a request on the flash side is owned by the pass that issued it
   a_request_die_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_freq_valid |-> owned[die_t'({o_freq_channel[3:0], o_freq_die[2:0]})]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freq_valid |-> owned[die_t'({
+    o_freq_channel[3:0], o_freq_die[2:0]
+  })]);
   a_owned_not_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (owned & blocked) == '0);
 `endif

@@ -4,16 +4,16 @@ module ks_seq_dies
 #(
     parameter int NUM_TAGS = 128
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_wait_valid,
-    input  die_wait_t        i_wait,
-    output logic             o_grant_valid,
-    input  logic             i_grant_ready,
-    output die_grant_t       o_grant,
-    input  logic [DIES-1:0]  i_release,
-    input  logic [DIES-1:0]  i_blocked,
-    output logic [DIES-1:0]  o_owned
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_wait_valid,
+    input  die_wait_t             i_wait,
+    output logic                  o_grant_valid,
+    input  logic                  i_grant_ready,
+    output die_grant_t            o_grant,
+    input  logic       [DIES-1:0] i_release,
+    input  logic       [DIES-1:0] i_blocked,
+    output logic       [DIES-1:0] o_owned
 );
 
   typedef struct packed {
@@ -25,53 +25,51 @@ module ks_seq_dies
     logic       first;
   } ring_entry_t;
 
-  logic        arrival_valid;
-  die_wait_t   arrival;
-  logic        ring_push;
-  ring_entry_t ring_push_data;
-  logic        ring_valid;
-  logic        ring_pop;
-  ring_entry_t ring_head;
-  logic        grant_push;
-  die_grant_t  grant_push_data;
-  logic        wait_ready;
-  logic [$clog2(NUM_TAGS + 1)-1:0] arrivals_count;
-  logic arrivals_full;
-  logic arrivals_empty;
-  logic ring_room;
-  logic [$clog2(NUM_TAGS + 1)-1:0] ring_count;
-  logic ring_full;
-  logic ring_empty;
-  logic grants_room;
-  logic [$clog2(NUM_TAGS + 1)-1:0] grants_count;
-  logic grants_full;
-  logic grants_empty;
+  logic                                   arrival_valid;
+  die_wait_t                              arrival;
+  logic                                   ring_push;
+  ring_entry_t                            ring_push_data;
+  logic                                   ring_valid;
+  logic                                   ring_pop;
+  ring_entry_t                            ring_head;
+  logic                                   grant_push;
+  die_grant_t                             grant_push_data;
+  logic                                   wait_ready;
+  logic        [$clog2(NUM_TAGS + 1)-1:0] arrivals_count;
+  logic                                   arrivals_full;
+  logic                                   arrivals_empty;
+  logic                                   ring_room;
+  logic        [$clog2(NUM_TAGS + 1)-1:0] ring_count;
+  logic                                   ring_full;
+  logic                                   ring_empty;
+  logic                                   grants_room;
+  logic        [$clog2(NUM_TAGS + 1)-1:0] grants_count;
+  logic                                   grants_full;
+  logic                                   grants_empty;
 
-  ring_entry_t eval_r;
-  ring_entry_t eval_nxt;
-  logic        eval_valid_r;
-  logic        eval_valid_nxt;
-  logic        pass_first_r;
-  logic        pass_first_nxt;
-  logic [1:0]  reserve_valid_r;
-  logic [1:0]  reserve_valid_nxt;
-  die_t        reserve_die_r   [2];
-  die_t        reserve_die_nxt [2];
-  logic [DIES-1:0] owned_r;
-  logic [DIES-1:0] owned_nxt;
+  ring_entry_t                            eval_r;
+  ring_entry_t                            eval_nxt;
+  logic                                   eval_valid_r;
+  logic                                   eval_valid_nxt;
+  logic        [                     1:0] reserve_valid_r;
+  logic        [                     1:0] reserve_valid_nxt;
+  die_t                                   reserve_die_r     [2];
+  die_t                                   reserve_die_nxt   [2];
+  logic        [                DIES-1:0] owned_r;
+  logic        [                DIES-1:0] owned_nxt;
 
-  die_t        eval_die        [2];
-  logic [1:0]  now_blocked;
-  logic [1:0]  need;
-  logic [1:0]  blocked_flags;
-  logic [1:0]  available;
-  logic        grant;
-  logic        keep;
-  logic        pass_now;
-  logic        seam_ok;
-  logic        load_arrival;
-  logic        load_ring;
-  ring_entry_t updated;
+  die_t                                   eval_die          [2];
+  logic        [                     1:0] now_blocked;
+  logic        [                     1:0] need;
+  logic        [                     1:0] blocked_flags;
+  logic        [                     1:0] available;
+  logic                                   grant;
+  logic                                   keep;
+  logic                                   pass_now;
+  logic                                   seam_ok;
+  logic                                   load_arrival;
+  logic                                   load_ring;
+  ring_entry_t                            updated;
 
   // arrivals
   ks_fifo #(
@@ -136,19 +134,19 @@ module ks_seq_dies
   end
 
   // The ring keeps arrival order from its first-flagged entry on, so arrivals join only when the
-  // oldest entry is next to circulate, which puts them behind the newest.
-  assign pass_now     = pass_first_r || (eval_valid_r && eval_r.first && grant);
-  assign seam_ok      = !ring_valid || ring_head.first || pass_now;
-  assign load_arrival = arrival_valid && seam_ok;
-  assign load_ring    = !load_arrival && ring_valid;
-  assign ring_pop     = load_ring;
-  assign ring_push    = keep && (load_arrival || load_ring);
+  // oldest entry is next to circulate, which puts them behind the newest. When the oldest leaves,
+  // the ring head inherits its flag in the same cycle, ahead of any arrival.
+  assign pass_now       = eval_valid_r && eval_r.first && grant;
+  assign seam_ok        = !ring_valid || ring_head.first;
+  assign load_arrival   = arrival_valid && seam_ok;
+  assign load_ring      = !load_arrival && ring_valid;
+  assign ring_pop       = load_ring;
+  assign ring_push      = keep && (load_arrival || load_ring);
   assign ring_push_data = updated;
 
   always_comb begin
     eval_valid_nxt = 1'b0;
     eval_nxt       = updated;
-    pass_first_nxt = pass_now && ring_valid;
     if (load_arrival) begin
       eval_valid_nxt = 1'b1;
       eval_nxt.tag = arrival.tag;
@@ -161,7 +159,6 @@ module ks_seq_dies
       eval_valid_nxt = 1'b1;
       eval_nxt       = ring_head;
       eval_nxt.first = ring_head.first || pass_now;
-      pass_first_nxt = 1'b0;
     end else if (keep) begin
       eval_valid_nxt = 1'b1;
     end
@@ -192,12 +189,10 @@ module ks_seq_dies
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eval_valid_r    <= 1'b0;
-      pass_first_r    <= 1'b0;
       reserve_valid_r <= 2'b00;
       owned_r         <= '0;
     end else begin
       eval_valid_r    <= eval_valid_nxt;
-      pass_first_r    <= pass_first_nxt;
       reserve_valid_r <= reserve_valid_nxt;
       owned_r         <= owned_nxt;
     end
@@ -259,7 +254,10 @@ module ks_seq_dies
       eval_valid_r |-> eval_r.die_a != eval_r.die_b);
   a_first_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_ring && ring_head.first |-> !(eval_valid_r && eval_r.first) && !pass_first_r);
+      load_ring && ring_head.first |-> !(eval_valid_r && eval_r.first));
+  a_flag_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_now && ring_valid |-> load_ring && !ring_head.first);
   a_reserve_only_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reserve_valid_r != 2'b00 |-> eval_valid_r || ring_valid);

@@ -2,55 +2,55 @@ module ks_seq_engine
   import ks_pkg::*;
   import ks_seq_pkg::*;
 #(
-    parameter  int NUM_TAGS      = 128,
-    parameter  int NUM_SLOTS     = 16,
-    parameter  int CPL_DEPTH     = 4,
+    parameter  int NUM_TAGS       = 128,
+    parameter  int NUM_SLOTS      = 16,
+    parameter  int CPL_DEPTH      = 4,
     parameter  int SLOT_REQ_DEPTH = 4,
-    localparam int RECIPE_ADDR_W = RECIPE_W + 3
+    localparam int RECIPE_ADDR_W  = RECIPE_W + 3
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_job_valid,
-    output logic                         o_job_ready,
-    input  job_t                         i_job,
-    input  logic                         i_result_valid,
-    output logic                         o_result_ready,
-    input  pass_result_t                 i_result,
-    input  logic                         i_grant_valid,
-    output logic                         o_grant_ready,
-    input  die_grant_t                   i_grant,
-    input  logic                         i_done_valid,
-    output logic                         o_done_ready,
-    input  flash_done_t                  i_done,
-    input  logic                         i_timeout_valid,
-    output logic                         o_timeout_ready,
-    input  timeout_t                     i_timeout,
-    input  logic                         i_slot_grant_valid,
-    input  slot_grant_t                  i_slot_grant,
-    output logic                         o_wait_valid,
-    output die_wait_t                    o_wait,
-    output logic          [         1:0] o_cmd_valid,
-    output flash_cmd_t    [         1:0] o_cmd,
-    output logic                         o_slot_req_valid,
-    input  logic                         i_slot_req_ready,
-    output slot_request_t                o_slot_req,
-    output logic                         o_dispatch_valid,
-    input  logic                         i_dispatch_ready,
-    output decode_job_t                  o_dispatch,
-    output logic                         o_cpl_valid,
-    input  logic                         i_cpl_ready,
-    output completion_t                  o_cpl,
-    output logic                         o_slot_close_valid,
-    output slot_t                        o_slot_close_slot,
-    output logic                         o_slot_close_replica,
-    output logic                         o_slot_free_valid,
-    output slot_t                        o_slot_free_slot,
-    output logic                         o_recipe_rd_en,
-    output logic      [RECIPE_ADDR_W-1:0] o_recipe_rd_addr,
-    input  offsets_t                     i_recipe_rd_data,
-    input  class_t                       i_die_class        [DIES],
-    input  config_t                      i_config,
-    output logic                         o_miscorrection
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_job_valid,
+    output logic                              o_job_ready,
+    input  job_t                              i_job,
+    input  logic                              i_result_valid,
+    output logic                              o_result_ready,
+    input  pass_result_t                      i_result,
+    input  logic                              i_grant_valid,
+    output logic                              o_grant_ready,
+    input  die_grant_t                        i_grant,
+    input  logic                              i_done_valid,
+    output logic                              o_done_ready,
+    input  flash_done_t                       i_done,
+    input  logic                              i_timeout_valid,
+    output logic                              o_timeout_ready,
+    input  timeout_t                          i_timeout,
+    input  logic                              i_slot_grant_valid,
+    input  slot_grant_t                       i_slot_grant,
+    output logic                              o_wait_valid,
+    output die_wait_t                         o_wait,
+    output logic          [              1:0] o_cmd_valid,
+    output flash_cmd_t    [              1:0] o_cmd,
+    output logic                              o_slot_req_valid,
+    input  logic                              i_slot_req_ready,
+    output slot_request_t                     o_slot_req,
+    output logic                              o_dispatch_valid,
+    input  logic                              i_dispatch_ready,
+    output decode_job_t                       o_dispatch,
+    output logic                              o_cpl_valid,
+    input  logic                              i_cpl_ready,
+    output completion_t                       o_cpl,
+    output logic                              o_slot_close_valid,
+    output slot_t                             o_slot_close_slot,
+    output logic                              o_slot_close_replica,
+    output logic                              o_slot_free_valid,
+    output slot_t                             o_slot_free_slot,
+    output logic                              o_recipe_rd_en,
+    output logic          [RECIPE_ADDR_W-1:0] o_recipe_rd_addr,
+    input  offsets_t                          i_recipe_rd_data,
+    input  class_t                            i_die_class         [DIES],
+    input  config_t                           i_config,
+    output logic                              o_miscorrection
 );
 
   localparam int SOURCES = 6;
@@ -63,49 +63,49 @@ module ks_seq_engine
   localparam int TAG_INDEX_W = $clog2(NUM_TAGS);
 
   typedef struct packed {
-    seq_event_t        event_data;
-    job_ctx_t          ctx;
-    class_t            class_a;
-    class_t            class_b;
-    offsets_t          offsets;
-    iter_t             budget;
-    weight_t [1:0]     weight;
-    logic [1:0]        erased;
-    logic [1:0]        garbage;
-    logic              erased_job;
-    logic              no_decode;
-    logic              sense_settled;
-    logic [1:0]        sensed;
-    logic              transfer_settled;
-    logic              settles_pending;
+    seq_event_t    event_data;
+    job_ctx_t      ctx;
+    class_t        class_a;
+    class_t        class_b;
+    offsets_t      offsets;
+    iter_t         budget;
+    weight_t [1:0] weight;
+    logic [1:0]    erased;
+    logic [1:0]    garbage;
+    logic          erased_job;
+    logic          no_decode;
+    logic          sense_settled;
+    logic [1:0]    sensed;
+    logic          transfer_settled;
+    logic          settles_pending;
   } prep_t;
 
   typedef struct packed {
-    logic              wait_valid;
-    die_wait_t         wait_data;
-    logic [1:0]        cmd_valid;
-    flash_cmd_t [1:0]  cmd;
-    logic              slot_req_valid;
-    slot_request_t     slot_req;
-    logic              dispatch_valid;
-    decode_job_t       dispatch;
-    logic              cpl_valid;
-    completion_t       cpl;
-    logic              close_valid;
-    logic              close_replica;
-    logic              free_valid;
-    slot_t             slot;
-    logic              miscorrection;
+    logic             wait_valid;
+    die_wait_t        wait_data;
+    logic [1:0]       cmd_valid;
+    flash_cmd_t [1:0] cmd;
+    logic             slot_req_valid;
+    slot_request_t    slot_req;
+    logic             dispatch_valid;
+    decode_job_t      dispatch;
+    logic             cpl_valid;
+    completion_t      cpl;
+    logic             close_valid;
+    logic             close_replica;
+    logic             free_valid;
+    slot_t            slot;
+    logic             miscorrection;
   } actions_t;
 
   // slot grants arrive as pulses
-  logic        slot_grant_valid;
-  logic        slot_grant_pop;
-  logic        slot_grant_room;
-  logic [$clog2(NUM_SLOTS + 1)-1:0] slot_grants_count;
-  logic slot_grants_full;
-  logic slot_grants_empty;
-  slot_grant_t slot_grant;
+  logic                                    slot_grant_valid;
+  logic                                    slot_grant_pop;
+  logic                                    slot_grant_room;
+  logic        [$clog2(NUM_SLOTS + 1)-1:0] slot_grants_count;
+  logic                                    slot_grants_full;
+  logic                                    slot_grants_empty;
+  slot_grant_t                             slot_grant;
 
   ks_fifo #(
       .WIDTH($bits(slot_grant_t)),
@@ -125,29 +125,29 @@ module ks_seq_engine
   );
 
   // event selection
-  logic [SOURCES-1:0] source_valid;
-  tag_t               source_tag     [SOURCES];
-  logic [SOURCES-1:0] eligible;
-  logic [SOURCES-1:0] pick;
-  logic               pick_valid;
-  logic [2:0]         pick_index;
-  seq_event_t         picked;
-  logic               s1_valid_r;
-  seq_event_t         s1_event_r;
-  logic               s2_valid_r;
-  seq_event_t         s2_event_r;
-  job_ctx_t           s2_ctx_r;
-  logic               s3_valid_r;
-  prep_t              s3_r;
-  logic               w_valid_r;
-  tag_t               w_tag_r;
-  job_ctx_t           w_ctx_r;
-  actions_t           w_actions_r;
-  logic               w2_valid_r;
-  tag_t               w2_tag_r;
-  job_ctx_t           w2_ctx_r;
-  logic               w2_free_r;
-  slot_t              w2_slot_r;
+  logic       [SOURCES-1:0] source_valid;
+  tag_t                     source_tag   [SOURCES];
+  logic       [SOURCES-1:0] eligible;
+  logic       [SOURCES-1:0] pick;
+  logic                     pick_valid;
+  logic       [        2:0] pick_index;
+  seq_event_t               picked;
+  logic                     s1_valid_r;
+  seq_event_t               s1_event_r;
+  logic                     s2_valid_r;
+  seq_event_t               s2_event_r;
+  job_ctx_t                 s2_ctx_r;
+  logic                     s3_valid_r;
+  prep_t                    s3_r;
+  logic                     w_valid_r;
+  tag_t                     w_tag_r;
+  job_ctx_t                 w_ctx_r;
+  actions_t                 w_actions_r;
+  logic                     w2_valid_r;
+  tag_t                     w2_tag_r;
+  job_ctx_t                 w2_ctx_r;
+  logic                     w2_free_r;
+  slot_t                    w2_slot_r;
 
   assign source_valid[SOURCE_JOB]     = i_job_valid;
   assign source_valid[SOURCE_DIES]    = i_grant_valid;
@@ -156,12 +156,12 @@ module ks_seq_engine
   assign source_valid[SOURCE_SLOT]    = slot_grant_valid;
   assign source_valid[SOURCE_RESULT]  = i_result_valid;
 
-  assign source_tag[SOURCE_JOB]     = i_job.tag;
-  assign source_tag[SOURCE_DIES]    = i_grant.tag;
-  assign source_tag[SOURCE_FLASH]   = i_done.tag;
-  assign source_tag[SOURCE_TIMEOUT] = i_timeout.tag;
-  assign source_tag[SOURCE_SLOT]    = slot_grant.tag;
-  assign source_tag[SOURCE_RESULT]  = i_result.tag;
+  assign source_tag[SOURCE_JOB]       = i_job.tag;
+  assign source_tag[SOURCE_DIES]      = i_grant.tag;
+  assign source_tag[SOURCE_FLASH]     = i_done.tag;
+  assign source_tag[SOURCE_TIMEOUT]   = i_timeout.tag;
+  assign source_tag[SOURCE_SLOT]      = slot_grant.tag;
+  assign source_tag[SOURCE_RESULT]    = i_result.tag;
 
   // An event waits while an earlier event of its tag is in the two stages ahead of forwarding.
   always_comb begin
@@ -199,18 +199,19 @@ module ks_seq_engine
     picked.slot    = slot_grant;
     picked.result  = i_result;
     case (pick_index)
-      3'(SOURCE_DIES): picked.kind = EVENT_DIES;
-      3'(SOURCE_FLASH): picked.kind = EVENT_FLASH;
+      3'(SOURCE_DIES):   picked.kind = EVENT_DIES;
+      3'(SOURCE_FLASH):  picked.kind = EVENT_FLASH;
       3'(SOURCE_TIMEOUT): begin
         picked.kind          = EVENT_TIMEOUT;
         picked.flash.replica = i_timeout.replica;
         picked.flash.kind    = i_timeout.kind;
       end
-      3'(SOURCE_SLOT): picked.kind = EVENT_SLOT;
+      3'(SOURCE_SLOT):   picked.kind = EVENT_SLOT;
       3'(SOURCE_RESULT): picked.kind = EVENT_RESULT;
-      default: picked.kind = EVENT_JOB;
+      default:           picked.kind = EVENT_JOB;
     endcase
-    picked.tag = source_tag[pick_index];
+    picked.tag = '0;
+    for (int i = 0; i < SOURCES; i++) if (pick[i]) picked.tag = picked.tag | source_tag[i];
   end
 
   // job contexts
@@ -252,23 +253,23 @@ module ks_seq_engine
     ctx = s2_ctx_r;
 
     if (s2_event_r.kind == EVENT_JOB) begin
-      ctx            = '0;
-      ctx.state      = JOB_IDLE;
-      ctx.code       = s2_event_r.job.code;
-      ctx.version    = s2_event_r.job.version;
-      ctx.locator_a  = s2_event_r.job.locator_a;
-      ctx.locator_b  = s2_event_r.job.locator_b;
-      ctx.recipe     = s2_event_r.job.recipe;
-      ctx.passes     = s2_event_r.job.passes;
-      ctx.budget     = s2_event_r.job.budget;
-      ctx.dest       = s2_event_r.job.dest;
+      ctx           = '0;
+      ctx.state     = JOB_IDLE;
+      ctx.code      = s2_event_r.job.code;
+      ctx.version   = s2_event_r.job.version;
+      ctx.locator_a = s2_event_r.job.locator_a;
+      ctx.locator_b = s2_event_r.job.locator_b;
+      ctx.recipe    = s2_event_r.job.recipe;
+      ctx.passes    = s2_event_r.job.passes;
+      ctx.budget    = s2_event_r.job.budget;
+      ctx.dest      = s2_event_r.job.dest;
     end
 
     case (s2_event_r.kind)
       EVENT_DIES: begin
         for (int r = 0; r < 2; r++) begin
           ctx.replica[r].sweight = '0;
-          ctx.replica[r].zcount = '0;
+          ctx.replica[r].zcount  = '0;
           if (s2_event_r.blocked[r]) begin
             ctx.replica[r].state = REPLICA_FAILED;
             ctx.flags[FLAG_BLOCKED_A+r] = 1'b1;
@@ -307,22 +308,22 @@ module ks_seq_engine
     endcase
   end
 
-  logic [1:0] delivered;
-  logic [1:0] remaining;
-  logic       a_lower;
-  sweight_t   difference;
-  weight_t    higher_weight;
+  logic     [1:0] delivered;
+  logic     [1:0] remaining;
+  logic           a_lower;
+  sweight_t       difference;
+  weight_t        higher_weight;
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      delivered[r] = ctx.replica[r].state == REPLICA_DELIVERED;
+      delivered[r]   = ctx.replica[r].state == REPLICA_DELIVERED;
       prep.erased[r] = delivered[r] && ctx.replica[r].zcount <= i_config.erased_threshold;
       prep.sensed[r] = ctx.replica[r].state == REPLICA_SENSED;
     end
-    remaining       = delivered & ~prep.erased;
+    remaining = delivered & ~prep.erased;
     prep.erased_job = prep.erased == 2'b11;
 
-    a_lower    = ctx.replica[0].sweight <= ctx.replica[1].sweight;
+    a_lower = ctx.replica[0].sweight <= ctx.replica[1].sweight;
     difference = a_lower ? ctx.replica[1].sweight - ctx.replica[0].sweight
                          : ctx.replica[0].sweight - ctx.replica[1].sweight;
     if (difference <= i_config.weight_threshold1) higher_weight = WEIGHT_ONE;
@@ -358,33 +359,33 @@ module ks_seq_engine
         ? s2_ctx_r.replica[event_replica].state == REPLICA_SENSING
         : s2_ctx_r.replica[event_replica].state == REPLICA_TRANSFERRING;
 
-    prep.class_a    = i_die_class[die_index(ctx.locator_a.channel[3:0], ctx.locator_a.die[2:0])];
-    prep.class_b    = i_die_class[die_index(ctx.locator_b.channel[3:0], ctx.locator_b.die[2:0])];
-    prep.offsets    = ctx.pass == '0 ? '0 : i_recipe_rd_data;
-    prep.ctx        = ctx;
+    prep.class_a = i_die_class[die_index(ctx.locator_a.channel[3:0], ctx.locator_a.die[2:0])];
+    prep.class_b = i_die_class[die_index(ctx.locator_b.channel[3:0], ctx.locator_b.die[2:0])];
+    prep.offsets = ctx.pass == '0 ? '0 : i_recipe_rd_data;
+    prep.ctx = ctx;
     prep.event_data = s2_event_r;
   end
 
   // decide stage
-  job_ctx_t   next;
-  actions_t   actions;
-  req_kind_e  settled_kind;
-  logic       settled_replica;
-  logic       classify;
-  logic       end_pass;
-  logic       finish;
-  status_e    status;
+  job_ctx_t  next;
+  actions_t  actions;
+  req_kind_e settled_kind;
+  logic      settled_replica;
+  logic      classify;
+  logic      end_pass;
+  logic      finish;
+  status_e   status;
 
   assign settled_kind    = s3_r.event_data.flash.kind;
   assign settled_replica = s3_r.event_data.flash.replica;
 
   always_comb begin
-    next     = s3_r.ctx;
-    actions  = '0;
-    classify = 1'b0;
-    end_pass = 1'b0;
-    finish   = 1'b0;
-    status   = STATUS_UNCORRECTABLE;
+    next         = s3_r.ctx;
+    actions      = '0;
+    classify     = 1'b0;
+    end_pass     = 1'b0;
+    finish       = 1'b0;
+    status       = STATUS_UNCORRECTABLE;
     actions.slot = s3_r.ctx.slot;
 
     case (s3_r.event_data.kind)
@@ -428,8 +429,8 @@ module ks_seq_engine
       end
       EVENT_SLOT: begin
         next.state = JOB_TRANSFER;
-        next.slot = s3_r.event_data.slot.slot;
-        next.gen = s3_r.event_data.slot.gen;
+        next.slot  = s3_r.event_data.slot.slot;
+        next.gen   = s3_r.event_data.slot.gen;
         for (int r = 0; r < 2; r++) begin
           actions.cmd_valid[r] = next.replica[r].state == REPLICA_TRANSFERRING;
           actions.cmd[r].tag = s3_r.event_data.tag;
@@ -483,7 +484,7 @@ module ks_seq_engine
 
     if (end_pass) begin
       if (next.pass + 1'b1 < next.passes) begin
-        next.pass = next.pass + 1'b1;
+        next.pass  = next.pass + 1'b1;
         next.state = JOB_WAIT_DIES;
         for (int r = 0; r < 2; r++) next.replica[r] = '0;
         actions.wait_valid = 1'b1;
@@ -575,19 +576,19 @@ module ks_seq_engine
   logic completions_full;
   logic completions_empty;
 
-  assign o_wait_valid = w_valid_r && w_actions_r.wait_valid;
-  assign o_wait       = w_actions_r.wait_data;
-  assign o_cmd_valid  = w_valid_r ? w_actions_r.cmd_valid : 2'b00;
-  assign o_cmd        = w_actions_r.cmd;
+  assign o_wait_valid         = w_valid_r && w_actions_r.wait_valid;
+  assign o_wait               = w_actions_r.wait_data;
+  assign o_cmd_valid          = w_valid_r ? w_actions_r.cmd_valid : 2'b00;
+  assign o_cmd                = w_actions_r.cmd;
 
   assign o_slot_close_valid   = w_valid_r && w_actions_r.close_valid && i_rst_n;
   assign o_slot_close_slot    = w_actions_r.slot;
   assign o_slot_close_replica = w_actions_r.close_replica;
 
   // A pass that closes a transfer can also free its slot, so the free follows one cycle later.
-  assign o_slot_free_valid = w2_free_r && i_rst_n;
-  assign o_slot_free_slot  = w2_slot_r;
-  assign o_miscorrection   = w_valid_r && w_actions_r.miscorrection;
+  assign o_slot_free_valid    = w2_free_r && i_rst_n;
+  assign o_slot_free_slot     = w2_slot_r;
+  assign o_miscorrection      = w_valid_r && w_actions_r.miscorrection;
 
   ks_fifo #(
       .WIDTH($bits(slot_request_t)),
@@ -706,11 +707,12 @@ module ks_seq_engine
   a_cpl_consumer_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_valid |-> i_cpl_ready);
   a_slot_req_consumer_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_slot_req_valid |-> i_slot_req_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_req_valid |-> i_slot_req_ready);
   a_dispatch_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dispatch_valid && !i_dispatch_ready |=> o_dispatch_valid && $stable(o_dispatch));
+      o_dispatch_valid && !i_dispatch_ready |=> o_dispatch_valid && $stable(
+      o_dispatch
+  ));
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick));
   a_quiet_in_reset :

@@ -6,23 +6,23 @@ module ks_seq_regs
     localparam int CREDIT_W      = $clog2(FLASH_CREDITS + 1),
     localparam int RECIPE_ADDR_W = RECIPE_W + 3
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  csr_req_t                 i_csr_req,
-    output csr_rsp_t                 o_csr_rsp,
-    output logic     [  RECIPES-1:0] o_recipe_valid,
-    input  logic                     i_recipe_rd_en,
-    input  logic [RECIPE_ADDR_W-1:0] i_recipe_rd_addr,
-    output offsets_t                 o_recipe_rd_data,
-    output class_t                   o_die_class     [DIES],
-    output logic                     o_unblock_valid,
-    output die_t                     o_unblock_die,
-    input  logic                     i_unblock_done,
-    input  logic     [ CREDIT_W-1:0] i_credits,
-    input  logic                     i_late,
-    input  logic                     i_expired,
-    input  logic                     i_miscorrection,
-    input  logic     [     DIES-1:0] i_blocked
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  csr_req_t                     i_csr_req,
+    output csr_rsp_t                     o_csr_rsp,
+    output logic     [      RECIPES-1:0] o_recipe_valid,
+    input  logic                         i_recipe_rd_en,
+    input  logic     [RECIPE_ADDR_W-1:0] i_recipe_rd_addr,
+    output offsets_t                     o_recipe_rd_data,
+    output class_t                       o_die_class     [DIES],
+    output logic                         o_unblock_valid,
+    output die_t                         o_unblock_die,
+    input  logic                         i_unblock_done,
+    input  logic     [     CREDIT_W-1:0] i_credits,
+    input  logic                         i_late,
+    input  logic                         i_expired,
+    input  logic                         i_miscorrection,
+    input  logic     [         DIES-1:0] i_blocked
 );
 
   localparam int RECIPE_ENTRIES = RECIPES * 8;
@@ -44,51 +44,51 @@ module ks_seq_regs
     ACCESS_UNBLOCK     = 2'd3
   } access_state_e;
 
-  access_state_e access_r;
-  access_state_e access_nxt;
-  logic          ack_r;
-  logic          ack_nxt;
-  logic          error_r;
-  logic          error_nxt;
-  logic [31:0]   rdata_r;
-  logic [31:0]   rdata_nxt;
+  access_state_e                      access_r;
+  access_state_e                      access_nxt;
+  logic                               ack_r;
+  logic                               ack_nxt;
+  logic                               error_r;
+  logic                               error_nxt;
+  logic          [              31:0] rdata_r;
+  logic          [              31:0] rdata_nxt;
 
-  logic [RECIPES-1:0]       recipe_valid_r;
-  logic [RECIPE_W-1:0]      select_recipe_r;
-  logic [2:0]               select_pass_r;
-  logic [RECIPE_ENTRIES-1:0] entry_written_r;
-  class_t                   die_class_r [DIES];
-  die_t                     unblock_die_r;
-  logic [31:0]              late_count_r;
-  logic [31:0]              timeout_count_r;
-  logic [31:0]              miscorrection_count_r;
-  logic [DIES-1:0]          blocked_r;
-  logic [DIE_W:0]           blocked_count;
-  logic [DIE_W:0]           blocked_count_r;
+  logic          [       RECIPES-1:0] recipe_valid_r;
+  logic          [      RECIPE_W-1:0] select_recipe_r;
+  logic          [               2:0] select_pass_r;
+  logic          [RECIPE_ENTRIES-1:0] entry_written_r;
+  class_t                             die_class_r           [DIES];
+  die_t                               unblock_die_r;
+  logic          [              31:0] late_count_r;
+  logic          [              31:0] timeout_count_r;
+  logic          [              31:0] miscorrection_count_r;
+  logic          [          DIES-1:0] blocked_r;
+  logic          [           DIE_W:0] blocked_count;
+  logic          [           DIE_W:0] blocked_count_r;
 
-  logic [11:0]              offset;
-  logic                     accept;
-  logic                     write;
-  logic                     die_class_hit;
-  die_t                     die_class_index;
-  logic [RECIPE_ADDR_W-1:0] select_addr;
-  logic                     recipe_write;
-  logic                     csr_read;
-  logic [RECIPE_ADDR_W-1:0] read_addr;
-  logic [RECIPE_ADDR_W-1:0] read_addr_r;
-  offsets_t                 ram_rdata;
+  logic          [              11:0] offset;
+  logic                               accept;
+  logic                               write;
+  logic                               die_class_hit;
+  die_t                               die_class_index;
+  logic          [ RECIPE_ADDR_W-1:0] select_addr;
+  logic                               recipe_write;
+  logic                               csr_read;
+  logic          [ RECIPE_ADDR_W-1:0] read_addr;
+  logic          [ RECIPE_ADDR_W-1:0] read_addr_r;
+  offsets_t                           ram_rdata;
 
-  assign offset          = i_csr_req.addr[11:0];
-  assign write           = i_csr_req.write;
+  assign offset = i_csr_req.addr[11:0];
+  assign write = i_csr_req.write;
   assign accept          = i_csr_req.valid && i_csr_req.addr[CSR_ADDR_W-1-:4] == REGION_SEQ
       && access_r == ACCESS_IDLE && !ack_r;
-  assign die_class_hit   = offset[11:9] == 3'b001;
+  assign die_class_hit = offset[11:9] == 3'b001;
   assign die_class_index = die_t'(offset[8:2]);
-  assign select_addr     = {select_recipe_r, select_pass_r};
-  assign recipe_write    = accept && write && offset == ADDR_RECIPE_DATA;
+  assign select_addr = {select_recipe_r, select_pass_r};
+  assign recipe_write = accept && write && offset == ADDR_RECIPE_DATA;
 
   // the engine reads the recipe table first, a register read takes a free cycle
-  assign csr_read  = access_r == ACCESS_RECIPE_READ && !i_recipe_rd_en;
+  assign csr_read = access_r == ACCESS_RECIPE_READ && !i_recipe_rd_en;
   assign read_addr = i_recipe_rd_en ? i_recipe_rd_addr : select_addr;
 
   ks_ram_1r1w #(
@@ -203,8 +203,8 @@ module ks_seq_regs
           select_recipe_r <= i_csr_req.wdata[RECIPE_W-1:0];
           select_pass_r   <= i_csr_req.wdata[6:4];
         end
-        ADDR_RECIPE_DATA:  entry_written_r[select_addr] <= 1'b1;
-        ADDR_DIE_UNBLOCK:  unblock_die_r <= die_t'(i_csr_req.wdata);
+        ADDR_RECIPE_DATA: entry_written_r[select_addr] <= 1'b1;
+        ADDR_DIE_UNBLOCK: unblock_die_r <= die_t'(i_csr_req.wdata);
         default: ;
       endcase
     end

@@ -53,7 +53,7 @@ module tb_seq;
   } pass_plan_t;
 
   typedef struct packed {
-    job_t            desc;
+    job_t             desc;
     pass_plan_t [7:0] pass;
   } job_plan_t;
 
@@ -103,50 +103,50 @@ module tb_seq;
   end
 
   // dut
-  logic           job_valid = 1'b0;
-  logic           job_ready;
-  job_t           job = '0;
-  logic           cpl_valid;
-  logic           cpl_ready = 1'b1;
-  completion_t    cpl;
-  logic           freq_valid;
-  logic           freq_ready = 1'b1;
-  logic           freq_kind;
-  logic [   23:0] freq_id;
-  logic [    7:0] freq_channel;
-  logic [    7:0] freq_die;
-  logic [   15:0] freq_block;
-  logic [   15:0] freq_page;
-  logic [   23:0] freq_offsets;
-  logic [   15:0] freq_xfer;
-  logic           fcredit = 1'b0;
-  logic           fresp_valid = 1'b0;
-  logic           fresp_ready;
-  logic [   23:0] fresp_id = '0;
-  logic [    1:0] fresp_status = '0;
-  logic           slot_req_valid;
-  logic           slot_req_ready = 1'b1;
-  slot_request_t  slot_req;
-  logic           slot_grant_valid = 1'b0;
-  slot_grant_t    slot_grant = '0;
-  logic           slot_close_valid;
-  slot_t          slot_close_slot;
-  logic           slot_close_replica;
-  logic           slot_free_valid;
-  slot_t          slot_free_slot;
-  logic           report_valid = 1'b0;
-  logic           report_ready;
-  ingest_report_t report = '0;
-  logic           dispatch_valid;
-  logic           dispatch_ready = 1'b1;
-  decode_job_t    dispatch;
-  logic           result_valid = 1'b0;
-  logic           result_ready;
-  pass_result_t   result = '0;
-  config_t        cfg;
-  csr_req_t       csr_req = '0;
-  csr_rsp_t       csr_rsp;
-  logic [RECIPES-1:0] recipe_valid;
+  logic                         job_valid = 1'b0;
+  logic                         job_ready;
+  job_t                         job = '0;
+  logic                         cpl_valid;
+  logic                         cpl_ready = 1'b1;
+  completion_t                  cpl;
+  logic                         freq_valid;
+  logic                         freq_ready = 1'b1;
+  logic                         freq_kind;
+  logic           [       23:0] freq_id;
+  logic           [        7:0] freq_channel;
+  logic           [        7:0] freq_die;
+  logic           [       15:0] freq_block;
+  logic           [       15:0] freq_page;
+  logic           [       23:0] freq_offsets;
+  logic           [       15:0] freq_xfer;
+  logic                         fcredit = 1'b0;
+  logic                         fresp_valid = 1'b0;
+  logic                         fresp_ready;
+  logic           [       23:0] fresp_id = '0;
+  logic           [        1:0] fresp_status = '0;
+  logic                         slot_req_valid;
+  logic                         slot_req_ready = 1'b1;
+  slot_request_t                slot_req;
+  logic                         slot_grant_valid = 1'b0;
+  slot_grant_t                  slot_grant = '0;
+  logic                         slot_close_valid;
+  slot_t                        slot_close_slot;
+  logic                         slot_close_replica;
+  logic                         slot_free_valid;
+  slot_t                        slot_free_slot;
+  logic                         report_valid = 1'b0;
+  logic                         report_ready;
+  ingest_report_t               report = '0;
+  logic                         dispatch_valid;
+  logic                         dispatch_ready = 1'b1;
+  decode_job_t                  dispatch;
+  logic                         result_valid = 1'b0;
+  logic                         result_ready;
+  pass_result_t                 result = '0;
+  config_t                      cfg;
+  csr_req_t                     csr_req = '0;
+  csr_rsp_t                     csr_rsp;
+  logic           [RECIPES-1:0] recipe_valid;
 
   ks_seq #(
       .NUM_TAGS     (NUM_TAGS),
@@ -225,30 +225,30 @@ module tb_seq;
   endfunction
 
   // register mirror
-  class_t      mirror_class [DIES];
-  logic [23:0] mirror_recipe [RECIPES][8];
+  class_t              mirror_class                [    DIES];
+  logic         [23:0] mirror_recipe               [ RECIPES] [8];
 
   // job model
-  job_plan_t    plan          [NUM_TAGS];
-  bit           busy          [NUM_TAGS];
-  int           accept_cycle  [NUM_TAGS];
-  int           cpl_cycle     [NUM_TAGS];
-  completion_t  expect_cpl    [NUM_TAGS];
-  logic [15:0]  dont_care     [NUM_TAGS];
-  logic [1:0]   dead          [NUM_TAGS];
-  pass_expect_t expect_pass   [NUM_TAGS][8];
-  int           expect_closes [NUM_TAGS];
-  int           seen_closes   [NUM_TAGS];
-  int           sense_q       [ENTRIES][$];
-  int           xfer_q        [ENTRIES][$];
-  int           slot_q        [NUM_TAGS][$];
-  int           dispatch_q    [NUM_TAGS][$];
-  int           jobs_accepted = 0;
-  int           jobs_completed = 0;
-  int           jobs_dropped = 0;
-  int           expected_timeouts = 0;
-  int           expected_late = 0;
-  int           expected_miscorrections = 0;
+  job_plan_t           plan                        [NUM_TAGS];
+  bit                  busy                        [NUM_TAGS];
+  int                  accept_cycle                [NUM_TAGS];
+  int                  cpl_cycle                   [NUM_TAGS];
+  completion_t         expect_cpl                  [NUM_TAGS];
+  logic         [15:0] dont_care                   [NUM_TAGS];
+  logic         [ 1:0] dead                        [NUM_TAGS];
+  pass_expect_t        expect_pass                 [NUM_TAGS] [8];
+  int                  expect_closes               [NUM_TAGS];
+  int                  seen_closes                 [NUM_TAGS];
+  int                  sense_q                     [ ENTRIES] [$];
+  int                  xfer_q                      [ ENTRIES] [$];
+  int                  slot_q                      [NUM_TAGS] [$];
+  int                  dispatch_q                  [NUM_TAGS] [$];
+  int                  jobs_accepted = 0;
+  int                  jobs_completed = 0;
+  int                  jobs_dropped = 0;
+  int                  expected_timeouts = 0;
+  int                  expected_late = 0;
+  int                  expected_miscorrections = 0;
 
   function automatic int replica_index(input int tag, input int replica);
     return 2 * tag + replica;
@@ -275,19 +275,19 @@ module tb_seq;
 
   // Expected outcome of a job, written from the classification and status rules.
   function automatic void model_job(input int tag);
-    job_plan_t   job_plan;
-    logic [15:0] flags;
-    logic [1:0]  excluded;
-    int          iterations;
-    int          sweight   [2];
-    int          zcount    [2];
-    bit          delivered [2];
-    bit          erased    [2];
-    bit          remaining [2];
-    int          weight    [2];
-    status_e     status;
-    int          last;
-    bit          finished;
+    job_plan_t        job_plan;
+    logic      [15:0] flags;
+    logic      [ 1:0] excluded;
+    int               iterations;
+    int               sweight    [2];
+    int               zcount     [2];
+    bit               delivered  [2];
+    bit               erased     [2];
+    bit               remaining  [2];
+    int               weight     [2];
+    status_e          status;
+    int               last;
+    bit               finished;
 
     job_plan = plan[tag];
     flags = '0;
@@ -316,7 +316,7 @@ module tb_seq;
           dont_care[tag][FLAG_BLOCKED_A+r] = 1'b1;
           dead[tag][r] = 1'b1;
         end
-        expect_now.open[r] = sensed_ok(beh);
+        expect_now.open[r]  = sensed_ok(beh);
         expect_now.close[r] = beh == BEH_XFER_FAIL || beh == BEH_XFER_TIMEOUT;
         if (expect_now.close[r]) expect_closes[tag]++;
         delivered[r] = beh == BEH_OK;
@@ -327,7 +327,8 @@ module tb_seq;
       if (expect_now.open == 2'b00) begin
         excluded = 2'b11;
       end else begin
-        for (int r = 0; r < 2; r++) erased[r] = delivered[r] && zcount[r] <= int'(cfg.erased_threshold);
+        for (int r = 0; r < 2; r++)
+        erased[r] = delivered[r] && zcount[r] <= int'(cfg.erased_threshold);
         if (erased[0] && erased[1]) begin
           flags[FLAG_ERASED_A] = 1'b1;
           flags[FLAG_ERASED_B] = 1'b1;
@@ -372,11 +373,11 @@ module tb_seq;
             iterations = int'(job_plan.pass[p].iterations);
             case (job_plan.pass[p].decode)
               DEC_CORRECT: begin
-                status = excluded != 2'b00 ? STATUS_CORRECTED_SINGLE : STATUS_CORRECTED;
+                status   = excluded != 2'b00 ? STATUS_CORRECTED_SINGLE : STATUS_CORRECTED;
                 finished = 1'b1;
               end
               DEC_HOST_ERROR: begin
-                status = STATUS_HOST_ERROR;
+                status   = STATUS_HOST_ERROR;
                 finished = 1'b1;
               end
               DEC_MISCORRECT: flags[FLAG_CRC_FAIL] = 1'b1;
@@ -424,51 +425,52 @@ module tb_seq;
   endfunction
 
   // job submission
-  job_plan_t submit_q [$];
-  bit        presenting = 1'b0;
-  int        presented_tag = 0;
-  int        submit_gap = 0;
-  int        max_gap = 8;
+  job_plan_t            submit_q                     [        $];
+  bit                   presenting = 1'b0;
+  int                   presented_tag = 0;
+  int                   submit_gap = 0;
+  int                   max_gap = 8;
 
   // flash side
-  response_t     responses [$];
-  report_entry_t reports [$];
-  int            credit_due [$];
-  int            credits_held = FLASH_CREDITS;
-  bit            credit_hold = 1'b0;
-  int            credits_withheld = 0;
-  int            freq_ready_percent = 100;
-  int            sense_delay_max = 300;
-  int            xfer_delay_max = 400;
-  bit            seq_seen [NUM_TAGS];
-  logic [13:0]   seq_last [NUM_TAGS];
-  int            die_holder [DIES];
-  int            die_block_issue [DIES];
-  int            die_unblocked [DIES];
-  int            die_sense_order [DIES][$];
-  int            sense_issue [ENTRIES];
-  beh_e          sense_beh [ENTRIES];
-  int            xfer_issue [ENTRIES];
-  logic [23:0]   withheld_id [$];
-  int            withheld_cycle [$];
-  int            requests_issued = 0;
+  response_t            responses                    [        $];
+  report_entry_t        reports                      [        $];
+  int                   credit_due                   [        $];
+  int                   credits_held = FLASH_CREDITS;
+  bit                   credit_hold = 1'b0;
+  int                   credits_withheld = 0;
+  int                   freq_ready_percent = 100;
+  int                   sense_delay_max = 300;
+  int                   xfer_delay_max = 400;
+  bit                   seq_seen                     [ NUM_TAGS];
+  logic          [13:0] seq_last                     [ NUM_TAGS];
+  int                   die_holder                   [     DIES];
+  int                   die_block_issue              [     DIES];
+  int                   die_unblocked                [     DIES];
+  int                   die_sense_order              [     DIES] [$];
+  int                   sense_issue                  [  ENTRIES];
+  beh_e                 sense_beh                    [  ENTRIES];
+  int                   xfer_issue                   [  ENTRIES];
+  logic          [23:0] withheld_id                  [        $];
+  int                   withheld_cycle               [        $];
+  int                   requests_issued = 0;
+  bit                   check_oldest = 1'b0;
 
   // slot side
-  slot_wait_t    slot_waiting [$];
-  int            slot_owner [NUM_SLOTS];
-  int            slot_pass [NUM_SLOTS];
-  gen_t          slot_gen [NUM_SLOTS];
-  bit            slot_closed [NUM_SLOTS][2];
-  int            slot_of [NUM_TAGS];
-  gen_t          gen_of [NUM_TAGS];
-  int            slot_release_due [NUM_SLOTS];
-  int            grant_gap = 0;
+  slot_wait_t           slot_waiting                 [        $];
+  int                   slot_owner                   [NUM_SLOTS];
+  int                   slot_pass                    [NUM_SLOTS];
+  gen_t                 slot_gen                     [NUM_SLOTS];
+  bit                   slot_closed                  [NUM_SLOTS] [2];
+  int                   slot_of                      [ NUM_TAGS];
+  gen_t                 gen_of                       [ NUM_TAGS];
+  int                   slot_release_due             [NUM_SLOTS];
+  int                   grant_gap = 0;
 
   // dispatch side
-  result_entry_t results [$];
-  int            dispatch_ready_percent = 100;
-  int            max_latency_other = 0;
-  int            watch_die = -1;
+  result_entry_t        results                      [        $];
+  int                   dispatch_ready_percent = 100;
+  int                   max_latency_other = 0;
+  int                   watch_die = -1;
 
   task automatic clear_model();
     presenting = 1'b0;
@@ -519,6 +521,29 @@ module tb_seq;
     presenting = 1'b0;
   endtask
 
+  // The oldest pass still waiting for its dies may not lose a die it needs to a younger pass.
+  // Every job of the check has one pass and starts waiting when it is accepted.
+  function automatic void check_overtake(input int tag, input int die);
+    int oldest;
+    oldest = -1;
+    for (int k = 0; k < NUM_TAGS; k++) begin
+      if (k != tag && busy[k] && sense_issue[replica_index(
+              k, 0
+          )] < accept_cycle[k] && sense_issue[replica_index(
+              k, 1
+          )] < accept_cycle[k] && (oldest < 0 || accept_cycle[k] < accept_cycle[oldest])) begin
+        oldest = k;
+      end
+    end
+    if (oldest >= 0 && accept_cycle[oldest] < accept_cycle[tag] && (die_of(
+            locator_of(oldest, 0)
+        ) == die || die_of(
+            locator_of(oldest, 1)
+        ) == die)) begin
+      fail($sformatf("tag %0d took die %0d from the oldest waiting tag %0d", tag, die, oldest));
+    end
+  endfunction
+
   task automatic on_flash_request();
     req_id_t  id;
     int       tag;
@@ -552,7 +577,8 @@ module tb_seq;
     end
     seq_seen[tag] = 1'b1;
     seq_last[tag] = id.seq;
-    if (locator != locator_of(tag, replica)) fail($sformatf("tag %0d replica %0d locator", tag, replica));
+    if (locator != locator_of(tag, replica))
+      fail($sformatf("tag %0d replica %0d locator", tag, replica));
 
     if (id.kind == KIND_SENSE) begin
       if (sense_q[index].size() == 0) begin
@@ -563,11 +589,13 @@ module tb_seq;
       if (freq_offsets != (pass == 0 ? 24'h0 : mirror_recipe[plan[tag].desc.recipe][pass])) begin
         fail($sformatf("tag %0d pass %0d offsets %h", tag, pass, freq_offsets));
       end
-      if (die_holder[die] != -1) fail($sformatf("sense to die %0d held by %0d", die, die_holder[die]));
+      if (die_holder[die] != -1)
+        fail($sformatf("sense to die %0d held by %0d", die, die_holder[die]));
       if (die_block_issue[die] >= 0 && cycle < die_block_issue[die] + 5 * TIMEOUT
           && die_unblocked[die] < die_block_issue[die]) begin
         fail($sformatf("sense to die %0d blocked since cycle %0d", die, die_block_issue[die]));
       end
+      if (check_oldest) check_overtake(tag, die);
       die_block_issue[die] = -1;
       die_holder[die] = index;
       die_sense_order[die].push_back(tag);
@@ -598,11 +626,13 @@ module tb_seq;
         fail($sformatf("tag %0d transfer id %h", tag, freq_xfer));
       end
       if (freq_offsets != '0) fail("transfer with offsets");
-      if (die_holder[die] != index) fail($sformatf("transfer from die %0d not held by the job", die));
+      if (die_holder[die] != index)
+        fail($sformatf("transfer from die %0d not held by the job", die));
       beh = plan[tag].pass[pass].replica[replica].beh;
       xfer_issue[index] = cycle;
       case (beh)
-        BEH_XFER_FAIL: responses.push_back('{due: cycle + pick(5, xfer_delay_max), id: id, status: 2'd1});
+        BEH_XFER_FAIL:
+        responses.push_back('{due: cycle + pick(5, xfer_delay_max), id: id, status: 2'd1});
         BEH_XFER_TIMEOUT: begin
           die_holder[die] = -1;
           die_block_issue[die] = cycle;
@@ -637,7 +667,8 @@ module tb_seq;
       return;
     end
     pass = slot_q[tag].pop_front();
-    if (slot_req.open != expect_pass[tag][pass].open) fail($sformatf("tag %0d open %b", tag, slot_req.open));
+    if (slot_req.open != expect_pass[tag][pass].open)
+      fail($sformatf("tag %0d open %b", tag, slot_req.open));
     if (slot_req.code != plan[tag].desc.code || slot_req.version != plan[tag].desc.version
         || slot_req.locator_a != plan[tag].desc.locator_a
         || slot_req.locator_b != plan[tag].desc.locator_b) begin
@@ -692,12 +723,13 @@ module tb_seq;
     int slot;
     int tag;
     slot = int'(slot_free_slot);
-    tag = slot_owner[slot];
+    tag  = slot_owner[slot];
     if (tag < 0) begin
       fail($sformatf("free of free slot %0d", slot));
       return;
     end
-    if (!expect_pass[tag][slot_pass[slot]].free) fail($sformatf("unexpected free of slot %0d", slot));
+    if (!expect_pass[tag][slot_pass[slot]].free)
+      fail($sformatf("unexpected free of slot %0d", slot));
     for (int r = 0; r < 2; r++) begin
       if (expect_pass[tag][slot_pass[slot]].close[r] && !slot_closed[slot][r]) begin
         fail($sformatf("slot %0d freed before its close", slot));
@@ -721,13 +753,21 @@ module tb_seq;
       fail($sformatf("tag %0d dispatched slot %0d", tag, dispatch.slot));
     end
     if (dispatch.weight_a != expect_now.weight_a || dispatch.weight_b != expect_now.weight_b) begin
-      fail($sformatf("tag %0d pass %0d weights %0d %0d expected %0d %0d", tag, pass,
-                     dispatch.weight_a, dispatch.weight_b, expect_now.weight_a, expect_now.weight_b));
+      fail($sformatf(
+           "tag %0d pass %0d weights %0d %0d expected %0d %0d",
+           tag,
+           pass,
+           dispatch.weight_a,
+           dispatch.weight_b,
+           expect_now.weight_a,
+           expect_now.weight_b
+           ));
     end
     if (dispatch.class_a != expect_now.class_a || dispatch.class_b != expect_now.class_b) begin
       fail($sformatf("tag %0d classes %0d %0d", tag, dispatch.class_a, dispatch.class_b));
     end
-    if (dispatch.budget != expect_now.budget) fail($sformatf("tag %0d budget %0d", tag, dispatch.budget));
+    if (dispatch.budget != expect_now.budget)
+      fail($sformatf("tag %0d budget %0d", tag, dispatch.budget));
     if (dispatch.code != plan[tag].desc.code || dispatch.version != plan[tag].desc.version
         || dispatch.dest != plan[tag].desc.dest) begin
       fail($sformatf("tag %0d dispatch fields", tag));
@@ -772,8 +812,8 @@ module tb_seq;
       end
     end
     if (seen_closes[tag] != expect_closes[tag]) begin
-      fail($sformatf("tag %0d saw %0d closes, expected %0d", tag, seen_closes[tag],
-                     expect_closes[tag]));
+      fail($sformatf(
+           "tag %0d saw %0d closes, expected %0d", tag, seen_closes[tag], expect_closes[tag]));
     end
     for (int r = 0; r < 2; r++) begin
       int index;
@@ -786,9 +826,13 @@ module tb_seq;
     if (slot_q[tag].size() != 0 || dispatch_q[tag].size() != 0) begin
       fail($sformatf("tag %0d slot requests or dispatches missing", tag));
     end
-    if (watch_die >= 0 && die_of(plan[tag].desc.locator_a) != watch_die
-        && die_of(plan[tag].desc.locator_b) != watch_die) begin
-      if (cycle - accept_cycle[tag] > max_latency_other) max_latency_other = cycle - accept_cycle[tag];
+    if (watch_die >= 0 && die_of(
+            plan[tag].desc.locator_a
+        ) != watch_die && die_of(
+            plan[tag].desc.locator_b
+        ) != watch_die) begin
+      if (cycle - accept_cycle[tag] > max_latency_other)
+        max_latency_other = cycle - accept_cycle[tag];
     end
     cpl_cycle[tag] = cycle;
     busy[tag] = 1'b0;
@@ -817,7 +861,8 @@ module tb_seq;
       if (report_valid && report_ready) begin
         int d;
         d = die_of(locator_of(int'(report.tag), int'(report.replica)));
-        if (die_holder[d] == replica_index(int'(report.tag), int'(report.replica))) die_holder[d] = -1;
+        if (die_holder[d] == replica_index(int'(report.tag), int'(report.replica)))
+          die_holder[d] = -1;
         reports.pop_front();
       end
       if (slot_req_valid && slot_req_ready) on_slot_request();
@@ -862,7 +907,8 @@ module tb_seq;
         int best;
         best = -1;
         for (int i = 0; i < responses.size(); i++) begin
-          if (responses[i].due <= cycle && (best < 0 || responses[i].due < responses[best].due)) best = i;
+          if (responses[i].due <= cycle && (best < 0 || responses[i].due < responses[best].due))
+            best = i;
         end
         if (best >= 0) begin
           fresp_valid <= 1'b1;
@@ -895,7 +941,11 @@ module tb_seq;
           slot_of[waiting.tag] = free_slot;
           gen_of[waiting.tag] = slot_gen[free_slot];
           slot_grant_valid <= 1'b1;
-          slot_grant <= '{tag: tag_t'(waiting.tag), slot: slot_t'(free_slot), gen: slot_gen[free_slot]};
+          slot_grant <= '{
+              tag: tag_t'(waiting.tag),
+              slot: slot_t'(free_slot),
+              gen: slot_gen[free_slot]
+          };
           grant_gap = pick(0, 20);
         end
       end
@@ -931,7 +981,7 @@ module tb_seq;
     @(negedge clk);
     csr_req.valid = 1'b1;
     csr_req.write = write;
-    csr_req.addr = addr;
+    csr_req.addr  = addr;
     csr_req.wdata = data;
     do @(negedge clk); while (!csr_rsp.ack);
     rdata = csr_rsp.rdata;
@@ -1014,7 +1064,8 @@ module tb_seq;
     job_plan.desc.dest = {32'(rnd()), 27'(rnd()), 5'd0};
     for (int p = 0; p < 8; p++) begin
       job_plan.pass[p].replica[0] = good_replica(pick(100, 400));
-      job_plan.pass[p].replica[1] = good_replica(int'(job_plan.pass[p].replica[0].sweight) + pick(-40, 40));
+      job_plan.pass[p].replica[1] =
+          good_replica(int'(job_plan.pass[p].replica[0].sweight) + pick(-40, 40));
       job_plan.pass[p].decode = DEC_CORRECT;
       job_plan.pass[p].iterations = iter_t'(pick(1, 40));
     end
@@ -1036,13 +1087,14 @@ module tb_seq;
     return replica;
   endfunction
 
-  function automatic job_plan_t random_plan(input int tag, input int dies_used);
+  function automatic job_plan_t random_plan(input int tag, input int dies_used, input int channels);
     job_plan_t job_plan;
     int channel_a;
     int channel_b;
-    channel_a = pick(0, 15);
-    channel_b = (channel_a + pick(1, 15)) % 16;
-    job_plan = base_plan(tag, 8 * channel_a + pick(0, dies_used - 1), 8 * channel_b + pick(0, dies_used - 1));
+    channel_a = pick(0, channels - 1);
+    channel_b = (channel_a + pick(1, channels - 1)) % channels;
+    job_plan = base_plan(tag, 8 * channel_a + pick(0, dies_used - 1),
+                         8 * channel_b + pick(0, dies_used - 1));
     job_plan.desc.passes = 4'(chance(50) ? 1 : pick(1, 8));
     for (int p = 0; p < 8; p++) begin
       int roll;
@@ -1056,7 +1108,7 @@ module tb_seq;
   endfunction
 
   function automatic int free_tag();
-    bit taken [NUM_TAGS];
+    bit taken[NUM_TAGS];
     for (int t = 0; t < NUM_TAGS; t++) taken[t] = busy[t];
     for (int i = 0; i < submit_q.size(); i++) taken[int'(submit_q[i].desc.tag)] = 1'b1;
     if (presenting) taken[presented_tag] = 1'b1;
@@ -1098,9 +1150,10 @@ module tb_seq;
     run_dead_die();
     run_die_contention();
     run_credits();
-    run_random(1, 200);
+    run_random(1, 200, 16);
+    run_random(3, 150, 3);
     run_reset_mid_traffic();
-    run_random(2, 150);
+    run_random(2, 150, 16);
 
     wait_cycles(20);
     csr_expect(TIMEOUTS, 32'(expected_timeouts), "TIMEOUTS");
@@ -1192,7 +1245,8 @@ module tb_seq;
     submit(job_plan);
   endtask
 
-  function automatic replica_plan_t replica_with(input beh_e beh, input int sweight, input int zcount);
+  function automatic replica_plan_t replica_with(input beh_e beh, input int sweight,
+                                                 input int zcount);
     replica_plan_t replica;
     replica.beh = beh;
     replica.sweight = sweight_t'(sweight);
@@ -1350,7 +1404,7 @@ module tb_seq;
     job_plan.pass[0].replica[1] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
     submit(job_plan);
     wait_idle(20000);
-    old_id = withheld_id[withheld_id.size() - 1];
+    old_id = withheld_id[withheld_id.size()-1];
     csr_write(DIE_UNBLOCK, 32'(die_z));
     die_unblocked[die_z] = cycle;
 
@@ -1386,11 +1440,20 @@ module tb_seq;
     do csr_read(BLOCKED_DIES, blocked); while (blocked == 0);
     // the dies that expired first are those of the requests issued first
     for (int i = 0; i < int'(blocked); i++) begin
-      responses.push_back('{due: cycle, id: withheld_id[first + i], status: 2'd0});
+      responses.push_back('{due: cycle, id: withheld_id[first+i], status: 2'd0});
     end
     expected_late += int'(blocked);
     $display("tb_seq: %0d requests expired together", blocked);
     wait_idle(40000);
+    // a pass whose two dies are both blocked fails at once, pass after pass
+    job_plan = base_plan(20, 8 * 0 + 6, 8 * 8 + 7);
+    job_plan.desc.passes = 4'd3;
+    for (int p = 0; p < 3; p++) begin
+      job_plan.pass[p].replica[0] = replica_with(BEH_BLOCKED, 0, 0);
+      job_plan.pass[p].replica[1] = replica_with(BEH_BLOCKED, 0, 0);
+    end
+    submit(job_plan);
+    wait_idle(2000);
     csr_expect(LATE_RESPONSES, 32'(expected_late), "LATE_RESPONSES after the expiry race");
     csr_expect(TIMEOUTS, 32'(expected_timeouts), "TIMEOUTS after the expiry race");
     wait_cycles(6 * TIMEOUT);
@@ -1429,7 +1492,8 @@ module tb_seq;
       end else begin
         int channel_a;
         channel_a = pick(0, 14);
-        job_plan = base_plan(tag, 8 * channel_a + pick(0, 4), 8 * ((channel_a + pick(1, 14)) % 15) + pick(0, 4));
+        job_plan = base_plan(tag, 8 * channel_a + pick(0, 4),
+                             8 * ((channel_a + pick(1, 14)) % 15) + pick(0, 4));
       end
       submit(job_plan);
       submitted++;
@@ -1441,7 +1505,7 @@ module tb_seq;
     end
     $display("tb_seq: dead die, other jobs completed within %0d cycles", max_latency_other);
     watch_die = -1;
-    max_gap = 8;
+    max_gap   = 8;
     wait_cycles(6 * TIMEOUT);
   endtask
 
@@ -1470,10 +1534,32 @@ module tb_seq;
     end else begin
       for (int j = 0; j <= 5; j++) begin
         if (die_sense_order[die_x][j] != j) begin
-          fail($sformatf("sense %0d on the contended die went to tag %0d", j, die_sense_order[die_x][j]));
+          fail($sformatf(
+               "sense %0d on the contended die went to tag %0d", j, die_sense_order[die_x][j]));
         end
       end
     end
+
+    // contenders for two held dies arrive interleaved, and the oldest is never overtaken
+    check_oldest = 1'b1;
+    start = cycle;
+    job_plan = base_plan(0, die_x, 8 * 0 + 7);
+    job_plan.pass[0].replica[1] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
+    submit(job_plan);
+    job_plan = base_plan(10, 8 * 7 + 2, 8 * 1 + 7);
+    job_plan.pass[0].replica[1] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
+    submit(job_plan);
+    wait_issued(10, 0, start);
+    for (int j = 1; j <= 6; j++) begin
+      job_plan = base_plan(j, die_x, 8 * (j + 8) + 5);
+      submit(job_plan);
+      wait_cycles(pick(1, 8));
+      job_plan = base_plan(10 + j, 8 * 7 + 2, 8 * (j + 8) + 6);
+      submit(job_plan);
+      wait_cycles(pick(1, 8));
+    end
+    wait_idle(40000);
+    check_oldest = 1'b0;
 
     // many passes share die B with four slots, none holds a slot while it waits
     die_y = 8 * 7 + 3;
@@ -1492,7 +1578,7 @@ module tb_seq;
   task automatic run_credits();
     job_plan_t job_plan;
     int issued_before;
-    credit_hold = 1'b1;
+    credit_hold   = 1'b1;
     issued_before = requests_issued;
     for (int j = 0; j < 24; j++) begin
       job_plan = base_plan(j, 8 * (j % 12) + j / 12, 8 * (12 + j % 4) + j / 4);
@@ -1500,8 +1586,8 @@ module tb_seq;
     end
     wait_cycles(1500);
     if (requests_issued - issued_before != FLASH_CREDITS) begin
-      fail($sformatf("%0d requests issued on %0d credits", requests_issued - issued_before,
-                     FLASH_CREDITS));
+      fail($sformatf(
+           "%0d requests issued on %0d credits", requests_issued - issued_before, FLASH_CREDITS));
     end
     csr_expect(FLASH_CREDITS_REG, 0, "FLASH_CREDITS with every credit out");
     credit_hold = 1'b0;
@@ -1513,7 +1599,7 @@ module tb_seq;
     csr_expect(FLASH_CREDITS_REG, 32'(FLASH_CREDITS), "FLASH_CREDITS after the returns");
   endtask
 
-  task automatic run_random(input int seed, input int count);
+  task automatic run_random(input int seed, input int count, input int channels);
     int submitted;
     rng_state = 32'h9E37_79B9 * 32'(seed);
     freq_ready_percent = 70;
@@ -1523,7 +1609,7 @@ module tb_seq;
       int tag;
       tag = free_tag();
       if (tag >= 0) begin
-        submit(random_plan(tag, 2));
+        submit(random_plan(tag, 2, channels));
         submitted++;
       end
       @(negedge clk);
@@ -1545,7 +1631,7 @@ module tb_seq;
       int tag;
       tag = free_tag();
       if (tag >= 0) begin
-        submit(random_plan(tag, 2));
+        submit(random_plan(tag, 2, 16));
         submitted++;
       end
       @(negedge clk);
@@ -1581,8 +1667,10 @@ module tb_seq;
     rst_n = 1'b1;
     release_cycle = cycle;
     @(negedge clk);
-    if (!busy[17] || accept_cycle[17] != release_cycle) fail("job not taken in the first cycle after reset");
-    if (!csr_rsp.ack || csr_rsp.rdata != 32'(FLASH_CREDITS)) fail("register read in the first cycle after reset");
+    if (!busy[17] || accept_cycle[17] != release_cycle)
+      fail("job not taken in the first cycle after reset");
+    if (!csr_rsp.ack || csr_rsp.rdata != 32'(FLASH_CREDITS))
+      fail("register read in the first cycle after reset");
     @(negedge clk);
     csr_req = '0;
     wait_idle(20000);
