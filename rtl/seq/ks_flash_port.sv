@@ -46,6 +46,8 @@ module ks_flash_port
 );
 
   localparam int ENTRIES = 2 * NUM_TAGS;
+  localparam logic [7:0] TAG_LIMIT = 8'(NUM_TAGS);
+  localparam logic [CREDIT_W-1:0] CREDIT_LIMIT = CREDIT_W'(FLASH_CREDITS);
   localparam int INDEX_W = $clog2(ENTRIES);
   localparam int TAG_INDEX_W = $clog2(NUM_TAGS);
   localparam int AGE_W = 5;
@@ -228,7 +230,7 @@ module ks_flash_port
   flash_done_t                done_push_data;
 
   assign fresp_id = i_fresp_id;
-  assign fresp_known = fresp_id.tag < 8'(NUM_TAGS);
+  assign fresp_known = fresp_id.tag < TAG_LIMIT;
   assign o_fresp_ready = i_rst_n;
   assign o_report_ready = i_rst_n && !i_fresp_valid;
   assign lookup_take = i_fresp_valid ? fresp_known : i_report_valid;
@@ -490,7 +492,7 @@ module ks_flash_port
   a_credit_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_pop |-> credits_r != '0);
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(FLASH_CREDITS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_LIMIT);
   a_one_request_per_die :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_fire |-> !active_r[out_die_r] && !blocked_r[out_die_r]);

@@ -241,8 +241,7 @@ module ks_seq_dies
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_push |-> grants_room);
   a_waiting_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(arrivals_count) + 32'(ring_count) + 32'(grants_count) + 32'(eval_valid_r)
-      <= 32'(NUM_TAGS));
+      int'(arrivals_count) + int'(ring_count) + int'(grants_count) + int'(eval_valid_r) <= NUM_TAGS);
   a_release_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~owned_r) == '0);
   a_grant_free :

@@ -61,6 +61,7 @@ module ks_seq_engine
   localparam int SOURCE_SLOT = 4;
   localparam int SOURCE_RESULT = 5;
   localparam int TAG_INDEX_W = $clog2(NUM_TAGS);
+  localparam logic [PASS_W-1:0] PASSES_LIMIT = PASS_W'(MAX_PASSES);
 
   typedef struct packed {
     seq_event_t    event_data;
@@ -198,18 +199,16 @@ module ks_seq_engine
     picked.flash   = i_done;
     picked.slot    = slot_grant;
     picked.result  = i_result;
-    case (pick_index)
-      3'(SOURCE_DIES):   picked.kind = EVENT_DIES;
-      3'(SOURCE_FLASH):  picked.kind = EVENT_FLASH;
-      3'(SOURCE_TIMEOUT): begin
-        picked.kind          = EVENT_TIMEOUT;
-        picked.flash.replica = i_timeout.replica;
-        picked.flash.kind    = i_timeout.kind;
-      end
-      3'(SOURCE_SLOT):   picked.kind = EVENT_SLOT;
-      3'(SOURCE_RESULT): picked.kind = EVENT_RESULT;
-      default:           picked.kind = EVENT_JOB;
-    endcase
+    picked.kind    = EVENT_JOB;
+    if (pick[SOURCE_DIES]) picked.kind = EVENT_DIES;
+    if (pick[SOURCE_FLASH]) picked.kind = EVENT_FLASH;
+    if (pick[SOURCE_SLOT]) picked.kind = EVENT_SLOT;
+    if (pick[SOURCE_RESULT]) picked.kind = EVENT_RESULT;
+    if (pick[SOURCE_TIMEOUT]) begin
+      picked.kind          = EVENT_TIMEOUT;
+      picked.flash.replica = i_timeout.replica;
+      picked.flash.kind    = i_timeout.kind;
+    end
     picked.tag = '0;
     for (int i = 0; i < SOURCES; i++) if (pick[i]) picked.tag = picked.tag | source_tag[i];
   end
@@ -282,28 +281,29 @@ module ks_seq_engine
         if (s2_event_r.flash.kind == KIND_SENSE) begin
           ctx.replica[event_replica].state = s2_event_r.flash.fail ? REPLICA_FAILED
                                                                    : REPLICA_SENSED;
-          if (s2_event_r.flash.fail) ctx.flags[FLAG_SENSE_FAIL_A+event_replica] = 1'b1;
+          if (s2_event_r.flash.fail) ctx.flags[FLAG_SENSE_FAIL_A+int'(event_replica)] = 1'b1;
         end else if (!s2_event_r.flash.report) begin
           ctx.replica[event_replica].state = REPLICA_FAILED;
-          ctx.flags[FLAG_SENSE_FAIL_A+event_replica] = 1'b1;
+          ctx.flags[FLAG_SENSE_FAIL_A+int'(event_replica)] = 1'b1;
         end else if (s2_event_r.flash.packet == PACKET_OK) begin
           ctx.replica[event_replica].state   = REPLICA_DELIVERED;
           ctx.replica[event_replica].sweight = s2_event_r.flash.sweight;
           ctx.replica[event_replica].zcount  = s2_event_r.flash.zcount;
         end else begin
           ctx.replica[event_replica].state = REPLICA_FAILED;
-          ctx.flags[FLAG_PACKET_A+event_replica] = 1'b1;
+          ctx.flags[FLAG_PACKET_A+int'(event_replica)] = 1'b1;
         end
       end
       EVENT_TIMEOUT: begin
         ctx.replica[event_replica].state = REPLICA_FAILED;
-        ctx.flags[FLAG_TIMEOUT_A+event_replica] = 1'b1;
+        ctx.flags[FLAG_TIMEOUT_A+int'(event_replica)] = 1'b1;
       end
       EVENT_SLOT: begin
         for (int r = 0; r < 2; r++) begin
           if (ctx.replica[r].state == REPLICA_SENSED) ctx.replica[r].state = REPLICA_TRANSFERRING;
         end
       end
+      EVENT_JOB, EVENT_RESULT: ;
       default: ;
     endcase
   end
@@ -399,7 +399,7 @@ module ks_seq_engine
           actions.cmd_valid[r] = !s3_r.event_data.blocked[r];
           actions.cmd[r].tag = s3_r.event_data.tag;
           actions.cmd[r].kind = KIND_SENSE;
-          actions.cmd[r].replica = 1'(r);
+          actions.cmd[r].replica = r == 1;
           actions.cmd[r].locator = r == 0 ? next.locator_a : next.locator_b;
           actions.cmd[r].offsets = s3_r.offsets;
           actions.cmd[r].xfer = '0;
@@ -435,11 +435,11 @@ module ks_seq_engine
           actions.cmd_valid[r] = next.replica[r].state == REPLICA_TRANSFERRING;
           actions.cmd[r].tag = s3_r.event_data.tag;
           actions.cmd[r].kind = KIND_TRANSFER;
-          actions.cmd[r].replica = 1'(r);
+          actions.cmd[r].replica = r == 1;
           actions.cmd[r].locator = r == 0 ? next.locator_a : next.locator_b;
           actions.cmd[r].offsets = '0;
           actions.cmd[r].xfer.slot = s3_r.event_data.slot.slot;
-          actions.cmd[r].xfer.replica = 1'(r);
+          actions.cmd[r].xfer.replica = r == 1;
           actions.cmd[r].xfer.gen = s3_r.event_data.slot.gen;
         end
       end
@@ -641,12 +641,12 @@ module ks_seq_engine
       .o_empty     (completions_empty)
   );
 
-  // queue status and the timeout setting are not needed here
+  // queue status, the timeout setting and the winner index are not needed here
   logic unused_status;
   assign unused_status = ^{slot_grants_count, slot_grants_full, slot_grants_empty,
       slot_requests_count, slot_requests_full, slot_requests_empty, dispatches_count,
       dispatches_full, dispatches_empty, completions_count, completions_full, completions_empty,
-      i_config.timeout};
+      i_config.timeout, pick_index};
 
 `ifndef SYNTHESIS
   // jobs in flight, kept for the checks only
@@ -689,7 +689,7 @@ module ks_seq_engine
   a_pass_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_valid_r && w_ctx_r.state != JOB_IDLE |-> w_ctx_r.pass < w_ctx_r.passes
-      && w_ctx_r.passes <= PASS_W'(MAX_PASSES));
+      && w_ctx_r.passes <= PASSES_LIMIT);
   a_completion_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_valid_r && w_actions_r.cpl_valid |-> w_actions_r.cpl.passes <= w_ctx_r.passes);
