@@ -286,7 +286,7 @@ module ks_flash_port
       || (lookup_valid_r && !lookup_report_r && !match);
 
   always_comb begin
-    done_push_data.tag     = tag_t'(lookup_index_r >> 1);
+    done_push_data.tag     = tag_t'(lookup_index_r[INDEX_W-1:1]);
     done_push_data.replica = lookup_index_r[0];
     done_push_data.kind    = lookup_report_r ? KIND_TRANSFER : lookup_kind_r;
     done_push_data.report  = lookup_report_r;
