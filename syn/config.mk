@@ -1,0 +1,30 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= ks_dispatcher
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export WORK_HOME ?= $(CURDIR)/build/pnr
+
+# the netlist of make synth-unit, and the same constraints
+export SYNTH_NETLIST_FILES ?= $(CURDIR)/build/syn/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export SDC_FILE = $(CURDIR)/syn/ks.sdc
+
+# setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# macros of the large build
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
+                         $(LIB_DIR)/fakeram7_2048x39.lib \
+                         $(LIB_DIR)/fakeregfile_128x64.lib \
+                         $(LIB_DIR)/fakeregfile_32x46.lib
+export MACRO_PLACE_HALO = 2 2
+
+# the macros have no layout of their own
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
