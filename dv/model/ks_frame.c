@@ -9,7 +9,7 @@ static int frame_capacity = 0;
 
 /* strobe delta, tlc sigma ratio, tlc drift, burst start, burst length, erased zeros, eb/n0,
    offset step, all in thousandths of the level distance where they are voltages */
-static int channel_config[8] = {250, 1400, -300, 0, 256, 0, 1, 10};
+static int channel_config[8] = {350, 1200, -400, 0, 256, 0, 1, 10};
 
 int ks_channel_set(int which, int value) {
   if (which < 0 || which > KS_CFG_OFFSET_STEP) return -1;

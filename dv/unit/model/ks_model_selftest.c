@@ -164,6 +164,58 @@ static void test_encoder(void) {
   ks_frame_free(handle);
 }
 
+/* channel kinds */
+
+static void test_channels(void) {
+  ks_code_load_default(0);
+  int handle = ks_frame_new_data(0, 61);
+
+  /* tlc drift of -0.4: lowering all three thresholds by 0.3 removes most errors */
+  ks_frame_read(handle, 0, KS_CH_TLC, 6000, 0, 1);
+  int plain = ks_frame_bit_errors(handle, 0);
+  int offsets = (0xE2 << 16) | (0xE2 << 8) | 0xE2;
+  ks_frame_read(handle, 0, KS_CH_TLC, 6000, offsets, 1);
+  int shifted = ks_frame_bit_errors(handle, 0);
+  CHECK(plain > 2 * shifted && shifted > 0, "tlc offsets: %d errors at 0, %d at -0.3", plain, shifted);
+
+  /* strobes straddle the hard threshold */
+  int order_errors = 0;
+  for (int w = 0; w < 64; w++) {
+    unsigned hard = ks_frame_plane_word(handle, 0, KS_PLANE_HARD, w);
+    unsigned strobe1 = ks_frame_plane_word(handle, 0, KS_PLANE_STROBE1, w);
+    unsigned strobe2 = ks_frame_plane_word(handle, 0, KS_PLANE_STROBE2, w);
+    order_errors += (strobe1 & ~hard) != 0 || (hard & ~strobe2) != 0;
+  }
+  CHECK(order_errors == 0, "strobe 1 below hard below strobe 2");
+
+  /* burst of 512 bits from bit 1024 on an otherwise clean read */
+  ks_channel_set(KS_CFG_BURST_START, 1024);
+  ks_channel_set(KS_CFG_BURST_LENGTH, 512);
+  ks_frame_read(handle, 1, KS_CH_BURST, 20000, 0, 2);
+  int inside = 0;
+  int total = ks_frame_bit_errors(handle, 1);
+  for (int bit = 1024; bit < 1536; bit++) {
+    int descrambled = ks_frame_pattern(handle, 1, bit) & 1;
+    inside += descrambled != (int)((ks_frame_codeword_word(handle, bit / 32) >> (bit % 32)) & 1);
+  }
+  CHECK(inside == total && inside > 200 && inside < 312, "burst: %d errors inside of %d", inside, total);
+  ks_channel_set(KS_CFG_BURST_START, 0);
+  ks_channel_set(KS_CFG_BURST_LENGTH, 256);
+
+  /* erased page with a few zeros */
+  ks_channel_set(KS_CFG_ERASED_ZEROS, 10);
+  ks_frame_read(handle, 0, KS_CH_ERASED, 0, 0, 3);
+  int zeros = ks_frame_zero_count(handle, 0);
+  CHECK(zeros >= 9 && zeros <= 10, "erased page with %d zeros", zeros);
+  ks_channel_set(KS_CFG_ERASED_ZEROS, 0);
+
+  /* misdirected page: about half the checks fail */
+  ks_frame_read(handle, 0, KS_CH_MISDIRECTED, 20000, 0, 4);
+  int weight = ks_frame_syndrome_weight(handle, 0);
+  CHECK(weight > 1848 && weight < 2248, "misdirected syndrome weight %d", weight);
+  ks_frame_free(handle);
+}
+
 /* merge arithmetic */
 
 static void test_merge(void) {
@@ -371,6 +423,7 @@ int ks_model_selftest(void) {
   test_default_code();
   test_commit_checks();
   test_encoder();
+  test_channels();
   test_merge();
   test_decoder();
   test_status();
