@@ -30,7 +30,7 @@ slot    slot grant queue              the allocator's grant pulse
 result  none (i_result valid/ready)   the writeback
 ======= ============================= =========================================================
 
-A round-robin arbiter takes one eligible event a cycle. An event is eligible unless an earlier event of the same tag is in the read or prepare stage, so events of one tag are at least three cycles apart and events of different tags flow every cycle.
+Each source passes a two-entry skid register before the arbiter, so the choice of the arbiter reaches no queue and no ready output. A round-robin arbiter takes one eligible event a cycle. An event is eligible unless an earlier event of the same tag is in the read or prepare stage, so events of one tag are at least three cycles apart and events of different tags flow every cycle.
 
 The pipeline has five stages:
 
@@ -66,7 +66,7 @@ Die ownership
 
 ks_seq_dies holds an owned bit per die. A die is owned from the grant of a pass until its sense fails, its transfer ends or fails, or its request expires. A pass enters the wait ring when it starts and leaves it when both of its dies are free and not blocked, and then owns both at once. A die that is blocked when the pass is looked at marks that replica blocked for the pass, and the pass waits only for the other die.
 
-The ring is a FIFO that circulates through one evaluation register, one entry a cycle. It keeps the passes in arrival order from the entry that carries the first flag, which is the oldest waiting pass. That pass reserves the dies it still needs, and no other pass may take a reserved die. When the oldest pass leaves, the ring head inherits the flag in the same cycle. Arrivals wait in their own FIFO and join the ring only when the flagged entry is next to circulate, which puts them behind the newest entry. An arrival can therefore wait up to one turn of the ring (NUM_TAGS cycles). Only one pass reserves at a time, so a waiting pass holds nothing, and the oldest pass is never overtaken on a die it needs.
+The ring is a FIFO that circulates through one evaluation register, one entry a cycle. It keeps the passes in arrival order from the entry that carries the first flag, which is the oldest waiting pass. That pass reserves the dies it still needs, and no other pass may take a reserved die. When the oldest pass leaves, the ring head inherits the flag in the same cycle. The place of the flagged entry in the ring is kept in a counter, so whether the ring head carries the flag is known from flops rather than through the read mux of the ring. Arrivals wait in their own FIFO and join the ring only when the flagged entry is next to circulate, which puts them behind the newest entry. An arrival can therefore wait up to one turn of the ring (NUM_TAGS cycles). Only one pass reserves at a time, so a waiting pass holds nothing, and the oldest pass is never overtaken on a die it needs.
 
 Flash request port
 ------------------
@@ -75,7 +75,7 @@ The engine pushes requests into two queues, one per replica, each NUM_TAGS deep.
 
 Responses and packet ends share one lookup pipeline of two stages. A response always goes first, so o_report_ready is low in a cycle with a response. A response matches when its entry is outstanding, its kind and sequence count agree, its die has no expiry waiting to be served, and it is either a sense response or a transfer failure. A packet end matches an outstanding transfer with the same slot and generation. Anything else is dropped, and a dropped response is counted in LATE_RESPONSES. A transfer answered OK matches nothing.
 
-Each die has a five-bit age counter, which is enough because a die carries at most one outstanding request. The counter is cleared when the request is taken by the controller, and it advances on a common tick whose period is TIMEOUT / 4 rounded up, so four ticks never span less than TIMEOUT. When an age reaches 5 the request expires, unless it completes in the same cycle. The die becomes blocked, its ownership ends and an expiry is marked pending. Pending expiries are served one every two cycles, lowest die first, into the timeout queue, which also clears the outstanding bit of the request. The age of a blocked die keeps counting, and the block ends once it reaches 21 and the expiry has been served. This puts the end of the block between 5 and 5.25 TIMEOUT after the issue.
+Each die has a five-bit age counter, which is enough because a die carries at most one outstanding request. The counter is cleared when the request is taken by the controller, and it advances on a common tick whose period is TIMEOUT / 4 rounded up, so four ticks never span less than TIMEOUT. The TIMEOUT setting is registered twice on its way to the tick period, and a new value applies from the next tick. When an age reaches 5 the request expires, unless it completes in the same cycle. The die becomes blocked, its ownership ends and an expiry is marked pending. Pending expiries are served one every two cycles, lowest die first, into the timeout queue, which also clears the outstanding bit of the request. The age of a blocked die keeps counting, and the block ends once it reaches 21 and the expiry has been served. This puts the end of the block between 5 and 5.25 TIMEOUT after the issue.
 
 A DIE_UNBLOCK write is acknowledged once the die has no expiry pending, and ends a block at that point. A write for a die that is not blocked changes nothing.
 
@@ -152,6 +152,8 @@ reset                        reset with 40 jobs in flight, then a job, a respons
 ============================ ==========================================================================================
 
 The test runs with a random start state of ks_seq under the simulator and under Verilator. A further 18 one-line faults in the control logic were each caught by the test (classification thresholds, sequence increment, reservation, first flag, ring insertion, expiry and unblock ages, pending check, forwarding, interlock, credit check, release on failure and on a packet end, pass bound). Line coverage of the unit under Verilator misses only two unreachable case defaults.
+
+Synthesis of the large build (make synth-unit UNIT=ks_seq, slow corner) gives 91,900 cells, of them 24,700 registers and 13 macros, an area of 17,020 um² and the 1.667 ns clock met by the layout estimate. Most registers are the queues that are NUM_TAGS deep and small enough to stay in flops.
 
 Open points
 -----------

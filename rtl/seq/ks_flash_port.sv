@@ -322,6 +322,7 @@ module ks_flash_port
   );
 
   // timeout tick, rounded up so that four ticks never span less than the timeout
+  logic [      31:0] timeout_r;
   logic [TICK_W-1:0] tick_period_r;
   logic [TICK_W-1:0] tick_count_r;
   logic              tick;
@@ -330,10 +331,12 @@ module ks_flash_port
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      timeout_r     <= 32'd64;
       tick_period_r <= TICK_W'(16);
       tick_count_r  <= '0;
     end else begin
-      tick_period_r <= TICK_W'((i_timeout_cycles + 32'd3) >> 2);
+      timeout_r     <= i_timeout_cycles;
+      tick_period_r <= TICK_W'((timeout_r + 32'd3) >> 2);
       tick_count_r  <= tick ? tick_period_r - 1'b1 : tick_count_r - 1'b1;
     end
   end

@@ -2,7 +2,8 @@ module ks_seq_dies
   import ks_pkg::*;
   import ks_seq_pkg::*;
 #(
-    parameter int NUM_TAGS = 128
+    parameter  int NUM_TAGS = 128,
+    localparam int COUNT_W  = $clog2(NUM_TAGS + 1)
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -66,6 +67,11 @@ module ks_seq_dies
   logic                                   grant;
   logic                                   keep;
   logic                                   pass_now;
+  logic                                   head_first;
+  logic                                   first_in_ring_r;
+  logic                                   first_in_ring_nxt;
+  logic        [             COUNT_W-1:0] first_place_r;
+  logic        [             COUNT_W-1:0] first_place_nxt;
   logic                                   seam_ok;
   logic                                   load_arrival;
   logic                                   load_ring;
@@ -137,7 +143,8 @@ module ks_seq_dies
   // oldest entry is next to circulate, which puts them behind the newest. When the oldest leaves,
   // the ring head inherits its flag in the same cycle, ahead of any arrival.
   assign pass_now       = eval_valid_r && eval_r.first && grant;
-  assign seam_ok        = !ring_valid || ring_head.first;
+  assign head_first     = first_in_ring_r && first_place_r == '0;
+  assign seam_ok        = !ring_valid || head_first;
   assign load_arrival   = arrival_valid && seam_ok;
   assign load_ring      = !load_arrival && ring_valid;
   assign ring_pop       = load_ring;
@@ -158,9 +165,24 @@ module ks_seq_dies
     end else if (load_ring) begin
       eval_valid_nxt = 1'b1;
       eval_nxt       = ring_head;
-      eval_nxt.first = ring_head.first || pass_now;
+      eval_nxt.first = head_first || pass_now;
     end else if (keep) begin
       eval_valid_nxt = 1'b1;
+    end
+  end
+
+  // The place of the flagged entry in the ring is counted, so the ring head's flag is known from
+  // flops rather than through the read mux of the ring.
+  always_comb begin
+    first_in_ring_nxt = first_in_ring_r;
+    first_place_nxt   = first_place_r;
+    if (load_ring) begin
+      if (head_first) first_in_ring_nxt = 1'b0;
+      else first_place_nxt = first_place_r - 1'b1;
+    end
+    if (ring_push && eval_r.first) begin
+      first_in_ring_nxt = 1'b1;
+      first_place_nxt   = ring_count - COUNT_W'(load_ring);
     end
   end
 
@@ -189,10 +211,14 @@ module ks_seq_dies
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eval_valid_r    <= 1'b0;
+      first_in_ring_r <= 1'b0;
+      first_place_r   <= '0;
       reserve_valid_r <= 2'b00;
       owned_r         <= '0;
     end else begin
       eval_valid_r    <= eval_valid_nxt;
+      first_in_ring_r <= first_in_ring_nxt;
+      first_place_r   <= first_place_nxt;
       reserve_valid_r <= reserve_valid_nxt;
       owned_r         <= owned_nxt;
     end
@@ -254,6 +280,9 @@ module ks_seq_dies
   a_first_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_ring && ring_head.first |-> !(eval_valid_r && eval_r.first));
+  a_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_valid |-> head_first == ring_head.first);
   a_flag_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pass_now && ring_valid |-> load_ring && !ring_head.first);

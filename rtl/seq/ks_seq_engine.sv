@@ -125,6 +125,98 @@ module ks_seq_engine
       .o_empty     (slot_grants_empty)
   );
 
+  // Every source passes a skid register, so the arbiter's choice reaches no queue and no port.
+  logic         job_valid;
+  job_t         job;
+  logic         grant_valid;
+  die_grant_t   grant;
+  logic         done_valid;
+  flash_done_t  done;
+  logic         timeout_valid;
+  timeout_t     timeout;
+  logic         slot_valid;
+  slot_grant_t  slot;
+  logic         result_valid;
+  pass_result_t result;
+
+  ks_skid #(
+      .WIDTH($bits(job_t))
+  ) job_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_job_valid),
+      .o_ready(o_job_ready),
+      .i_data (i_job),
+      .o_valid(job_valid),
+      .i_ready(pick[SOURCE_JOB]),
+      .o_data (job)
+  );
+
+  ks_skid #(
+      .WIDTH($bits(die_grant_t))
+  ) grant_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_grant_valid),
+      .o_ready(o_grant_ready),
+      .i_data (i_grant),
+      .o_valid(grant_valid),
+      .i_ready(pick[SOURCE_DIES]),
+      .o_data (grant)
+  );
+
+  ks_skid #(
+      .WIDTH($bits(flash_done_t))
+  ) done_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_done_valid),
+      .o_ready(o_done_ready),
+      .i_data (i_done),
+      .o_valid(done_valid),
+      .i_ready(pick[SOURCE_FLASH]),
+      .o_data (done)
+  );
+
+  ks_skid #(
+      .WIDTH($bits(timeout_t))
+  ) timeout_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_timeout_valid),
+      .o_ready(o_timeout_ready),
+      .i_data (i_timeout),
+      .o_valid(timeout_valid),
+      .i_ready(pick[SOURCE_TIMEOUT]),
+      .o_data (timeout)
+  );
+
+  ks_skid #(
+      .WIDTH($bits(slot_grant_t))
+  ) slot_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(slot_grant_valid),
+      .o_ready(slot_grant_pop),
+      .i_data (slot_grant),
+      .o_valid(slot_valid),
+      .i_ready(pick[SOURCE_SLOT]),
+      .o_data (slot)
+  );
+
+  ks_skid #(
+      .WIDTH($bits(pass_result_t))
+  ) result_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_result_valid),
+      .o_ready(o_result_ready),
+      .i_data (i_result),
+      .o_valid(result_valid),
+      .i_ready(pick[SOURCE_RESULT]),
+      .o_data (result)
+  );
+
   // event selection
   logic       [SOURCES-1:0] source_valid;
   tag_t                     source_tag   [SOURCES];
@@ -150,24 +242,24 @@ module ks_seq_engine
   logic                     w2_free_r;
   slot_t                    w2_slot_r;
 
-  assign source_valid[SOURCE_JOB]     = i_job_valid;
-  assign source_valid[SOURCE_DIES]    = i_grant_valid;
-  assign source_valid[SOURCE_FLASH]   = i_done_valid;
-  assign source_valid[SOURCE_TIMEOUT] = i_timeout_valid;
-  assign source_valid[SOURCE_SLOT]    = slot_grant_valid;
-  assign source_valid[SOURCE_RESULT]  = i_result_valid;
+  assign source_valid[SOURCE_JOB]     = job_valid;
+  assign source_valid[SOURCE_DIES]    = grant_valid;
+  assign source_valid[SOURCE_FLASH]   = done_valid;
+  assign source_valid[SOURCE_TIMEOUT] = timeout_valid;
+  assign source_valid[SOURCE_SLOT]    = slot_valid;
+  assign source_valid[SOURCE_RESULT]  = result_valid;
 
-  assign source_tag[SOURCE_JOB]       = i_job.tag;
-  assign source_tag[SOURCE_DIES]      = i_grant.tag;
-  assign source_tag[SOURCE_FLASH]     = i_done.tag;
-  assign source_tag[SOURCE_TIMEOUT]   = i_timeout.tag;
-  assign source_tag[SOURCE_SLOT]      = slot_grant.tag;
-  assign source_tag[SOURCE_RESULT]    = i_result.tag;
+  assign source_tag[SOURCE_JOB]       = job.tag;
+  assign source_tag[SOURCE_DIES]      = grant.tag;
+  assign source_tag[SOURCE_FLASH]     = done.tag;
+  assign source_tag[SOURCE_TIMEOUT]   = timeout.tag;
+  assign source_tag[SOURCE_SLOT]      = slot.tag;
+  assign source_tag[SOURCE_RESULT]    = result.tag;
 
   // An event waits while an earlier event of its tag is in the two stages ahead of forwarding.
   always_comb begin
     for (int i = 0; i < SOURCES; i++) begin
-      eligible[i] = i_rst_n && source_valid[i]
+      eligible[i] = source_valid[i]
           && !(s1_valid_r && s1_event_r.tag == source_tag[i])
           && !(s2_valid_r && s2_event_r.tag == source_tag[i]);
     end
@@ -185,20 +277,13 @@ module ks_seq_engine
       .o_grant_valid(pick_valid)
   );
 
-  assign o_job_ready     = pick[SOURCE_JOB];
-  assign o_grant_ready   = pick[SOURCE_DIES];
-  assign o_done_ready    = pick[SOURCE_FLASH];
-  assign o_timeout_ready = pick[SOURCE_TIMEOUT];
-  assign slot_grant_pop  = pick[SOURCE_SLOT];
-  assign o_result_ready  = pick[SOURCE_RESULT];
-
   always_comb begin
     picked         = '0;
-    picked.job     = i_job;
-    picked.blocked = i_grant.blocked;
-    picked.flash   = i_done;
-    picked.slot    = slot_grant;
-    picked.result  = i_result;
+    picked.job     = job;
+    picked.blocked = grant.blocked;
+    picked.flash   = done;
+    picked.slot    = slot;
+    picked.result  = result;
     picked.kind    = EVENT_JOB;
     if (pick[SOURCE_DIES]) picked.kind = EVENT_DIES;
     if (pick[SOURCE_FLASH]) picked.kind = EVENT_FLASH;
@@ -206,8 +291,8 @@ module ks_seq_engine
     if (pick[SOURCE_RESULT]) picked.kind = EVENT_RESULT;
     if (pick[SOURCE_TIMEOUT]) begin
       picked.kind          = EVENT_TIMEOUT;
-      picked.flash.replica = i_timeout.replica;
-      picked.flash.kind    = i_timeout.kind;
+      picked.flash.replica = timeout.replica;
+      picked.flash.kind    = timeout.kind;
     end
     picked.tag = '0;
     for (int i = 0; i < SOURCES; i++) if (pick[i]) picked.tag = picked.tag | source_tag[i];
