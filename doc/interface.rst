@@ -135,7 +135,7 @@ offset bytes  field        meaning
 0x04   1      cause        reject cause, 0 unless rejected
 0x05   1      passes       passes started, 1 to 8 (0 when rejected)
 0x06   1      iterations   iterations used by the last decode, 0 if none
-0x07   1      excluded     replicas with weight 0 in the last pass: bit 0 A, bit 1 B
+0x07   1      excluded     replicas with weight 0 in the last pass: bit 0 A, bit 1 B (0 for an erased job)
 0x08   2      sweight_a    syndrome weight of A in the last pass, 0 if not delivered
 0x0A   2      sweight_b    syndrome weight of B in the last pass
 0x0C   2      flags        events seen in any pass of the job, see below
@@ -162,7 +162,7 @@ bit  flag             set when
 1    TIMEOUT_B        likewise for B
 2    PACKET_A         a packet of A was short or long
 3    PACKET_B         likewise for B
-4    ERASED_A         A was excluded as erased
+4    ERASED_A         A was excluded as erased, or the job completed erased
 5    ERASED_B         likewise for B
 6    CRC_FAIL         a decode converged to a word whose CRC failed
 7    CALIBRATED       calibration counted the corrected frame
@@ -302,7 +302,7 @@ offset name              access reset  fields
 0x3000 RECIPE_VALID      RW     0x1    15:0 recipes that descriptors may name
 0x3004 RECIPE_SELECT     RW     0      3:0 recipe, 6:4 pass (1 to 7)
 0x3008 RECIPE_DATA       RW     0      offsets of the selected entry: 23:16 hard, 15:8 strobe 1, 7:0 strobe 2 (signed)
-0x3010 DIE_UNBLOCK       WO     0      6:0 die (channel x 8 + die); ends the block of that die
+0x3010 DIE_UNBLOCK       WO     0      6:0 die (channel x 8 + die); ends the block of that die within a few cycles
 0x3014 FLASH_CREDITS     RO     build  credits held
 0x3018 LATE_RESPONSES    RO     0      responses that matched no outstanding request
 0x301C TIMEOUTS          RO     0      requests that expired
@@ -351,12 +351,12 @@ Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 
 
 A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2). The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
 
-The block accepts responses at any time outside reset. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES.
+The block accepts responses at any time outside reset. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES, and so is an OK response to a transfer. A response status of 2 or 3 counts as FAIL. Sequence counts restart at 0 for every tag after reset.
 
 Timeouts
 ~~~~~~~~
 
-A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
+A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
 
 The sequence count has 14 bits, and the slot generation 11 bits. The lateness limit also requires that fewer than 16,384 requests of one tag, and fewer than 2,048 allocations of one slot, fall within 4 TIMEOUT cycles. With the default timeout this holds because a slot is held for at least one packet time and every pass of a tag waits for a sense.
 
