@@ -138,6 +138,7 @@ module ks_seq_engine
   slot_grant_t  slot;
   logic         result_valid;
   pass_result_t result;
+  logic [SOURCES-1:0] pick;
 
   ks_skid #(
       .WIDTH($bits(job_t))
@@ -221,7 +222,6 @@ module ks_seq_engine
   logic       [SOURCES-1:0] source_valid;
   tag_t                     source_tag   [SOURCES];
   logic       [SOURCES-1:0] eligible;
-  logic       [SOURCES-1:0] pick;
   logic                     pick_valid;
   logic       [        2:0] pick_index;
   seq_event_t               picked;
