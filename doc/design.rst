@@ -6,3 +6,17 @@ The block is one clock domain at 600 MHz. A job enters as a descriptor, runs up 
 .. include:: design/arithmetic.rst
 
 .. include:: design/units.rst
+
+.. include:: design/front.rst
+
+.. include:: design/seq.rst
+
+.. include:: design/sense.rst
+
+.. include:: design/mapper.rst
+
+.. include:: design/decoder.rst
+
+.. include:: design/writeback.rst
+
+.. include:: design/model.rst
