@@ -45,20 +45,6 @@ report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_checks -path_count 20 -digits 1 > $out_dir/timing.rpt
 report_checks -path_count 500 -format end -digits 1 > $out_dir/endpoints.rpt
 
-# worst estimated path, with the layout's wires, clock tree and port buffers
-set worst_slack 1e30
-set worst_path none
-set estimate_channel [open $out_dir/estimate.rpt]
-foreach line [split [read $estimate_channel] "\n"] {
-  if {[regexp {^Path from (\S+) to (\S+):.* slack (\S+)$} $line -> from to slack]} {
-    if {$slack < $worst_slack} {
-      set worst_slack $slack
-      set worst_path "$from -> $to"
-    }
-  }
-}
-close $estimate_channel
-
 set area 0
 set results_channel [open $out_dir/results.rpt]
 regexp -line {^area (\S+)$} [read $results_channel] -> area
@@ -77,9 +63,7 @@ puts $summary "cells [llength [get_cells *]]"
 puts $summary "macros $macros"
 puts $summary "registers [llength [all_registers -cells]]"
 puts $summary "area $area"
-puts $summary "slack_estimate [format %.1f $worst_slack]"
 puts $summary "slack_ideal_clock [format %.1f [worst_slack -max]]"
-puts $summary "worst_path $worst_path"
 close $summary
 
 report_checks -from [get_ports i_rst_n] -digits 1 > $out_dir/reset.rpt

@@ -14,4 +14,4 @@ SYNTH_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # $(1) top, $(2) flat design file list, $(3) constraints, $(4) output folder, $(5) ASAP7 platform
 SYNTH_THREADS ?= 4
-SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS)
+SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS)
