@@ -1,0 +1,110 @@
+Top-level test plan
+===================
+
+The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. The main device under test is the small build (ks_small), because a single core is enough for the end-to-end paths and keeps the runs short. One smoke test elaborates the large build (ks_large) with four ports and 128 tags.
+
+Testbench
+---------
+
+The testbench is a SystemVerilog package of plain classes and one harness module that instantiates the build. Every bus model is advanced once a clock edge from one loop, in a fixed order, and draws its numbers from its own xorshift generator seeded from the test seed. A run is therefore the same under the simulator and under Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - component
+     - function
+   * - host memory
+     - Sparse memory on the AXI4 master with random address and data ready, random response delay and read data gaps, and read or write error responses at chosen 32-byte lines. It checks the burst length (at most 16 beats), the 4 KiB boundary, the beat size (32 bytes), the burst type (INCR), the IDs of descriptor reads, completion writes and data writes, and WLAST.
+   * - firmware
+     - AXI4-Lite driver with random gaps between address, data and response. It checks the reset values, loads code images through the code window and commits them, programs recipes, die classes, LLR classes and thresholds, sets up both rings, writes descriptors and SQ_TAIL, reaps completions by the phase bit, writes CQ_HEAD and clears IRQ_STATUS.
+   * - flash back end
+     - Takes requests with random ready, returns credits after a random delay, answers senses with random delay and order, and streams each transfer as one packet on a random port. Channel data comes from the model, three planes per replica scrambled with the locator's key. It keeps each sensed page in its die until it is transferred and injects the cases listed below.
+   * - scoreboard
+     - Predicts the descriptor check, runs the model pass by pass with the outcome of each replica, and compares every completion field and every data byte with the model. It also checks the ring index and phase of each completion, that no completion lands in a full ring, that data is written only inside the destination of a job the model corrected, and that the completion address is issued after the last data write response.
+
+The flash back end injects these cases per pass and replica: an erased page, a misdirected page, a sense FAIL, no sense response, a sense response after expiry, a transfer FAIL, no packet, a short packet, a long packet, a duplicated packet (on another port when there is one), a stalled packet that resumes before the timeout, a stalled packet that resumes after the timeout, an OK response to a transfer, and a blocked die.
+
+Checks at the flash port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each request must hold a credit and carry a request id whose kind bit matches the port, whose tag belongs to a job in flight and whose sequence count is one more than the last of that tag (0 for the first after reset). The locator must be the descriptor's. A die may have one request outstanding. A sense may not go to a die that still holds another job's untransferred page. A transfer must take the page that the same job and replica sensed in the current pass. A die that expired a request may not see a request until 5 TIMEOUT cycles after the expired one. Sense offsets must be zero in pass 0 and the recipe entry in later passes. A later pass may start only after the model has settled the earlier one.
+
+Assertions
+~~~~~~~~~~
+
+The harness asserts that every ready and valid output and o_irq are low while i_rst_n is low, that o_m_rready, o_m_bready and o_fresp_ready are high outside reset, that the payload of every valid output is stable until its handshake, and that handshake outputs are never unknown outside reset. The completion interrupt must be seen within 16 cycles of each completion write response while it is enabled.
+
+Tests
+-----
+
+Each test is its own top module (tb_top_ followed by the test name), on seed 1, and ends with one PASS or FAIL line. Tests other than the first use a test code of the model (Z of 128, Mb of 4, Nb of 12, 72 beats a packet) and an SNR of 9 dB, unless the test says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - test
+     - stimulus and checks
+     - cover points required
+   * - single
+     - The example of the requirements on the default code: tag 17, code 0, A at ch3/die1/blk812/pg40, B at ch9/die0/blk77/pg40, recipe 2 (made valid and programmed first), 4 passes, 20 iterations.
+     - status 0, data burst
+   * - many
+     - 40 jobs in batches, tags reused, 1 to 3 passes, iteration fields of 0 and 2 to 20, AWGN and TLC channels from 4 to 9 dB, backpressure and delays on the host bus, the flash port and the streams, slow credit returns, a custom LLR class on three dies, a recipe for every later pass and changed iteration limits.
+     - data burst cut at 4 KiB, completion ring wrap, flash credits exhausted, die shared by jobs in flight, status 0
+   * - crc_fail
+     - A valid codeword whose CRC bytes are wrong, over 2 passes, beside a good job. The first ends uncorrectable with CRC_FAIL and MISCORRECTIONS counts 2.
+     - crc failure flagged, status 3, sense of a later pass
+   * - reject
+     - One descriptor for each reject cause, including a busy tag held by a job with slow senses, an uncommitted code and an invalid recipe, three that fail several checks (the first cause must win) and a valid descriptor after a rejected one with the same tag.
+     - status 4 and causes 1 to 8
+   * - cq_full
+     - A completion ring of 4 entries that firmware leaves full for 4,000 cycles and then frees in steps. No completion may be written into the full ring and CQ_TAIL stays at 3.
+     - completion ring full, completion ring wrap (twice)
+   * - die_contention
+     - Ten jobs in the small build whose replicas share two dies, one with slow senses, so that jobs wait for dies while others hold slots.
+     - die shared by jobs in flight
+   * - dup_short
+     - A duplicated packet on each replica, short packets, a long packet, a stalled packet that resumes in time, and a 2-pass job whose first pass loses both replicas to packet errors. SHORT_PACKETS, LONG_PACKETS and DROPPED_PACKETS are compared.
+     - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
+   * - random_init
+     - Eight jobs after a reset from a random two-state start of the build.
+     - status 0
+   * - timeout
+     - TIMEOUT of 2,000. Replica B is never answered: the job must complete from A between 1 and 1.25 timeouts plus 1,500 cycles after the sense. The next job on that die sees it blocked, DIE_UNBLOCK frees it, a lost packet blocks another die, and that block must end by itself after 5.25 timeouts.
+     - outcomes timeout and blocked
+   * - late_response
+     - Tag 17 gets its B sense response after the expiry, once tag 17 has completed and been resubmitted with a slow B sense of its own. LATE_RESPONSES counts 1 and the new job is not disturbed.
+     - late response, outcome timeout
+   * - flash_errors
+     - Sense FAIL and transfer FAIL responses (status 1 to 3) on either replica, retried in a second pass, both replicas failing in both passes, and an OK response to a transfer.
+     - outcome sense fail, late response, sense of a later pass
+   * - erased
+     - Both replicas erased, one erased, one erased with the other short, and one erased with the other never answered followed by a pass with that die blocked.
+     - status 2, excluded 1, outcome blocked
+   * - misdirected
+     - A misdirected replica on either side, a misdirected replica beside an erased one, and one beside a sense FAIL that is retried. The weight and garbage thresholds are scaled to the 512 checks of the test code.
+     - excluded 1, excluded 2
+   * - host_errors
+     - A data write error gives status HOST_ERROR. A descriptor read error halts the fetch with FETCH_ERROR, SQ_HALTED, FETCH_ERR_INDEX and SQ_HEAD at the failed entry, and HALT_CLEAR resumes it.
+     - data write error, status 5, fetch halted and resumed
+   * - reset
+     - Reset with six jobs in flight while flash inputs toggle, then in the first cycle after reset a CSR read and write, a stale flash response and a stale packet. FLASH_CREDITS, CTRL, CODE_STATUS, LATE_RESPONSES and DROPPED_PACKETS are checked, then the block is brought up again and runs four jobs.
+     - job dropped by reset
+   * - stall_resume
+     - TIMEOUT of 2,000. The packet of replica B stalls until 2 timeouts after its transfer, while eight more jobs reuse the slots. The stalled rest must be drained and counted, and no later job may see its data.
+     - stalled packet resumed after expiry, outcome timeout
+   * - code_swap
+     - A new version of code 1 with another length is committed while six jobs are bound to the first. Writes to the bound version get SLVERR, the old jobs finish on the old code and new jobs on the new one.
+     - status 0
+   * - large_smoke
+     - The large build, six jobs with tags above 100.
+     - none
+
+Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.
+
+Not covered yet
+---------------
+
+Calibration, a completion write error with HALT_CLEAR bit 1, ring base and size writes while enabled, a dead die under full load with the throughput of other jobs measured, and the measured throughput targets are not exercised by these tests.

@@ -1,0 +1,2 @@
+-f rtl/ks_small.f
+-f dv/tb/bench.f

@@ -1,0 +1,2 @@
+-f rtl/ks_large.f
+-f dv/tb/bench.f

@@ -1,0 +1,562 @@
+class ks_flash_response;
+  int id;
+  int status;
+  longint unsigned due;
+  int die_index;
+  longint unsigned request_cycle;
+  bit hold_page;
+  bit owed;
+  bit late;
+  bit release_die;
+  ks_job job;
+  int pass;
+  int replica;
+  bit settle;
+  outcome_e outcome;
+endclass
+
+class ks_packet;
+  bit [15:0] xfer;
+  bit [63:0] beats[$];
+  int port;
+  longint unsigned due;
+  int stall_at = -1;
+  longint unsigned stall_until;
+  int stall_cycles;
+  bit stall_absolute;
+  int die_index = -1;
+  int end_at;
+  longint unsigned request_cycle;
+  ks_job job;
+  int pass;
+  int replica;
+  bit settle;
+  outcome_e outcome;
+endclass
+
+class ks_flash_backend;
+  virtual ks_tb_if vif;
+  ks_random rng;
+  ks_scoreboard sb;
+  build_t build;
+
+  // settings
+  int ready_percent = 100;
+  int sense_delay_min = 20;
+  int sense_delay_max = 60;
+  int transfer_delay_min = 10;
+  int transfer_delay_max = 40;
+  int credit_delay_min = 1;
+  int credit_delay_max = 8;
+  int beat_gap_percent = 0;
+  int timeout = 600000;
+  int late_delay_percent = 250;
+  int die_sense_delay[int];
+  bit paused;
+
+  // credits and request ids
+  int dut_credits;
+  longint unsigned credit_due[$];
+  int last_seq[int];
+
+  // one entry per channel and die
+  typedef struct {
+    bit busy;
+    bit abandoned;
+    bit busy_kind;
+    int busy_tag;
+    longint unsigned busy_cycle;
+    bit held;
+    bit owed;
+    int held_tag;
+    int held_replica;
+    int held_block;
+    int held_page;
+    longint unsigned blocked_until;
+  } die_t;
+  die_t dies[128];
+
+  ks_flash_response responses[$];
+  bit resp_driving;
+  ks_flash_response resp_current;
+
+  ks_packet waiting[$];
+  ks_packet active[4];
+  int beat_index[4];
+  bit beat_driving[4];
+
+  int requests;
+  int senses;
+  int transfers;
+  int late_responses_sent;
+  int dropped_expected;
+  int short_sent;
+  int long_sent;
+
+  function new(virtual ks_tb_if bus, build_t build_value, longint unsigned seed);
+    vif = bus;
+    build = build_value;
+    rng = new(seed);
+    dut_credits = build.credits;
+  endfunction
+
+  function void set_quiet();
+    ready_percent = 100;
+    sense_delay_min = 20;
+    sense_delay_max = 60;
+    transfer_delay_min = 10;
+    transfer_delay_max = 40;
+    credit_delay_min = 1;
+    credit_delay_max = 8;
+    beat_gap_percent = 0;
+  endfunction
+
+  function void set_busy();
+    ready_percent = 50;
+    sense_delay_min = 10;
+    sense_delay_max = 400;
+    transfer_delay_min = 5;
+    transfer_delay_max = 300;
+    credit_delay_min = 1;
+    credit_delay_max = 1500;
+    beat_gap_percent = 25;
+  endfunction
+
+  function void reset_state();
+    dut_credits = build.credits;
+    credit_due.delete();
+    last_seq.delete();
+    foreach (dies[d]) dies[d] = '{default: 0};
+    responses.delete();
+    resp_driving = 0;
+    waiting.delete();
+    for (int p = 0; p < 4; p++) begin
+      active[p] = null;
+      beat_driving[p] = 0;
+    end
+  endfunction
+
+  function void unblock(int die_index);
+    if (dies[die_index].abandoned) begin
+      dies[die_index].busy = 0;
+      dies[die_index].abandoned = 0;
+    end
+    dies[die_index].blocked_until = 0;
+  endfunction
+
+  function int packet_beats(ks_job job);
+    return 3 * ks_code_param(job.code_slot, KS_P_N) / 64;
+  endfunction
+
+  // three planes of one replica as delivered, beat 3w + p holds word w of plane p
+  function void fill_beats(ks_packet packet, ks_job job, int replica);
+    int words = ks_code_param(job.code_slot, KS_P_N) / 64;
+    for (int w = 0; w < words; w++)
+      for (int p = 0; p < 3; p++)
+        packet.beats.push_back({ks_frame_plane_word(job.frame, replica, p, 2 * w + 1),
+                                ks_frame_plane_word(job.frame, replica, p, 2 * w)});
+  endfunction
+
+  function void tick();
+    if (paused) return;
+    if (!vif.rst_n) begin
+      reset_state();
+      vif.freq_ready <= 0;
+      vif.fcredit <= 0;
+      vif.fresp_valid <= 0;
+      vif.s_tvalid <= '0;
+      vif.s_tlast <= '0;
+      return;
+    end
+
+    if (vif.freq_valid && vif.freq_ready) take_request();
+    if (vif.fcredit) dut_credits++;
+    if (resp_driving && vif.fresp_ready) response_sent();
+    for (int p = 0; p < build.ports; p++) if (beat_driving[p] && vif.s_tready[p]) beat_sent(p);
+
+    vif.freq_ready <= rng.chance(ready_percent);
+    drive_credit();
+    drive_response();
+    for (int p = 0; p < build.ports; p++) drive_port(p);
+  endfunction
+
+  function void take_request();
+    int tag = vif.freq_id[23:16];
+    int kind = vif.freq_id[15];
+    int replica = vif.freq_id[14];
+    int seq = vif.freq_id[13:0];
+    int channel = vif.freq_channel;
+    int die = vif.freq_die;
+    int die_index = channel * 8 + die;
+    ks_job job;
+
+    requests++;
+    if (dut_credits <= 0) tb_error("flash request issued without a credit");
+    dut_credits--;
+    if (dut_credits == 0) sb.hit("flash credits exhausted");
+    credit_due.push_back(cycle + rng.range(credit_delay_min, credit_delay_max));
+    if (kind != vif.freq_kind)
+      tb_error($sformatf("flash request id %h: kind bit %0d, port kind %0d", vif.freq_id, kind,
+                         vif.freq_kind));
+    if (last_seq.exists(tag) && seq != ((last_seq[tag] + 1) & 'h3FFF))
+      tb_error($sformatf("flash request of tag %0d: sequence %0d after %0d", tag, seq,
+                         last_seq[tag]));
+    if (!last_seq.exists(tag) && seq != 0)
+      tb_error($sformatf("first flash request of tag %0d since reset has sequence %0d", tag, seq));
+    last_seq[tag] = seq;
+    if (channel > 15 || die > 7) begin
+      tb_error($sformatf("flash request to channel %0d die %0d", channel, die));
+      return;
+    end
+
+    job = sb.job_of_tag(tag);
+    if (job == null) begin
+      tb_error($sformatf("flash request id %h for tag %0d, which has no job", vif.freq_id, tag));
+      return;
+    end
+    if (channel != job.channel[replica] || die != job.die[replica] ||
+        vif.freq_block != 16'(job.block[replica]) || vif.freq_page != 16'(job.page[replica]))
+      tb_error($sformatf("%s replica %0d: request to %0d/%0d/%0d/%0d, descriptor has %0d/%0d/%0d/%0d",
+                         job.name(), replica, channel, die, vif.freq_block, vif.freq_page,
+                         job.channel[replica], job.die[replica], job.block[replica],
+                         job.page[replica]));
+    check_die(die_index, kind, job, replica);
+    if (kind == 0) take_sense(job, replica, die_index);
+    else take_transfer(job, replica, die_index);
+  endfunction
+
+  function void check_die(int die_index, int kind, ks_job job, int replica);
+    if (dies[die_index].busy && dies[die_index].abandoned &&
+        cycle >= dies[die_index].busy_cycle + 5 * longint'(timeout)) begin
+      dies[die_index].busy = 0;
+      dies[die_index].abandoned = 0;
+    end
+    if (dies[die_index].busy)
+      tb_error($sformatf("%s replica %0d: die %0d already has request of tag %0d outstanding",
+                         job.name(), replica, die_index, dies[die_index].busy_tag));
+    if (cycle < dies[die_index].blocked_until)
+      tb_error($sformatf("%s replica %0d: request to die %0d, blocked for %0d more cycles",
+                         job.name(), replica, die_index, dies[die_index].blocked_until - cycle));
+    if (kind == 0 && dies[die_index].held && dies[die_index].owed)
+      tb_error($sformatf("%s replica %0d: sense to die %0d, which holds the untransferred page of tag %0d",
+                         job.name(), replica, die_index, dies[die_index].held_tag));
+    if (kind == 1 && !(dies[die_index].held && dies[die_index].owed &&
+                       dies[die_index].held_tag == job.tag &&
+                       dies[die_index].held_replica == replica))
+      tb_error($sformatf("%s replica %0d: transfer from die %0d, which holds no sensed page of it",
+                         job.name(), replica, die_index));
+    dies[die_index].busy = 1;
+    dies[die_index].abandoned = 0;
+    dies[die_index].busy_kind = kind;
+    dies[die_index].busy_tag = job.tag;
+    dies[die_index].busy_cycle = cycle;
+  endfunction
+
+  function void abandon(int die_index);
+    dies[die_index].abandoned = 1;
+    dies[die_index].held = 0;
+    dies[die_index].blocked_until = cycle + 5 * longint'(timeout);
+  endfunction
+
+  function void take_sense(ks_job job, int replica, int die_index);
+    int pass = job.sense_count[replica];
+    int offsets = vif.freq_offsets;
+    int expected_offsets;
+    plan_e plan;
+    ks_flash_response response;
+    int kind;
+
+    senses++;
+    job.sense_count[replica]++;
+    if (pass > 7) begin
+      tb_error($sformatf("%s replica %0d: sense of pass %0d", job.name(), replica, pass));
+      return;
+    end
+    if (pass > job.pass_open) begin
+      if (job.model_done)
+        tb_error($sformatf("%s: pass %0d sensed after the job's outcome was decided", job.name(),
+                           pass));
+      else if (job.passes_evaluated != pass)
+        tb_error($sformatf("%s: pass %0d sensed before pass %0d settled", job.name(), pass,
+                           job.passes_evaluated));
+      sb.open_pass(job, pass);
+    end else if (pass < job.pass_open) begin
+      tb_error($sformatf("%s replica %0d: sense of pass %0d during pass %0d", job.name(), replica,
+                         pass, job.pass_open));
+    end
+    job.sense_cycle[replica] = cycle;
+    plan = job.plan[pass][replica];
+    if (pass > 0) sb.hit("sense of a later pass");
+    foreach (sb.active[tag])
+      if (sb.active[tag] != job)
+        for (int r = 0; r < 2; r++)
+          if (sb.active[tag].channel[r] * 8 + sb.active[tag].die[r] == die_index) sb.hit("die shared by jobs in flight");
+    if (plan == PLAN_BLOCKED)
+      tb_error($sformatf("%s replica %0d: sense in pass %0d, its die should be blocked",
+                         job.name(), replica, pass));
+    expected_offsets = pass == 0 ? 0 : sb.recipe_offsets[job.recipe][pass];
+    if (offsets != expected_offsets)
+      tb_error($sformatf("%s replica %0d pass %0d: offsets %h, recipe %0d gives %h", job.name(),
+                         replica, pass, offsets, job.recipe, expected_offsets));
+
+    kind = plan == PLAN_ERASED ? KS_CH_ERASED :
+           plan == PLAN_MISDIRECTED ? KS_CH_MISDIRECTED : job.channel_kind;
+    void'(ks_frame_read(job.frame, replica, kind, job.snr_mdb, offsets,
+                        job.seed + 7919 * pass + 104729 * replica));
+
+    response = new();
+    response.id = vif.freq_id;
+    response.die_index = die_index;
+    response.request_cycle = cycle;
+    response.job = job;
+    response.pass = pass;
+    response.replica = replica;
+    response.due = cycle + rng.range(sense_delay_min, sense_delay_max);
+    if (die_sense_delay.exists(die_index)) response.due = cycle + die_sense_delay[die_index];
+    response.status = 0;
+    response.hold_page = 1;
+    response.owed = 1;
+    response.release_die = 1;
+
+    case (plan)
+      PLAN_SENSE_FAIL: begin
+        response.status = rng.range(1, 3);
+        response.hold_page = 0;
+        response.settle = 1;
+        response.outcome = OUT_SENSE_FAIL;
+      end
+      PLAN_NO_SENSE_RESPONSE: begin
+        abandon(die_index);
+        sb.settle(job, pass, replica, OUT_TIMEOUT);
+        return;
+      end
+      PLAN_LATE_SENSE_RESPONSE: begin
+        abandon(die_index);
+        response.due = cycle + longint'(timeout) * late_delay_percent / 100;
+        response.owed = 0;
+        response.late = 1;
+        sb.settle(job, pass, replica, OUT_TIMEOUT);
+      end
+      default: ;
+    endcase
+    responses.push_back(response);
+  endfunction
+
+  function void take_transfer(ks_job job, int replica, int die_index);
+    bit [15:0] xfer = vif.freq_xfer;
+    int pass = job.pass_open;
+    plan_e plan = job.plan[pass < 0 ? 0 : pass][replica];
+    ks_packet packet;
+    int length;
+
+    transfers++;
+    job.transfer_cycle[replica] = cycle;
+    if (pass < 0 || job.sense_count[replica] != pass + 1) begin
+      tb_error($sformatf("%s replica %0d: transfer without a sense in this pass", job.name(),
+                         replica));
+      return;
+    end
+    if (xfer[15:12] >= build.slots || xfer[11] != replica[0])
+      tb_error($sformatf("%s replica %0d: transfer id %h names slot %0d replica %0d", job.name(),
+                         replica, xfer, xfer[15:12], xfer[11]));
+
+    if (plan == PLAN_TRANSFER_FAIL) begin
+      ks_flash_response response = new();
+      response.id = vif.freq_id;
+      response.status = rng.range(1, 3);
+      response.due = cycle + rng.range(transfer_delay_min, transfer_delay_max);
+      response.die_index = die_index;
+      response.request_cycle = cycle;
+      response.release_die = 1;
+      response.job = job;
+      response.pass = pass;
+      response.replica = replica;
+      response.settle = 1;
+      response.outcome = OUT_SENSE_FAIL;
+      responses.push_back(response);
+      return;
+    end
+    if (plan == PLAN_NO_PACKET) begin
+      abandon(die_index);
+      sb.settle(job, pass, replica, OUT_TIMEOUT);
+      return;
+    end
+
+    packet = new();
+    packet.xfer = xfer;
+    packet.job = job;
+    packet.pass = pass;
+    packet.replica = replica;
+    packet.die_index = die_index;
+    packet.request_cycle = cycle;
+    packet.settle = 1;
+    packet.outcome = OUT_DELIVERED;
+    packet.port = rng.below(build.ports);
+    packet.due = cycle + rng.range(transfer_delay_min, transfer_delay_max);
+    fill_beats(packet, job, replica);
+    length = packet.beats.size();
+    packet.end_at = length - 1;
+
+    case (plan)
+      PLAN_SHORT: begin
+        int keep = rng.range(1, length - 1);
+        while (packet.beats.size() > keep) void'(packet.beats.pop_back());
+        packet.end_at = keep - 1;
+        packet.outcome = OUT_SHORT;
+        short_sent++;
+      end
+      PLAN_LONG: begin
+        int extra = rng.range(1, 6);
+        repeat (extra) packet.beats.push_back({rng.word(), rng.word()});
+        packet.outcome = OUT_LONG;
+        long_sent++;
+      end
+      PLAN_STALL: begin
+        packet.stall_at = rng.range(1, length - 2);
+        packet.stall_cycles = rng.range(20, timeout / 4 < 2000 ? timeout / 4 : 2000);
+      end
+      PLAN_STALL_EXPIRE: begin
+        packet.stall_at = rng.range(1, length - 2);
+        packet.stall_absolute = 1;
+        packet.stall_until = cycle + 2 * longint'(timeout);
+        packet.settle = 0;
+        dies[die_index].blocked_until = cycle + 5 * longint'(timeout);
+        sb.settle(job, pass, replica, OUT_TIMEOUT);
+        dropped_expected++;
+      end
+      default: ;
+    endcase
+    waiting.push_back(packet);
+
+    // an OK response to a transfer is not an answer, the block counts it as late
+    if (plan == PLAN_TRANSFER_OK_RESPONSE) begin
+      ks_flash_response response = new();
+      response.id = vif.freq_id;
+      response.status = 0;
+      response.due = packet.due + rng.below(length);
+      response.die_index = die_index;
+      response.job = job;
+      response.late = 1;
+      responses.push_back(response);
+    end
+
+    if (plan == PLAN_DUPLICATE) begin
+      ks_packet copy = new();
+      copy.xfer = packet.xfer;
+      copy.beats = packet.beats;
+      copy.job = job;
+      copy.pass = pass;
+      copy.replica = replica;
+      copy.settle = 1;
+      copy.outcome = OUT_DELIVERED;
+      copy.port = build.ports > 1 && rng.chance(70) ? (packet.port + 1) % build.ports : packet.port;
+      copy.due = packet.due + rng.below(length + 40);
+      copy.end_at = packet.end_at;
+      waiting.push_back(copy);
+      dropped_expected++;
+      sb.hit("duplicated transfer");
+    end
+  endfunction
+
+  function void drive_credit();
+    int pick = -1;
+    foreach (credit_due[i])
+      if (credit_due[i] <= cycle) begin
+        pick = i;
+        break;
+      end
+    if (pick >= 0) credit_due.delete(pick);
+    vif.fcredit <= pick >= 0;
+  endfunction
+
+  function void drive_response();
+    if (!resp_driving) begin
+      int candidates[$];
+      foreach (responses[i]) if (responses[i].due <= cycle) candidates.push_back(i);
+      if (candidates.size() > 0) begin
+        int pick = candidates[rng.below(candidates.size())];
+        resp_current = responses[pick];
+        responses.delete(pick);
+        resp_driving = 1;
+      end
+    end
+    vif.fresp_valid <= resp_driving;
+    vif.fresp_id <= resp_driving ? 24'(resp_current.id) : 24'(rng.word());
+    vif.fresp_status <= resp_driving ? 2'(resp_current.status) : 2'(rng.below(4));
+  endfunction
+
+  function void response_sent();
+    ks_flash_response response = resp_current;
+    int d = response.die_index;
+    bit current = dies[d].busy && dies[d].busy_cycle == response.request_cycle;
+    resp_driving = 0;
+    if (response.late) begin
+      late_responses_sent++;
+      sb.hit("late response");
+    end
+    if (current && response.release_die) begin
+      dies[d].busy = 0;
+      dies[d].abandoned = 0;
+      dies[d].held = response.hold_page && response.status == 0;
+      dies[d].owed = response.owed;
+      dies[d].held_tag = response.job.tag;
+      dies[d].held_replica = response.replica;
+    end
+    if (response.settle) sb.settle(response.job, response.pass, response.replica, response.outcome);
+  endfunction
+
+  function void drive_port(int port);
+    if (active[port] == null) begin
+      int candidates[$];
+      foreach (waiting[i]) if (waiting[i].port == port && waiting[i].due <= cycle) candidates.push_back(i);
+      if (candidates.size() > 0) begin
+        int pick = candidates[rng.below(candidates.size())];
+        active[port] = waiting[pick];
+        waiting.delete(pick);
+        beat_index[port] = 0;
+      end
+    end
+    if (!beat_driving[port] && active[port] != null) begin
+      ks_packet packet = active[port];
+      bit go = !rng.chance(beat_gap_percent);
+      if (beat_index[port] == packet.stall_at) begin
+        if (!packet.stall_absolute) begin
+          packet.stall_until = cycle + packet.stall_cycles;
+          packet.stall_absolute = 1;
+        end
+        if (cycle < packet.stall_until) go = 0;
+        else begin
+          packet.stall_at = -1;
+          sb.hit(packet.settle ? "stalled packet resumed" : "stalled packet resumed after expiry");
+        end
+      end
+      if (go) begin
+        beat_driving[port] = 1;
+        vif.s_tdata[port] <= packet.beats[beat_index[port]];
+        vif.s_tuser[port] <= packet.xfer;
+        vif.s_tlast[port] <= beat_index[port] == packet.beats.size() - 1;
+      end
+    end
+    vif.s_tvalid[port] <= beat_driving[port];
+    if (!beat_driving[port]) begin
+      vif.s_tdata[port] <= {rng.word(), rng.word()};
+      vif.s_tlast[port] <= rng.chance(50);
+    end
+  endfunction
+
+  // a long packet ends for the block at its expected length, the rest is drained
+  function void beat_sent(int port);
+    ks_packet packet = active[port];
+    beat_driving[port] = 0;
+    beat_index[port]++;
+    if (beat_index[port] == packet.end_at + 1) begin
+      if (packet.die_index >= 0 && dies[packet.die_index].busy &&
+          dies[packet.die_index].busy_cycle == packet.request_cycle) begin
+        dies[packet.die_index].busy = 0;
+        dies[packet.die_index].held = 0;
+      end
+      if (packet.settle) sb.settle(packet.job, packet.pass, packet.replica, packet.outcome);
+    end
+    if (beat_index[port] == packet.beats.size()) active[port] = null;
+  endfunction
+endclass

@@ -1,0 +1,3 @@
+module tb_top_die_contention;
+  ks_tb_harness #(.TEST("die_contention")) harness ();
+endmodule
