@@ -174,18 +174,25 @@ class Runner:
 
 
 def crossing(results, target=TARGET_FER):
-    """Eb/N0 where log10(FER) crosses the target, interpolated between grid points."""
+    """Eb/N0 where log10(FER) crosses the target, interpolated between grid points.
+
+    Where the upper point saw no error the slope of the segment below is extended instead.
+    """
     points = sorted(results)
-    for low, high in zip(points, points[1:]):
-        fer_low = results[low][0] / results[low][1]
-        fer_high = results[high][0] / results[high][1]
-        if fer_low >= target > fer_high:
-            if fer_high == 0:
-                return high / 1000.0, "upper bound, no errors at the upper point"
-            a, b = math.log10(fer_low), math.log10(fer_high)
-            fraction = (a - math.log10(target)) / (a - b)
-            return (low + fraction * (high - low)) / 1000.0, ""
-    return None, "target not bracketed"
+    fer = {p: results[p][0] / results[p][1] for p in points}
+    for position, (low, high) in enumerate(zip(points, points[1:])):
+        if not fer[low] >= target > fer[high]:
+            continue
+        if fer[high] > 0:
+            a, b, step = math.log10(fer[low]), math.log10(fer[high]), high - low
+            return (low + (a - math.log10(target)) / (a - b) * step) / 1000.0, ""
+        if position > 0 and fer[points[position - 1]] > fer[low]:
+            below = points[position - 1]
+            slope = (math.log10(fer[below]) - math.log10(fer[low])) / (low - below)
+            estimate = low + (math.log10(fer[low]) - math.log10(target)) / slope
+            return min(estimate, high) / 1000.0, f"(extrapolated, below {high / 1000:.2f})"
+        return high / 1000.0, "(upper bound)"
+    return None, "(target not bracketed)"
 
 
 def syndrome_statistics(snr_points, frames):
@@ -257,7 +264,8 @@ def main():
             value, note = crossing(results)
             fer_table(kind, results, log)
             crossings[kind] = value
-            log(f"  {kind}: FER 1e-2 at {value} dB {note}".rstrip())
+            shown = f"{value:.2f}" if value is not None else "none"
+            log(f"  {kind}: FER 1e-2 at {shown} dB {note}".rstrip())
             if kind == "fixed1":
                 single = results
 
