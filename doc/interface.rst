@@ -80,7 +80,7 @@ Firmware writes descriptors into the submission ring and advances SQ_TAIL. While
 
 A job runs up to its pass count of passes. Pass 0 senses both replicas with zero threshold offsets. Pass p (1 or more) senses with entry p of the job's recipe. After both senses of a pass have settled the block transfers the sensed pages, classifies the replicas, and decodes the merged LLRs unless no replica is usable. A corrected pass writes the K / 8 data bytes to the destination and then the completion. The outcome rules are those of the design document, sections "Replica classification" and "Pass result and status".
 
-Completions are posted in the order jobs finish, not in submission order.
+Completions are posted in the order jobs finish, not in submission order. Rejections are posted in ring order among themselves.
 
 Descriptor
 ----------
@@ -124,7 +124,7 @@ cause name             condition
 Completion entry
 ----------------
 
-A completion entry is 32 bytes, little endian, written as one beat at CQ_BASE + 32 x index.
+A completion entry is 32 bytes, little endian, written as one beat with all 32 write strobes set at CQ_BASE + 32 x index.
 
 ====== ====== ============ =========================================================
 offset bytes  field        meaning
@@ -356,7 +356,7 @@ The block accepts responses at any time outside reset. A response whose id match
 Timeouts
 ~~~~~~~~
 
-A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
+A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. A write to TIMEOUT restarts the tick, and requests already outstanding age at the new rate from then on. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
 
 The sequence count has 14 bits, and the slot generation 11 bits. The lateness limit also requires that fewer than 16,384 requests of one tag, and fewer than 2,048 allocations of one slot, fall within 4 TIMEOUT cycles. With the default timeout this holds because a slot is held for at least one packet time and every pass of a tag waits for a sense.
 
@@ -370,7 +370,7 @@ case                                             outcome
 ================================================ ==================================================
 TLAST on the last beat, transfer open            replica delivered, syndrome weight and zero count reported
 TLAST before the last beat                       replica fails (PACKET flag), SHORT_PACKETS counted
-no TLAST on the last beat                        replica fails (PACKET flag) at that beat, the rest is drained up to TLAST, LONG_PACKETS counted
+no TLAST on the last beat                        replica fails (PACKET flag) at that beat, which also ends the transfer for die ownership, and the rest is drained up to TLAST, LONG_PACKETS counted
 transfer id of a transfer not open (stale, closed by a timeout or failure, wrong generation, free slot)  drained, DROPPED_PACKETS counted
 transfer already received, or being received on another port  drained, DROPPED_PACKETS counted
 transfer closed by a timeout while its packet is arriving  the rest is drained, DROPPED_PACKETS counted
@@ -406,6 +406,6 @@ a late response and a new request of the tag    the sequence count differs, so t
 Reset
 -----
 
-i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the first cycle after i_rst_n rises.
+i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the first cycle after i_rst_n rises, and o_m_rready, o_m_bready and o_fresp_ready are high in that cycle.
 
 The flash channel controllers must be reset with the block, so that no response or packet from before a reset arrives after it. The same holds for the host side: the interconnect in front of the AXI4 master must reset with i_rst_n, dropping open bursts and every response to a request issued before the reset, because the block issues no write data or response handshake for transactions from before the reset. The AXI4-Lite slave must likewise be reset together with its master or see no transaction open across the reset.
