@@ -19,17 +19,17 @@ Findings
      - A column read by three consecutive layers: the middle layer reads inside the bypass window, the oldest write then clears a single scoreboard bit, and the third layer reads a stale posterior while the middle write is pending.
      - high
      - The scoreboard keeps the sequence number of the youngest reader per column, and a write clears only its own entry. The same rule covers the rotation and check state.
-     - TEST_F1
+     - tb_dec_core cases "column in three consecutive layers" (Z of 128 and 256), "mb 2" and "column degree 16", every bit compared with the model
    * - 2
      - A degree-4 layer after a degree-64 layer finishes its minimum search while the write-phase register still serves the long layer.
      - high
      - A layer is not issued if its minimum state would be final before the write-phase register is free.
-     - TEST_F2
+     - tb_dec_core cases "row degrees 4 and 64" and "short layers after long ones"
    * - 3
      - The stop verdict arrives after the next layer's first write has committed, and squashed reads leave scoreboard, Q FIFO and minimum state behind for the next codeword.
      - high
      - Writes commit a fixed number of stages after their flip bits are known, so the verdict can squash the next layer. The core drains and clears before another codeword. Rotation state is per buffer and changes only on committed writes.
-     - TEST_F3
+     - tb_dec_core case "stop in mid-iteration, then a loaded frame" of the same code
    * - 4
      - Calibration reads a slot after the writeback has released it, so patterns of one job are counted against another job's decoded bits.
      - high
@@ -39,69 +39,69 @@ Findings
      - A stalled packet resumes after its transfer timed out and its slot was reused, and overwrites the new job's data.
      - high
      - A timeout closes the transfer, the ingest checks the transfer id at every bank write and drains the rest, and a slot is freed only after checked writes have landed.
-     - TEST_F5
+     - tb_sense_path (stalled packet resumed after its slot was reused), tb_top_stall_resume
    * - 6
      - A request to a dead die at the head of an issue-order timeout queue blocks expiry of every later request.
      - high
      - Each outstanding request has its own age counter, aged by a common tick, and expires between 1 and 1.25 timeouts after issue.
-     - TEST_F6
+     - tb_seq run_dead_die (other jobs complete while a die never answers); the top-level run with throughput measured has not been written
    * - 7
      - A late response from a timed-out request matches the same tag's next job.
      - high
      - The request id carries a per-tag sequence count kept across jobs.
-     - TEST_F7
+     - tb_seq run_late_response, tb_top_late_response
    * - 8
      - Small build: four jobs hold the four slots and wait for senses on a die that holds a fifth job's page, which waits for a slot.
      - high
      - Dies are owned from sense to the end of their transfer and taken in pairs, the oldest waiting job reserves, and a slot is requested only after both senses settle.
-     - TEST_F8
+     - tb_seq run_die_contention with 32 tags and 4 slots, tb_top_die_contention on the small build
    * - 9
      - One replica reads erased and the other times out, and the job completes as erased with passes left.
      - high
      - A job is erased only when both replicas are delivered and erased in one pass. A lone erased replica is excluded.
-     - TEST_F9
+     - tb_seq run_classification (both erased, one erased, erased plus timeout), tb_top_erased
    * - 10
      - At the two-replica operating point both replicas sit near the syndrome weight of random data, so no fixed threshold separates them from a misdirected page.
      - high
      - Weights follow each replica's syndrome weight minus the lower of the two, and the absolute threshold applies only to a lone replica.
-     - TEST_F10
+     - make fer (good plus misdirected replica against the good one alone), tb_top_misdirected, tb_seq run_classification
    * - 11
      - Slots held from the first sense to the writeback result starve the cores.
      - high
      - A slot is taken after both senses settle and released at the end of its load.
-     - TEST_F11
+     - no test yet: the full-rate top-level run with sense skew and slot occupancy has not been written
    * - 12
      - Loads hold all six banks for 144 cycles and block every ingest port.
      - medium
      - Arbitration is per macro, so a load blocks only the macros of its slot.
-     - TEST_F12
+     - tb_sense_path measures every port at 1.000 beats a cycle during back-to-back loads
    * - R1
      - The channel controllers descramble every page, so an erased page (all ones) reaches the ingest as a pseudo-random pattern with a zero count near half the bits and is never recognized.
      - high
      - Pages arrive still scrambled. The ingest counts zeros on the delivered hard plane and descrambles all three planes with the key of the requested address before the syndrome accumulator and the soft buffer.
-     - TEST_R1
+     - tb_sense_path (zero count and syndrome weight against the model on scrambled streams), tb_top_erased (erased pages arrive as all ones)
    * - R2
      - An LLR table swap after a partial shadow update activates unwritten or stale classes, and firmware and calibration can interleave writes to the shadow tables.
      - high
      - A class is written whole, a swap activates only the classes written since the last one and leaves the shadow equal to the active tables, and one holder at a time owns the shadow tables.
-     - TEST_R2
+     - tb_mapper (only written classes change, shadow equal to active after a swap, no swap during a load, lock refusal)
    * - R3
      - After a timeout the die is either owned forever or released while the late answer is still due, so the next job on the die meets it.
      - high
      - A timed-out die stays blocked until the lateness limit has passed or firmware unblocks it, and a pass treats a blocked die as an immediate failure of that replica.
-     - TEST_R3
+     - tb_seq run_timeouts (die blocked and released, blocked replica failed at once), tb_top_timeout
    * - R4
      - The absolute garbage threshold excludes good replicas at the operating point of the two-replica gain.
      - high
      - The garbage threshold applies only to a lone remaining replica.
-     - TEST_R4
+     - tb_seq run_classification (lone garbage replica excluded, two noisy replicas kept), make fer
    * - R5
      - A short packet gives a low syndrome weight, and the good replica is then excluded by the difference rule.
      - high
      - The lower syndrome weight is taken only over replicas that earlier rules have not excluded, and a lone remaining replica is judged by the garbage threshold alone.
-     - TEST_R5
+     - tb_seq run_classification (short packet on one replica leaves the other at weight 3)
    * - R6
      - A reset during host traffic leaves AXI bursts open in the interconnect, and old responses reach the new session.
      - medium
      - The specification requires the host interconnect and the flash controllers to reset with the block (interface specification, section "Reset").
-     - TEST_R6
+     - specification only; tb_top_reset resets the host memory model with the block, as the specification requires of the interconnect
