@@ -268,6 +268,28 @@ module tb_code_table;
     count_word = view_words.size();
   endtask
 
+  // Mb = 2, Nb = 4: row 0 holds column 0 alone, row 1 columns 0 to 3, so the layer of row 0 has
+  // one entry and nothing else in the image is wrong
+  task automatic single_entry_image(input bit single_last);
+    param_word = (4 << 16) | (2 << 8) | 0;
+    view_words = {
+      view_word(0, 5, 0),
+      view_word(1, 6, 1),
+      view_word(1, 7, 1),
+      view_word(1, 8, 1),
+      view_word(1, 9, 1)
+    };
+    sched_words = {
+      sched_word(1, 0, 6, 0),
+      sched_word(1, 1, 7, 0),
+      sched_word(1, 2, 8, 0),
+      sched_word(1, 3, 9, 1)
+    };
+    if (single_last) sched_words.push_back(sched_word(0, 0, 5, 1));
+    else sched_words.push_front(sched_word(0, 0, 5, 1));
+    count_word = view_words.size();
+  endtask
+
   task automatic write_image(input int code, input int version);
     int unsigned words[$];
     int slot;
@@ -598,6 +620,10 @@ module tb_code_table;
     base_image();
     sched_words[0] = sched_word(0, 0, 5, 1);
     limit_case("layer of one entry", 6);
+    single_entry_image(1'b0);
+    limit_case("first layer of one entry, no other fault", 6);
+    single_entry_image(1'b1);
+    limit_case("last layer of one entry, no other fault", 6);
     base_image();
     sched_words[3] = sched_word(0, 1, 7, 0);
     limit_case("row used by two layers", 6);
