@@ -58,7 +58,7 @@ test:
 
 test-one:
 	@test -n "$(TB)" || { echo "usage: make test-one TB=<test name>"; exit 2; }
-	@$(RUN_TESTS) --only $(TB)
+	@$(RUN_TESTS) $(addprefix --only ,$(TB))
 
 mutants:
 	@$(PYTHON) dv/scripts/mutants.py run --jobs $(JOBS) \

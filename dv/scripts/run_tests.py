@@ -3,10 +3,12 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -22,7 +24,7 @@ def parse_tests(path):
         if len(words) < 2:
             raise SystemExit(f"{path}:{number}: expected a name and a file list")
         test = {"name": words[0], "files": words[1], "top": words[0], "seed": 1,
-                "module": None, "timeout": None}
+                "module": None, "timeout": None, "plus": []}
         for word in words[2:]:
             key, _, value = word.partition("=")
             if not value:
@@ -33,6 +35,8 @@ def parse_tests(path):
                 test["module"] = value
             elif key == "timeout":
                 test["timeout"] = int(value)
+            elif key == "plus":
+                test["plus"].append(value)
             else:
                 raise SystemExit(f"{path}:{number}: unknown option {word}")
         tests.append(test)
@@ -70,19 +74,42 @@ def sim_commands(test, args, work):
     command = shlex.split(args.sim_cmd.format(**fields))
     if test["module"]:
         command += shlex.split(args.sim_random_init.format(**fields))
-    return [command]
+    return [command + test["plus"]]
 
 
-def verilator_commands(test, args, work):
+# tests with the same file list and top share one build, made by the first that needs it
+shared_builds = {}
+shared_builds_lock = threading.Lock()
+
+
+def verilator_build(test, args, root, log, timeout):
+    key = (test["files"], test["top"])
+    with shared_builds_lock:
+        entry = shared_builds.setdefault(key, {"lock": threading.Lock(), "status": None})
+    digest = hashlib.sha1(test["files"].encode()).hexdigest()[:8]
+    work = Path(args.out).resolve() / "verilator" / f"{test['top']}-{digest}"
     binary = f"{work}/V{test['top']}"
-    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
-             "--top-module", test["top"], "-f", test["files"], "-Mdir", work,
-             "-o", binary]
+    with entry["lock"]:
+        if entry["status"] is None:
+            work.mkdir(parents=True, exist_ok=True)
+            build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+                     "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+                     "--top-module", test["top"], "-f", test["files"], "-Mdir", str(work),
+                     "-o", binary]
+            entry["status"] = execute(build, log, root, timeout)
+            entry["log"] = log
+        elif entry["log"] != log:
+            with open(log, "a") as out:
+                out.write(f"shared build of {test['top']} from {test['files']}, "
+                          f"logged in {entry['log']}\n")
+    return entry["status"], binary
+
+
+def verilator_commands(test, binary):
     run = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100"]
     if test["module"]:
         run.append("+verilator+rand+reset+2")
-    return [build, run]
+    return [run + test["plus"]]
 
 
 def run_one(test, simulator, args):
@@ -96,9 +123,14 @@ def run_one(test, simulator, args):
     if not (root / test["files"]).is_file():
         verdict = f"missing file list {test['files']}"
     else:
-        commands = (sim_commands if simulator == "sim" else verilator_commands)(test, args,
-                                                                               str(work))
         timeout = test["timeout"] or args.timeout
+        if simulator == "sim":
+            commands = sim_commands(test, args, str(work))
+        else:
+            status, binary = verilator_build(test, args, root, log, timeout)
+            commands = verilator_commands(test, binary) if status == 0 else []
+            if status != 0:
+                verdict = f"build exit {status}"
         for command in commands:
             status = execute(command, log, root, timeout)
             if status != 0:
@@ -108,7 +140,8 @@ def run_one(test, simulator, args):
             lines = log.read_text(errors="replace").splitlines()
             if any(line.startswith("FAIL") for line in lines):
                 verdict = "reported FAIL"
-            elif f"PASS {test['top']}" not in (line.strip() for line in lines):
+            elif f"PASS {test['name'] if test['plus'] else test['top']}" not in (
+                    line.strip() for line in lines):
                 verdict = "no PASS line"
     return test, simulator, verdict, time.monotonic() - start, log
 

@@ -170,16 +170,18 @@ module ks_tb_harness #(
     ks_env env;
     ks_tests tests;
     static longint unsigned seed = SEED;
+    static string test_name = TEST;
     void'($value$plusargs("tb_seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
     build.name = LARGE ? "ks_large" : "ks_small";
     build.cores = LARGE ? 4 : 1;
     build.tags = LARGE ? 128 : 32;
     build.ports = PORTS;
     build.slots = LARGE ? 16 : 4;
     build.credits = 32;
-    env = new(bus, build, $sformatf("tb_top_%s", TEST), seed, MAX_CYCLES);
+    env = new(bus, build, $sformatf("tb_top_%s", test_name), seed, MAX_CYCLES);
     tests = new(env);
-    tests.run(TEST);
+    tests.run(test_name);
   end
 
   // the first reset has been applied

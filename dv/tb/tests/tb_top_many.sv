@@ -1,3 +1,0 @@
-module tb_top_many;
-  ks_tb_harness #(.TEST("many")) harness ();
-endmodule

@@ -1,3 +1,0 @@
-module tb_top_misdirected;
-  ks_tb_harness #(.TEST("misdirected")) harness ();
-endmodule

@@ -1,3 +1,0 @@
-module tb_top_reset;
-  ks_tb_harness #(.TEST("reset")) harness ();
-endmodule

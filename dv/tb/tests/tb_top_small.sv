@@ -1,0 +1,3 @@
+module tb_top_small;
+  ks_tb_harness harness ();
+endmodule

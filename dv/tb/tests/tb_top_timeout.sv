@@ -1,3 +1,0 @@
-module tb_top_timeout;
-  ks_tb_harness #(.TEST("timeout")) harness ();
-endmodule
