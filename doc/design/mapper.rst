@@ -42,7 +42,7 @@ LOAD_READ    one column read a cycle on o_load_rd, held while i_load_rd_ready is
 LOAD_DRAIN   waits for the write of column Nb - 1
 ============ ======================================================================
 
-Read data passes through two register stages (ks_mapper_lanes): the descrambled planes are registered, then each lane looks up both patterns, adds the two weighted entries and saturates, and the sum is registered as o_core_wr_llr. A column is therefore written to the core two cycles after its read data arrives. o_load_end is pulsed one cycle after the write of the last column, and the next load can be accepted in that cycle.
+Read data passes through two register stages (ks_mapper_lanes): the descrambled planes are registered, then each lane looks up both patterns, adds the two weighted entries and saturates, and the sum is registered as o_core_wr_llr. A column is therefore written to the core two cycles after its read data arrives. The entry of a replica with weight code 0 is forced to zero after the lookup by a flag registered with the tables. Its weighted table is already zero, but its buffer rows may never have been written, and the mask keeps unknown planes out of the sum in simulation. o_load_end is pulsed one cycle after the write of the last column, and the next load can be accepted in that cycle.
 
 A load of Nb columns takes Nb + L + 5 cycles from the cycle it is accepted to o_load_end, where L is the number of cycles from a read handshake to its data, when the soft buffer never holds the reads back. That is 153 cycles for the default code with L of 4, and tb_mapper measured 154 cycles with its soft-buffer model.
 
@@ -60,11 +60,11 @@ A buffer becomes loaded in the cycle after both its load end and the last schedu
 Verification
 ------------
 
-tb_mapper compares every LLR of every load with the merge of the C reference model over DPI, for random tables with the extreme entries -64 and 63, random classes, every pair of weight codes on random planes and on buffers of all ones and all zeros, with random read back-pressure and latency. It keeps its own copy of both tables, checks the swap rules (written classes only, a swap requested during a slow load takes effect after it, refused lock, refused class and swap writes, calibration and firmware interleaved), the register map, a reset during a load and a load and register read in the first cycle after reset. It covers the review case R2.
+tb_mapper compares every LLR of every load with the merge of the C reference model over DPI, for random tables with the extreme entries -64 and 63, random classes, every pair of weight codes on random planes and on buffers of all ones and all zeros, unknown (X) planes on every replica with weight code 0, with random read back-pressure and latency. It keeps its own copy of both tables, checks the swap rules (written classes only, a swap requested during a slow load takes effect after it, refused lock, refused class and swap writes, calibration and firmware interleaved), the register map, a reset during a load and a load and register read in the first cycle after reset. It covers the review case R2.
 
 tb_dispatcher runs a four-core, 16-slot build with a schedule latency of one cycle beside a one-core, four-slot build with a latency of two. It checks arrival order, the load commands, idle cores chosen first, the schedule copy of each buffer entry by entry before its start, start order, budgets, o_buffer_job, buffer reuse after release, a reset under full load and a job in the first cycle after reset.
 
-Both tests pass under the simulator and under Verilator, also from a random initial state of the unit. Under Verilator they reach every line of both units except the default arms of the state machines.
+Both tests pass under the simulator and under Verilator, also from a random initial state of the unit. tb_mapper is also registered as tb_mapper_four_state without the random start state, because a unit started in two states turns the unknown planes into ones and zeros. Under Verilator they reach every line of both units except the default arms of the state machines.
 
 Synthesis
 ---------

@@ -126,6 +126,8 @@ module ks_mapper
   end
 
   // tables of this load, weighted once and copied per lane group
+  logic [TABLE_COPIES-1:0] use_a_r;
+  logic [TABLE_COPIES-1:0] use_b_r;
   always_ff @(posedge i_clk) begin
     if (i_load_valid && o_load_ready) command_r <= i_load;
     if (state_r == LOAD_SELECT) begin
@@ -133,6 +135,8 @@ module ks_mapper
       selected_b_r <= table_b;
     end
     if (state_r == LOAD_WEIGH) begin
+      use_a_r <= {TABLE_COPIES{command_r.weight_a != WEIGHT_ZERO}};
+      use_b_r <= {TABLE_COPIES{command_r.weight_b != WEIGHT_ZERO}};
       for (int copy = 0; copy < TABLE_COPIES; copy++) begin
         for (int p = 0; p < PATTERNS; p++) begin
           weighted_a_r[copy][p] <= weigh(selected_a_r[p], command_r.weight_a);
@@ -151,6 +155,8 @@ module ks_mapper
       .i_planes (i_load_rd_data),
       .i_table_a(weighted_a_r),
       .i_table_b(weighted_b_r),
+      .i_use_a  (use_a_r),
+      .i_use_b  (use_b_r),
       .o_valid  (lanes_valid),
       .o_llr    (lanes_llr)
   );

@@ -17,7 +17,8 @@ module tb_mapper;
   typedef enum int {
     DATA_RANDOM,
     DATA_ONES,
-    DATA_ZEROS
+    DATA_ZEROS,
+    DATA_UNKNOWN
   } data_mode_e;
 
   typedef struct {
@@ -80,6 +81,7 @@ module tb_mapper;
   read_record_t reads[$];
   planes_t returned[$];
   data_mode_e slot_mode[SLOTS_MAX];
+  logic [REPLICAS-1:0] slot_unknown[SLOTS_MAX] = '{default: '0};
   int read_ready_percent = 100;
   int read_latency_max = 4;
   int loads_done = 0;
@@ -266,6 +268,12 @@ module tb_mapper;
     load_valid = 1'b1;
     load = command;
     do @(posedge clk); while (!load_ready);
+    // set once the previous load has ended, so none of its reads turns unknown
+    slot_unknown[command.slot] = '0;
+    if (mode == DATA_UNKNOWN) begin
+      slot_unknown[command.slot][0] = command.weight_a == WEIGHT_ZERO;
+      slot_unknown[command.slot][1] = command.weight_b == WEIGHT_ZERO;
+    end
     @(negedge clk);
     load_valid = 1'b0;
   endtask
@@ -326,7 +334,10 @@ module tb_mapper;
       head = reads.pop_front();
       load_rd_data_valid <= 1'b1;
       for (int r = 0; r < REPLICAS; r++) begin
-        for (int p = 0; p < PLANES; p++) load_rd_data[r][p] <= plane_data(slot_mode[head.slot]);
+        for (int p = 0; p < PLANES; p++) begin
+          if (slot_unknown[head.slot][r]) load_rd_data[r][p] <= 'x;
+          else load_rd_data[r][p] <= plane_data(slot_mode[head.slot]);
+        end
       end
     end
   end
@@ -381,6 +392,7 @@ module tb_mapper;
             int pattern_a;
             int pattern_b;
             int expected;
+            logic [LLR_W-1:0] got;
             pattern_a = {planes[0][2][lane], planes[0][1][lane], planes[0][0][lane]};
             pattern_b = {planes[1][2][lane], planes[1][1][lane], planes[1][0][lane]};
             expected = ks_merge(
@@ -389,7 +401,8 @@ module tb_mapper;
               int'(loads[0].table_b[pattern_b]),
               int'(command.weight_b)
             );
-            if (llr_t'(core_wr_llr[lane*LLR_W+:LLR_W]) != llr_t'(expected)) begin
+            got = core_wr_llr[lane*LLR_W+:LLR_W];
+            if ($isunknown(got) || llr_t'(got) != llr_t'(expected)) begin
               if (mismatches < 4)
                 $error(
                     "column %0d lane %0d: llr %0d, expected %0d (patterns %0d %0d)",
@@ -541,6 +554,16 @@ module tb_mapper;
         issue_load(random_command(wa, wb), DATA_ZEROS);
       end
     end
+    wait_idle();
+  endtask
+
+  task automatic test_unknown_excluded();
+    // planes of a weight-0 replica left unknown, as rows that were never written
+    for (int w = 1; w < 4; w++) begin
+      issue_load(random_command(0, w), DATA_UNKNOWN);
+      issue_load(random_command(w, 0), DATA_UNKNOWN);
+    end
+    issue_load(random_command(0, 0), DATA_UNKNOWN);
     wait_idle();
   endtask
 
@@ -739,6 +762,7 @@ module tb_mapper;
     test_first_cycle();
     check_all_classes();
     test_all_weights();
+    test_unknown_excluded();
     test_register_map();
     test_firmware_swap();
     test_swap_during_load();
