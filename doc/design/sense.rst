@@ -19,7 +19,7 @@ MODE_DRAIN    beat taken and dropped, up to TLAST
 
 The last beat of a column copies the three plane registers into the write register and the hard plane into the hard queue of the syndrome accumulator. For Z of 128 the upper 128 bits of each word are written as zero. The write register presents the column to the soft buffer together with its transfer id, and the allocator checks the id again in the same cycle. A refused write ends the packet as a drain, so a transfer closed or freed while its packet arrives stops at the next column. The end of a packet is a request of the same kind, with or without column data, and the allocator marks the transfer done when it passes. The end request waits for the final zero count, which is taken exactly two cycles after the last beat.
 
-A beat that completes a column or carries TLAST is held in the input register while the write register is full, the hard queue has fewer than two free entries or a flush token is pending. These are the only stalls. Drained beats and beats inside a column are always taken, so a port runs at one beat a cycle while its write is granted within a column time and its accumulator keeps up.
+A beat that completes a column or carries TLAST is held in the input register while the write register is full or about to be loaded by the beat ahead of it, the hard queue has fewer than two free entries or a flush token is pending. These are the only stalls. The wait for a load by the beat ahead costs one cycle, and only when such a beat directly follows another, which happens only for a short packet that ends on the beat after a column, or for a one-beat packet right after the end of a packet. Drained beats and beats inside a column are always taken, so a port runs at one beat a cycle while its write is granted within a column time and its accumulator keeps up.
 
 Every packet that passed its first-beat check leaves one outcome in a two-entry queue (granted end, refused end, or refused column) and one result in the accumulator. The two are paired in order. A granted end becomes a report, and the others are dropped. Each port holds one report until the merge takes it.
 

@@ -102,6 +102,7 @@ module ks_ingest
   logic                          completes_column;
   logic                          expected_last;
   logic                          needs_room;
+  logic                          b_loading;
   logic                          room;
 
   // packet context, taken when the first beat reaches the second stage
@@ -199,7 +200,10 @@ module ks_ingest
   // write register as if it were active.
   assign needs_room = first_beat ? a_beat.last :
       mode_now == MODE_ACTIVE && (completes_column || a_beat.last);
-  assign room = !w_valid_r && !hard_almost_full && !flush_pending_r;
+  // A beat in the second stage may still load the write register, so the next beat that needs it
+  // waits a cycle. Only a short packet or a one-beat packet right after a load meets this.
+  assign b_loading = b_valid_r && (b_completes_r || b_end_r);
+  assign room = !w_valid_r && !b_loading && !hard_almost_full && !flush_pending_r;
   assign a_ready = !needs_room || room;
   assign a_fire = a_valid && a_ready;
 
