@@ -109,7 +109,7 @@ Verification
 
 tb_code_table loads the default code and a test code from the reference model through the register window, reads the image back, and checks random reads on every column-view port and the schedule port against the written image while firmware loads and commits other versions. It covers bind and release (also in one cycle), writes and commits refused while a version is current or bound, each commit result with its own image, two failures at once, a pair of views that disagree, the largest image of 640 circulants, accesses while a commit runs, undefined offsets, and reset during a commit with an access in the first cycle after it.
 
-tb_sense_path connects the sense path to the code table and compares every report with the reference model over DPI (syndrome weight and zero count) and the soft buffer, read back through the load port, with the model's descrambled patterns. It runs the default code, a code with Z of 128 and a code with columns of 16 circulants, with random gaps on the streams and the load port and random report backpressure, and covers a short packet, a long packet, a transfer started on two ports in one cycle and on a second port while the first receives it, a packet of a finished transfer, a stalled packet resumed after its slot was closed, freed and granted again, a replica whose transfer is closed, 16 reports held back by the sequencer, reset in mid-traffic, and a beat and a slot request in the first cycle after each reset. The counters and SLOTS_FREE are read through region 0x5 after each case.
+tb_sense_path connects the sense path to the code table and compares every report with the reference model over DPI (syndrome weight and zero count) and the soft buffer, read back through the load port, with the model's descrambled patterns. It runs the default code, a code with Z of 128 and a code with columns of 16 circulants, with random gaps on the streams and the load port and random report backpressure, and covers a short packet, a long packet, packets back to back on one port (a short packet ending on the beat after a column, a whole packet and a one-beat packet), a transfer started on two ports in one cycle and on a second port while the first receives it, a packet of a finished transfer, a stalled packet resumed after its slot was closed, freed and granted again, a replica whose transfer is closed, 16 reports held back by the sequencer, reset in mid-traffic, and a beat and a slot request in the first cycle after each reset. The counters and SLOTS_FREE are read through region 0x5 after each case.
 
 ================================================= ==========================================
 measurement                                       result

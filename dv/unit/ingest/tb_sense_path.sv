@@ -480,6 +480,7 @@ module tb_sense_path #(
     int beats;
     bit last;
     int stall_at;
+    bit chained;
   } packet_t;
 
   bit gaps = 1'b0;
@@ -533,9 +534,12 @@ module tb_sense_path #(
       @(posedge clk);
       if (s_tready[port]) beat++;
     end
-    @(negedge clk);
-    s_tvalid[port] = 1'b0;
-    s_tlast[port]  = 1'b0;
+    // a chained packet leaves its last beat up for the next one to replace
+    if (!packet.chained) begin
+      @(negedge clk);
+      s_tvalid[port] = 1'b0;
+      s_tlast[port]  = 1'b0;
+    end
     busy_ports[port]--;
   endtask
 
@@ -554,6 +558,7 @@ module tb_sense_path #(
     packet.beats = job.beats;
     packet.last = 1'b1;
     packet.stall_at = -1;
+    packet.chained = 1'b0;
     return packet;
   endfunction
 
@@ -785,6 +790,43 @@ module tb_sense_path #(
       expected_long++;
       check_counters("short and long");
       release_job(job);
+    end
+
+    // packets back to back on one port: a short one ending on the beat after a column write, a
+    // whole one, and a one-beat packet right after its last beat
+    begin
+      job_t job;
+      job_t other;
+      packet_t short_packet;
+      packet_t whole;
+      packet_t one_beat;
+      bit gaps_before;
+      job = new_job(CODE_DEFAULT);
+      other = new_job(CODE_DEFAULT);
+      request_slot(job, 2'b11);
+      request_slot(other, 2'b01);
+      short_packet = packet_of(job, 0);
+      short_packet.beats = job.nb / 2 * (3 * job.z / STREAM_W) + 1;
+      short_packet.chained = 1'b1;
+      whole = packet_of(job, 1);
+      whole.chained = 1'b1;
+      one_beat = packet_of(other, 0);
+      one_beat.beats = 1;
+      expect_report(job, 0, PACKET_SHORT, zeros_sent(short_packet, short_packet.beats));
+      expect_report(job, 1, PACKET_OK, 0);
+      expect_report(other, 0, PACKET_SHORT, zeros_sent(one_beat, 1));
+      gaps_before = gaps;
+      gaps = 1'b0;
+      send(0, short_packet);
+      send(0, whole);
+      send(0, one_beat);
+      gaps = gaps_before;
+      wait_reports("back to back");
+      expected_short += 2;
+      check_counters("back to back");
+      check_slot(job, 2'b10, 1'b1);
+      void'(ks_frame_free(job.handle));
+      release_job(other);
     end
 
     // a transfer duplicated on two ports
