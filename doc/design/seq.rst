@@ -75,7 +75,7 @@ The engine pushes requests into two queues, one per replica, each NUM_TAGS deep.
 
 Responses and packet ends share one lookup pipeline of two stages. A response always goes first, so o_report_ready is low in a cycle with a response. A response matches when its entry is outstanding, its kind and sequence count agree, its die has no expiry waiting to be served, and it is either a sense response or a transfer failure. A packet end matches an outstanding transfer with the same slot and generation. Anything else is dropped, and a dropped response is counted in LATE_RESPONSES. A transfer answered OK matches nothing.
 
-Each die has a five-bit age counter, which is enough because a die carries at most one outstanding request. The counter is cleared when the request is taken by the controller, and it advances on a common tick whose period is TIMEOUT / 4 rounded up, so four ticks never span less than TIMEOUT. The TIMEOUT setting is registered twice on its way to the tick period, and a new value applies from the next tick. When an age reaches 5 the request expires, unless it completes in the same cycle. The die becomes blocked, its ownership ends and an expiry is marked pending. Pending expiries are served one every two cycles, lowest die first, into the timeout queue, which also clears the outstanding bit of the request. The age of a blocked die keeps counting, and the block ends once it reaches 21 and the expiry has been served. This puts the end of the block between 5 and 5.25 TIMEOUT after the issue.
+Each die has a five-bit age counter, which is enough because a die carries at most one outstanding request. The counter is cleared when the request is taken by the controller, and it advances on a common tick whose period is TIMEOUT / 4 rounded up, so four ticks never span less than TIMEOUT. The tick counter counts up to the period and starts again at zero. The TIMEOUT setting is registered twice on its way to the period, and a change of the setting clears the counter in the cycle the new period arrives, so the first tick after a write comes one new period later and requests already outstanding age at the new rate. A write of the value already held does not restart the tick. When an age reaches 5 the request expires, unless it completes in the same cycle. The die becomes blocked, its ownership ends and an expiry is marked pending. Pending expiries are served one every two cycles, lowest die first, into the timeout queue, which also clears the outstanding bit of the request. The age of a blocked die keeps counting, and the block ends once it reaches 21 and the expiry has been served. This puts the end of the block between 5 and 5.25 TIMEOUT after the issue.
 
 A DIE_UNBLOCK write is acknowledged once the die has no expiry pending, and ends a block at that point. A write for a die that is not blocked changes nothing.
 
@@ -141,7 +141,7 @@ registers                    reset values, recipe table and die-class map throug
 single job                   one job through pass 0, every request and handshake checked
 classification               both erased, one erased, erased threshold and garbage threshold at their limits, garbage lone replica, misdirected second replica, each weight step, short and long packets, failed transfers, host error, miscorrection, erased plus sense or transfer timeout
 pass bound                   jobs of 1 to 8 passes that fail every pass, with each pass's recipe offsets, and one corrected in its last pass
-timeouts                     sense expiry and block for five timeouts, a pass on the blocked die, the end of the block, transfer expiry with slot close, DIE_UNBLOCK
+timeouts                     sense expiry and block for five timeouts, a pass on the blocked die, the end of the block, transfer expiry with slot close, DIE_UNBLOCK, a TIMEOUT write in mid-period with one sense outstanding across it and one issued after it
 late response                a response of a tag's previous job arrives after the tag is reused, and one with an unknown tag
 expiry race                  32 requests expire together and their responses arrive while the expiries are served, then a pass with both dies blocked
 dead die                     one die never answers under load, and jobs on other dies finish well inside one timeout

@@ -323,21 +323,28 @@ module ks_flash_port
 
   // timeout tick, rounded up so that four ticks never span less than the timeout
   logic [      31:0] timeout_r;
-  logic [TICK_W-1:0] tick_period_r;
+  logic              timeout_changed_r;
+  logic [TICK_W-1:0] tick_last_r;
   logic [TICK_W-1:0] tick_count_r;
   logic              tick;
 
-  assign tick = tick_count_r == '0;
+  assign tick = tick_count_r == tick_last_r;
 
+  // A changed TIMEOUT clears the count in the cycle its period reaches tick_last_r, so the first
+  // tick after a write comes one new period later. TIMEOUT is at least 64, so (TIMEOUT - 1) / 4 is
+  // the rounded-up period minus one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      timeout_r     <= 32'd64;
-      tick_period_r <= TICK_W'(16);
-      tick_count_r  <= '0;
+      timeout_r         <= 32'd64;
+      timeout_changed_r <= 1'b0;
+      tick_last_r       <= TICK_W'(15);
+      tick_count_r      <= '0;
     end else begin
-      timeout_r     <= i_timeout_cycles;
-      tick_period_r <= TICK_W'((timeout_r + 32'd3) >> 2);
-      tick_count_r  <= tick ? tick_period_r - 1'b1 : tick_count_r - 1'b1;
+      timeout_r         <= i_timeout_cycles;
+      timeout_changed_r <= timeout_r != i_timeout_cycles;
+      tick_last_r       <= TICK_W'((timeout_r - 32'd1) >> 2);
+      if (timeout_changed_r || tick) tick_count_r <= '0;
+      else tick_count_r <= tick_count_r + 1'b1;
     end
   end
 
@@ -506,6 +513,8 @@ module ks_flash_port
       o_freq_valid && !i_freq_ready |=> o_freq_valid && $stable(
       o_freq_id
   ));
+  a_tick_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tick_count_r <= tick_last_r);
   a_serve_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       serve_valid_r |-> pending_r[serve_die_r]);

@@ -454,6 +454,8 @@ module tb_seq;
   int                   withheld_cycle               [        $];
   int                   requests_issued = 0;
   bit                   check_oldest = 1'b0;
+  int                   timeout_cycles = TIMEOUT;
+  int                   timeout_changed_at = 0;
 
   // slot side
   slot_wait_t           slot_waiting                 [        $];
@@ -654,6 +656,12 @@ module tb_seq;
     end
   endtask
 
+  // A request ages from its issue, or from a later change of TIMEOUT, which restarts the tick.
+  function automatic bit expiry_in_window(input int issue, output int waited);
+    waited = cycle - (issue > timeout_changed_at ? issue : timeout_changed_at);
+    return waited >= timeout_cycles && waited <= timeout_cycles + timeout_cycles / 4 + EXPIRY_SLACK;
+  endfunction
+
   task automatic on_slot_request();
     int tag;
     int pass;
@@ -679,8 +687,7 @@ module tb_seq;
       index = replica_index(tag, r);
       if (plan[tag].pass[pass].replica[r].beh == BEH_SENSE_TIMEOUT) begin
         int waited;
-        waited = cycle - sense_issue[index];
-        if (waited < TIMEOUT || waited > TIMEOUT + TIMEOUT / 4 + EXPIRY_SLACK) begin
+        if (!expiry_in_window(sense_issue[index], waited)) begin
           fail($sformatf("tag %0d sense expired after %0d cycles", tag, waited));
         end
       end
@@ -706,8 +713,7 @@ module tb_seq;
     seen_closes[tag]++;
     if (plan[tag].pass[slot_pass[slot]].replica[replica].beh == BEH_XFER_TIMEOUT) begin
       int waited;
-      waited = cycle - xfer_issue[replica_index(tag, replica)];
-      if (waited < TIMEOUT || waited > TIMEOUT + TIMEOUT / 4 + EXPIRY_SLACK) begin
+      if (!expiry_in_window(xfer_issue[replica_index(tag, replica)], waited)) begin
         fail($sformatf("transfer expired after %0d cycles", waited));
       end
     end
@@ -1145,6 +1151,7 @@ module tb_seq;
     run_classification();
     run_pass_bound();
     run_timeouts();
+    run_timeout_write();
     run_late_response();
     run_expiry_race();
     run_dead_die();
@@ -1389,6 +1396,48 @@ module tb_seq;
     submit(job_plan);
     wait_idle(20000);
     csr_expect(TIMEOUTS, 32'(expected_timeouts), "TIMEOUTS");
+  endtask
+
+  task automatic set_timeout(input int value);
+    cfg.timeout = 32'(value);
+    timeout_cycles = value;
+    timeout_changed_at = cycle;
+  endtask
+
+  // A long TIMEOUT is written and then a short one in mid-period. The sense outstanding across the
+  // second write and one issued after it both expire 1 to 1.25 short timeouts after that write or
+  // their issue, not at the end of the long period.
+  task automatic run_timeout_write();
+    localparam int LONG_TIMEOUT = 40_000;
+    localparam int SHORT_TIMEOUT = 1000;
+    job_plan_t job_plan;
+    int start;
+    int die_p;
+    int die_q;
+
+    die_p = 8 * 3 + 6;
+    die_q = 8 * 4 + 6;
+    set_timeout(LONG_TIMEOUT);
+    wait_cycles(50);
+    start = cycle;
+    job_plan = base_plan(10, die_p, 8 * 12 + 6);
+    job_plan.pass[0].replica[0] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
+    submit(job_plan);
+    wait_issued(10, 0, start);
+    wait_cycles(3000);
+    set_timeout(SHORT_TIMEOUT);
+    start = cycle;
+    job_plan = base_plan(11, die_q, 8 * 13 + 6);
+    job_plan.pass[0].replica[0] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
+    submit(job_plan);
+    wait_idle(20000);
+    csr_expect(TIMEOUTS, 32'(expected_timeouts), "TIMEOUTS after the timeout write");
+
+    csr_write(DIE_UNBLOCK, 32'(die_p));
+    die_unblocked[die_p] = cycle;
+    csr_write(DIE_UNBLOCK, 32'(die_q));
+    die_unblocked[die_q] = cycle;
+    set_timeout(TIMEOUT);
   endtask
 
   // a late response to the previous job of a tag must not match the new job
