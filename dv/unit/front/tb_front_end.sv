@@ -1501,6 +1501,49 @@ module tb_front_end #(
     wait_until_drained("ring full");
   endtask
 
+  // Hands one completion to the front end when the block is otherwise idle. Without a reset it
+  // returns the cycles from the handoff to the code-version release of the job. With reset_after
+  // set, reset is asserted that many cycles after the handoff and the block is set up again.
+  task automatic release_trial(input int reset_after, output int delay);
+    descriptor_s d;
+    d = good_descriptor(free_tags[$urandom_range(free_tags.size() - 1)]);
+    d.hold = 1'b1;
+    submit(d);
+    while (expected_jobs.size() != 0) @(negedge clk);
+    if (reset_after > 0) csr_acquire();
+    release_hold(d.tag);
+    do @(posedge clk); while (!cpl_valid);
+    delay = 0;
+    if (reset_after > 0) begin
+      repeat (reset_after - 1) @(posedge clk);
+      #1 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      reset_models();
+      first_cycle_access();
+      check_reset_values_after_access();
+      commit_codes();
+      configure_rings();
+    end else begin
+      do begin
+        @(posedge clk);
+        delay++;
+      end while (!release_valid && delay < 100);
+      if (!release_valid) fail("no code-version release after a completion");
+      wait_until_drained("release timing");
+    end
+  endtask
+
+  // The release pulse follows the completion write by a cycle, so a reset starting in any cycle
+  // up to it must keep the pulse low.
+  task automatic reset_at_release();
+    int delay;
+    int unused;
+    release_trial(0, delay);
+    $display("%s: code-version release %0d cycles after the completion handoff", NAME, delay);
+    for (int k = 1; k <= delay + 1; k++) release_trial(k, unused);
+    random_traffic(10, "after resets at the release");
+  endtask
+
   task automatic reset_in_traffic();
     // traffic in flight, then reset
     for (int i = 0; i < 6; i++) begin
@@ -1589,6 +1632,7 @@ module tb_front_end #(
     random_traffic(80, "version changes");
     flip_versions = 1'b0;
 
+    reset_at_release();
     reset_in_traffic();
     check_reset_values_after_access();
     commit_codes();
