@@ -145,6 +145,8 @@ module tb_sense_path #(
   slot_t load_end_slot = '0;
   logic cal_rd_valid = 1'b0;
   logic cal_rd_ready;
+  slot_t cal_rd_slot = '0;
+  column_t cal_rd_column = '0;
   logic cal_rd_data_valid;
   logic [LANES-1:0] cal_rd_data[REPLICAS][PLANES];
 
@@ -234,8 +236,8 @@ module tb_sense_path #(
       .i_load_end_slot     (load_end_slot),
       .i_cal_rd_valid      (cal_rd_valid),
       .o_cal_rd_ready      (cal_rd_ready),
-      .i_cal_rd_slot       ('0),
-      .i_cal_rd_column     ('0),
+      .i_cal_rd_slot       (cal_rd_slot),
+      .i_cal_rd_column     (cal_rd_column),
       .o_cal_rd_data_valid (cal_rd_data_valid),
       .o_cal_rd_data       (cal_rd_data),
       .o_cv_en             (cv_en),
@@ -248,6 +250,25 @@ module tb_sense_path #(
       .i_csr_req           (csr_req),
       .o_csr_rsp           (csr_rsp_sense)
   );
+
+  // Handshake outputs are low in every reset cycle. A read return can still show in the first
+  // one, since it belongs to a read taken before the reset, but not after the first reset edge.
+  bit in_reset_r = 1'b0;
+
+  always @(posedge clk) begin
+    in_reset_r <= !rst_n;
+    if (!rst_n && (s_tready != '0 || slot_req_ready || slot_grant_valid || report_valid ||
+                   load_rd_ready || cal_rd_ready)) begin
+      $error("ready or valid output high in reset: tready %b, slot request %b, grant %b, report %b, load %b, calibration %b",
+             s_tready, slot_req_ready, slot_grant_valid, report_valid, load_rd_ready, cal_rd_ready);
+      errors++;
+    end
+    if (!rst_n && in_reset_r && (load_rd_data_valid || cal_rd_data_valid)) begin
+      $error("read data valid in reset: load %b, calibration %b", load_rd_data_valid,
+             cal_rd_data_valid);
+      errors++;
+    end
+  end
 
   // register access
   task automatic csr(input bit write, input int address, input int unsigned wdata,
@@ -582,29 +603,103 @@ module tb_sense_path #(
   column_read_t load_expect[$];
   int columns_checked = 0;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_expect.delete();
-    end else if (load_rd_data_valid) begin
-      column_read_t read;
-      read = load_expect.pop_front();
-      for (int r = 0; r < REPLICAS; r++) begin
-        if (slot_check[read.slot][r]) begin
-          for (int k = 0; k < LANES; k++) begin
-            int pattern;
-            pattern = k < slot_z[read.slot] ? ks_frame_pattern(
-                slot_handle[read.slot], r, read.column * slot_z[read.slot] + k) : 0;
-            for (int p = 0; p < PLANES; p++) begin
-              if (load_rd_data[r][p][k] !== pattern[p]) begin
-                $error("slot %0d column %0d replica %0d plane %0d lane %0d: %b, expected %b",
-                       read.slot, read.column, r, p, k, load_rd_data[r][p][k], pattern[p]);
-                errors++;
-              end
+  task automatic check_column(input string source, input column_read_t read,
+                              input logic [LANES-1:0] data[REPLICAS][PLANES]);
+    for (int r = 0; r < REPLICAS; r++) begin
+      if (slot_check[read.slot][r]) begin
+        for (int k = 0; k < LANES; k++) begin
+          int pattern;
+          pattern = k < slot_z[read.slot] ? ks_frame_pattern(
+              slot_handle[read.slot], r, read.column * slot_z[read.slot] + k) : 0;
+          for (int p = 0; p < PLANES; p++) begin
+            if (data[r][p][k] !== pattern[p]) begin
+              $error("%s read of slot %0d column %0d replica %0d plane %0d lane %0d: %b, expected %b",
+                     source, read.slot, read.column, r, p, k, data[r][p][k], pattern[p]);
+              errors++;
             end
           end
         end
       end
-      if (slot_check[read.slot] != 0) columns_checked++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_expect.delete();
+    end else if (load_rd_data_valid) begin
+      if (load_expect.size() == 0) begin
+        $error("load data valid with no load read outstanding");
+        errors++;
+      end else begin
+        column_read_t read;
+        read = load_expect.pop_front();
+        check_column("load", read, load_rd_data);
+        if (slot_check[read.slot] != 0) columns_checked++;
+      end
+    end
+  end
+
+  // Calibration reads of the slot being loaded, taken in every cycle and ahead of a load read of
+  // the same slot, with their data three cycles after the handshake.
+  localparam int CAL_LATENCY = 3;
+
+  typedef struct {
+    column_read_t read;
+    int           due;
+  } cal_read_t;
+
+  bit        cal_on = 1'b0;
+  int        cal_slot = 0;
+  int        cal_columns = 1;
+  cal_read_t cal_expect[$];
+  int        cal_columns_checked = 0;
+  int        loads_held = 0;
+
+  always @(negedge clk) begin
+    cal_rd_valid = 1'b0;
+    if (rst_n && cal_on && $urandom_range(0, 2) == 0) begin
+      cal_rd_valid  = 1'b1;
+      cal_rd_slot   = slot_t'(cal_slot);
+      cal_rd_column = column_t'($urandom_range(0, cal_columns - 1));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cal_expect.delete();
+    end else begin
+      if (!cal_rd_ready) begin
+        $error("calibration read held back");
+        errors++;
+      end
+      if (cal_rd_valid && cal_rd_ready) begin
+        cal_expect.push_back('{'{int'(cal_rd_slot), int'(cal_rd_column)}, cycle + CAL_LATENCY});
+        if (load_rd_valid && load_rd_slot == cal_rd_slot) begin
+          loads_held++;
+          if (load_rd_ready) begin
+            $error("load read of slot %0d taken in the cycle of a calibration read of it",
+                   cal_rd_slot);
+            errors++;
+          end
+        end
+      end
+      if (cal_rd_data_valid) begin
+        if (cal_expect.size() == 0 || cal_expect[0].due != cycle) begin
+          $error("calibration data valid with no read %0d cycles before", CAL_LATENCY);
+          errors++;
+          cal_expect.delete();
+        end else begin
+          column_read_t read;
+          read = cal_expect.pop_front().read;
+          check_column("calibration", read, cal_rd_data);
+          if (slot_check[read.slot] != 0) cal_columns_checked++;
+        end
+      end else if (cal_expect.size() != 0 && cal_expect[0].due <= cycle) begin
+        $error("calibration read of slot %0d column %0d not answered after %0d cycles",
+               cal_expect[0].read.slot, cal_expect[0].read.column, CAL_LATENCY);
+        errors++;
+        void'(cal_expect.pop_front());
+      end
     end
   end
 
@@ -629,20 +724,27 @@ module tb_sense_path #(
     end
     @(negedge clk);
     load_rd_valid = 1'b0;
-    if (with_end) begin
-      repeat (4) @(negedge clk);
-      load_end_valid = 1'b1;
-      load_end_slot  = slot_t'(slot);
-      @(negedge clk);
-      load_end_valid = 1'b0;
-    end
+    if (with_end) end_load(slot);
+  endtask
+
+  task automatic end_load(input int slot);
+    repeat (4) @(negedge clk);
+    load_end_valid = 1'b1;
+    load_end_slot  = slot_t'(slot);
+    @(negedge clk);
+    load_end_valid = 1'b0;
   endtask
 
   task automatic check_slot(input job_t job, input logic [1:0] replicas, input bit with_end);
     slot_handle[job.slot] = job.handle;
     slot_z[job.slot] = job.z;
     slot_check[job.slot] = replicas;
-    load_slot(job.slot, job.nb, with_end);
+    cal_slot = job.slot;
+    cal_columns = job.nb;
+    cal_on = 1'b1;
+    load_slot(job.slot, job.nb, 1'b0);
+    cal_on = 1'b0;
+    if (with_end) end_load(job.slot);
     repeat (6) @(negedge clk);
     slot_check[job.slot] = '0;
   endtask
@@ -1054,7 +1156,12 @@ module tb_sense_path #(
     check_counters("after reset");
 
     repeat (20) @(negedge clk);
-    $display("%s: %0d reports and %0d load columns checked", NAME, reports_seen, columns_checked);
+    $display("%s: %0d reports, %0d load and %0d calibration columns checked, %0d loads held by calibration",
+             NAME, reports_seen, columns_checked, cal_columns_checked, loads_held);
+    if (cal_columns_checked == 0 || loads_held == 0) begin
+      $error("calibration reads not exercised");
+      errors++;
+    end
     if (errors == 0) $display("PASS %s", NAME);
     else $display("FAIL %s %0d errors", NAME, errors);
     $finish;
