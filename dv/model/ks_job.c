@@ -210,6 +210,7 @@ int ks_job_pass(int handle, int outcome_a, int outcome_b) {
   }
 
   if (verdict & KS_CL_ERASED_JOB) {
+    job->excluded = 0;
     job->done = 1;
     job->status = KS_ST_ERASED;
     return 1;

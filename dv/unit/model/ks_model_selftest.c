@@ -311,7 +311,7 @@ static void test_status(void) {
   int frame = ks_frame_new(0, KS_CH_ERASED, 0, 31);
   int job = run_job(frame, 4, KS_OUT_DELIVERED, KS_OUT_DELIVERED);
   CHECK(ks_job_field(job, KS_JF_STATUS) == KS_ST_ERASED && ks_job_field(job, KS_JF_PASSES) == 1 &&
-            ks_job_field(job, KS_JF_DMA_BYTES) == 0 && ks_job_field(job, KS_JF_EXCLUDED) == KS_EX_BOTH &&
+            ks_job_field(job, KS_JF_DMA_BYTES) == 0 && ks_job_field(job, KS_JF_EXCLUDED) == 0 &&
             ks_job_field(job, KS_JF_FLAGS) == (KS_FL_ERASED_A | KS_FL_ERASED_B) &&
             ks_job_field(job, KS_JF_ITERATIONS) == 0,
         "erased page");
