@@ -1426,7 +1426,6 @@ module tb_seq;
     wait_issued(10, 0, start);
     wait_cycles(3000);
     set_timeout(SHORT_TIMEOUT);
-    start = cycle;
     job_plan = base_plan(11, die_q, 8 * 13 + 6);
     job_plan.pass[0].replica[0] = replica_with(BEH_SENSE_TIMEOUT, 0, 0);
     submit(job_plan);
