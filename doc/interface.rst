@@ -356,7 +356,7 @@ The block accepts responses at any time outside reset. A response whose id match
 Timeouts
 ~~~~~~~~
 
-A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. A write to TIMEOUT restarts the tick, and requests already outstanding age at the new rate from then on. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
+A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. A write that changes TIMEOUT restarts the tick, and requests already outstanding age at the new rate from then on. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
 
 The sequence count has 14 bits, and the slot generation 11 bits. The lateness limit also requires that fewer than 16,384 requests of one tag, and fewer than 2,048 allocations of one slot, fall within 4 TIMEOUT cycles. With the default timeout this holds because a slot is held for at least one packet time and every pass of a tag waits for a sense.
 

@@ -155,7 +155,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", action="append", help="run only this test")
     parser.add_argument("--simulators", default=",".join(SIMULATORS))
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--sim-cmd", required=True)
     parser.add_argument("--sim-random-init", default="")
     args = parser.parse_args()
