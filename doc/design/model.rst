@@ -119,7 +119,7 @@ Default register values
 
 The model's channel gives these statistics on the default code. A page of random data has a syndrome weight of 2,048 with a standard deviation of 32, and a scrambled page has a zero count of 18,432 with a deviation of about 95. Where one replica alone reaches FER 1e-2 its syndrome weight is about 1,465, and where two equal replicas reach it each has about 2,025. Two equal replicas differ by 36 on average, and by more than 122 in 1 % of frames.
 
-The weight thresholds were also run at 160, 256 and 320 with everything else unchanged. Two equal replicas then reached FER 1e-2 at 1.38 dB, a gain of 2.63 dB over one, because fewer frames lost a quarter or a half of one replica to a chance difference in syndrome weight. The correction rates with a misdirected replica stayed equal to those of the good replica alone at every point. With a third threshold of 384 the two-replica result was the same, but at 3.8 dB, where the good replica alone corrects 17 % of frames, the misdirected one fell within 384 of it often enough to cost 3 corrections in 3,000 (0.10 %).
+The harness takes other weight thresholds and LLR tables on its command line (fer.py --thresholds and --table). The weight thresholds were also run at 160, 256 and 320 with everything else unchanged. Two equal replicas then reached FER 1e-2 at 1.38 dB, a gain of 2.63 dB over one, because fewer frames lost a quarter or a half of one replica to a chance difference in syndrome weight. The correction rates with a misdirected replica stayed equal to those of the good replica alone at every point. With a third threshold of 384 the two-replica result was the same, but at 3.8 dB, where the good replica alone corrects 17 % of frames, the misdirected one fell within 384 of it often enough to cost 3 corrections in 3,000 (0.10 %).
 
 ================== ================================== =========================================================
 register           recommended value                  reason
@@ -132,4 +132,4 @@ WEIGHT_THRESHOLD3  320 (reset 256)                    a misdirected replica besi
 LLR table          12, 0, 3, -3, 3, -3, 0, -12        see below
 ================== ================================== =========================================================
 
-The ratio of the strong to the weak entry follows the exact pattern LLRs, which have a ratio close to 4 at both operating points. The scale was chosen by running the fixed-point decoder on 800 frames at 4.1 and 4.2 dB for one replica and at 1.4 and 1.5 dB for two, over strong entries from 10 to 20 and weak entries from 2 to 5. A larger scale helps a single replica but hurts two merged replicas, whose sum then exceeds what a check message (at most 23) can overturn. Entries 12 and 3 were best for two replicas and lost nothing for one. Patterns 1 and 6 cannot occur and take 0. The reset table of the interface specification (40, -4, 4, -12, 12, -12, 4, -40) gives pattern 2, which is a weak 0 for every bit whose key bit is 1, a third of the weight of pattern 4, and on 400 frames it failed 49 % of single-replica frames at 4.0 dB and all two-replica frames at 1.6 dB.
+The ratio of the strong to the weak entry follows the exact pattern LLRs, which have a ratio close to 4 at both operating points. The scale was chosen by running the fixed-point decoder on 800 frames at 4.1 and 4.2 dB for one replica and at 1.4 and 1.5 dB for two, over strong entries from 10 to 20 and weak entries from 2 to 5. A larger scale helps a single replica but hurts two merged replicas, whose sum then exceeds what a check message (at most 23) can overturn. Entries 12 and 3 were best for two replicas and lost nothing for one. Patterns 1 and 6 cannot occur and take 0. The reset table of the interface specification (40, -4, 4, -12, 12, -12, 4, -40) gives pattern 2, which is a weak 0 for every bit whose key bit is 1, a third of the weight of pattern 4, and with it the fixed-point decoder failed 48 % of single-replica frames at 4.0 dB, 23 % at 4.4 dB and 99 % of two-replica frames at 1.8 dB (1,000 frames a point).

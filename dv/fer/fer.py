@@ -231,7 +231,8 @@ def main():
     parser.add_argument("--out", default="build/model/fer")
     parser.add_argument("--table", help="eight comma-separated LLR entries for die class 0")
     parser.add_argument("--thresholds", help="weight thresholds 1, 2 and 3, comma-separated")
-    parser.add_argument("--only", help="comma-separated experiments of fixed1, float1, fixed2, float2")
+    parser.add_argument("--only", help="comma-separated experiments of fixed1, float1, fixed2, float2, "
+                        "misdirected")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -244,7 +245,8 @@ def main():
 
     table = tuple(int(v) for v in args.table.split(",")) if args.table else LLR_TABLE
     thresholds = tuple(int(v) for v in args.thresholds.split(",")) if args.thresholds else None
-    experiments = args.only.split(",") if args.only else ["fixed1", "float1", "fixed2", "float2"]
+    experiments = (args.only.split(",") if args.only
+                   else ["fixed1", "float1", "fixed2", "float2", "misdirected"])
     started = time.time()
     log("channel: BPSK over AWGN, Eb/N0 per replica at rate 32768/36864, levels +1 (bit 0) and -1 (bit 1)")
     log(f"quantization: hard at 0, strobe 1 at -{STROBE_DELTA / 1000}, strobe 2 at +{STROBE_DELTA / 1000}")
@@ -258,23 +260,20 @@ def main():
     with multiprocessing.Pool(args.jobs, initializer=init_worker, initargs=(args.lib, table, thresholds)) as pool:
         runner = Runner(pool, args.jobs)
         crossings = {kind: None for kind in ("fixed1", "float1", "fixed2", "float2")}
-        single = None
-        for kind in experiments:
+        for kind in [k for k in experiments if k in crossings]:
             results = runner.measure(kind, list(GRIDS[kind]), args.frames)
             value, note = crossing(results)
             fer_table(kind, results, log)
             crossings[kind] = value
             shown = f"{value:.2f}" if value is not None else "none"
             log(f"  {kind}: FER 1e-2 at {shown} dB {note}".rstrip())
-            if kind == "fixed1":
-                single = results
 
-        if single is None:
+        if "misdirected" not in experiments:
             report.close()
             return
 
-        # good replica alone against good plus misdirected, on the points of the single sweep
-        points = sorted(single)
+        # good replica alone against good plus misdirected, on the grid of the single replica
+        points = list(GRIDS["fixed1"])
         good = runner.measure("good", points, args.frames)
         mixed = runner.measure("mixed", points, args.frames)
         worst = 0.0
