@@ -8,9 +8,9 @@ The functions take and return int, unsigned int or a string, so the testbenches 
 Default code
 ------------
 
-The default code has Z = 256, Mb = 16 and Nb = 144, with 576 circulants and a row degree of 36 in every layer. Its information part has 97 columns of degree 4 and 31 of degree 5. The parity part is dual-diagonal: column 128 holds shift 1 in rows 0 and 15 and shift 0 in row 14, and column 128 + j (j from 1 to 15) holds shift 0 in rows j - 1 and j. The sum of the rows of column 128 is the identity, so the first parity column is the sum of all row syndromes of the information part and the others follow row by row.
+The default code has Z = 256, Mb = 16 and Nb = 144, with 576 circulants and a row degree of 36 in every layer. Its information part has 97 columns of degree 4 and 31 of degree 5. The parity part is dual-diagonal: column 128 holds shift 1 in rows 0 and 15 and shift 0 in row 14, and column 128 + j (j from 1 to 15) holds shift 0 in rows j - 1 and j. The circulants of column 128 add up to the identity, so the first parity column is the sum of all row syndromes of the information part and the others follow row by row.
 
-Layer l processes block row 3l mod 16, so rows 0, 3, 6, ... 13 are read in that order and neighbouring rows lie five layers apart. The rows of every information column are at least three layers apart in this cyclic order, and the parity columns at least five. No column is therefore shared by two layers one or two apart, within an iteration or across its end, and the decoder meets no column-overlap hazard on this code. Within a layer the columns are ordered by the distance to their next reader minus the distance to their previous writer, so that where sharing exists a column needed soon is written early and a column written recently is read late.
+Layer l processes block row 3l mod 16, so rows 0, 3, 6, ... 13 are read in that order and neighbouring rows lie five layers apart. The rows of every information column are at least three layers apart in this cyclic order, and the parity columns at least five. No column is therefore shared by two layers one or two apart, within an iteration or across its end, so the decoder reads a column again no sooner than three layers (108 slot cycles) after its last read. Within a layer the columns are ordered by the distance to their next reader minus the distance to their previous writer, so that where sharing exists a column needed soon is written early and a column written recently is read late.
 
 The shifts of the information part are drawn one at a time from a fixed seed. Each shift closes no 4-cycle and as few 6-cycles as possible, which leaves the lifted graph with girth 6 and 68 base-matrix 6-cycles. The generator (make default-code) checks that no 4-cycle is left and writes the image as text, one address and word in hexadecimal per line after a comment line. The model builds the same code in memory when a testbench asks for the default code, and the model self-test checks that the committed image equals it.
 
