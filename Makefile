@@ -1,4 +1,5 @@
 include tools/tools.mk
+include dv/fer/fer.mk
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)

@@ -220,9 +220,9 @@ offset name              access reset       fields
 0x068  TIMEOUT           RW     600000      31:0 flash timeout in cycles, writes below 64 store 64
 0x070  ERASED_THRESHOLD  RW     368         15:0 zero count at or below which a replica is erased
 0x074  GARBAGE_THRESHOLD RW     1900        12:0 syndrome weight above which a lone replica is excluded
-0x078  WEIGHT_THRESHOLD1 RW     96          12:0 weight code 3 at or below
-0x07C  WEIGHT_THRESHOLD2 RW     160         12:0 weight code 2 at or below
-0x080  WEIGHT_THRESHOLD3 RW     256         12:0 weight code 1 at or below, above it code 0
+0x078  WEIGHT_THRESHOLD1 RW     160         12:0 weight code 3 at or below
+0x07C  WEIGHT_THRESHOLD2 RW     256         12:0 weight code 2 at or below
+0x080  WEIGHT_THRESHOLD3 RW     320         12:0 weight code 1 at or below, above it code 0
 0x090  JOBS_ACCEPTED     RO     0           count, wraps
 0x094  JOBS_REJECTED     RO     0           count, wraps
 0x098  JOBS_COMPLETED    RO     0           completion entries written with an OKAY response, rejections included, wraps
@@ -288,10 +288,10 @@ A refused request to take the shadow tables gets OKAY and leaves LLR_LOCK at 0, 
 ======== ==== ==== ==== ==== ==== ==== ==== ====
 pattern  0    1    2    3    4    5    6    7
 ======== ==== ==== ==== ==== ==== ==== ==== ====
-entry    40   -4   4    -12  12   -12  4    -40
+entry    12   0    3    -3   3    -3   0    -12
 ======== ==== ==== ==== ==== ==== ==== ==== ====
 
-The pattern is {strobe 2, strobe 1, hard}. The default assumes that strobe 1 reads at the hard threshold shifted toward the 1 state and strobe 2 toward the 0 state, so patterns 0, 4, 5 and 7 are the consistent ones.
+The pattern is {strobe 2, strobe 1, hard} after descrambling. The default assumes that strobe 1 reads at the hard threshold shifted toward the 1 state and strobe 2 toward the 0 state. A consistent read then gives pattern 0 or 7 for a strong 0 or 1, pattern 4 or 2 for a weak 0 and pattern 5 or 3 for a weak 1, depending on the key bit, while patterns 1 and 6 do not occur. The entries and the weight thresholds are those that the frame-error runs of the design document use.
 
 Region 0x3, sequencer and flash
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -99,37 +99,37 @@ Frame-error rates
 
 make fer measures the frame-error targets on the C model with the AWGN channel above, the default code and a budget of 20 iterations. It runs outside CI. The floating-point reference is a layered sum-product decoder in NumPy (float64, same schedule, same budget), which stops on a zero syndrome and takes the exact LLR of each pattern at the Eb/N0 of the run. Both decoders see the same frames and the same replica reads, drawn from frame seeds 0x4B530000 upward, 3,000 frames at each grid point of 0.1 dB. The crossing of FER 1e-2 is interpolated on log FER between the two grid points that bracket it. A frame is in error unless the decoder stopped converged on the transmitted codeword. The good-plus-misdirected comparison runs the whole job model (classification with the reset thresholds, merge, decode and CRC) with replica B misdirected, against the same job with replica B timed out.
 
-The run of 3,000 frames a point took 46 minutes on 8 processes of a shared, heavily loaded machine.
+The run of 3,000 frames a point took 46 minutes on 8 processes of a shared, heavily loaded machine. The fixed-point decoder used the LLR table 12, 0, 3, -3, 3, -3, 0, -12 and the weight thresholds 160, 256 and 320, which are now the reset values of the interface specification. The table below gives that run. The same frames were also run with the earlier reset thresholds 96, 160 and 256, which gave 1.46 dB for two equal replicas (a loss of 0.13 dB and a gain of 2.55 dB) and the same single-replica and misdirected results.
 
 ================================================== ============ ============== ============ ==============
 measurement at FER 1e-2                            fixed point  sum-product    difference   target
 ================================================== ============ ============== ============ ==============
 one replica, Eb/N0                                 4.01 dB      3.93 dB        0.08 dB      0.25 dB at most
-two equal replicas, Eb/N0 of each                  1.46 dB      1.33 dB        0.13 dB      0.25 dB at most
-gain of two equal replicas over one                2.55 dB      2.60 dB                     2.5 dB at least
+two equal replicas, Eb/N0 of each                  1.38 dB      1.33 dB        0.05 dB      0.25 dB at most
+gain of two equal replicas over one                2.63 dB      2.60 dB                     2.5 dB at least
 good plus misdirected against good alone           0.00 %                                   1 % at most
 ================================================== ============ ============== ============ ==============
 
 The sum-product decoder with two replicas had no frame error at 1.4 dB, so its crossing is extended from the slope between 1.2 and 1.3 dB and lies between 1.30 and 1.40 dB in any case. The correction rates of the good replica alone and with a misdirected partner were equal at every point from 3.8 to 4.4 dB (17.4 % to 100 %), because the misdirected replica always lay more than WEIGHT_THRESHOLD3 above the good one and got weight 0.
 
-Below FER 1e-2 the fixed-point curve for two replicas flattens near 2e-3 (6, 5 and 3 errors in 3,000 frames at 1.6, 1.7 and 1.8 dB). Of the five failures at 1.7 dB, two came from a weight of 1/2 given to one of two equal replicas whose syndrome weights differed by more than 160, and three stopped with one or two wrong bits even with 60 iterations.
+Below FER 1e-2 the fixed-point curve for two replicas flattens near 2e-3 (6, 5 and 3 errors in 3,000 frames at 1.6, 1.7 and 1.8 dB). With the earlier thresholds, two of the five failures at 1.7 dB came from a weight of 1/2 given to one of two equal replicas whose syndrome weights differed by more than 160, and three stopped with one or two wrong bits even with 60 iterations.
 
 Default register values
 -----------------------
 
 The model's channel gives these statistics on the default code. A page of random data has a syndrome weight of 2,048 with a standard deviation of 32, and a scrambled page has a zero count of 18,432 with a deviation of about 95. Where one replica alone reaches FER 1e-2 its syndrome weight is about 1,465, and where two equal replicas reach it each has about 2,025. Two equal replicas differ by 36 on average, and by more than 122 in 1 % of frames.
 
-The harness takes other weight thresholds and LLR tables on its command line (fer.py --thresholds and --table). The weight thresholds were also run at 160, 256 and 320 with everything else unchanged. Two equal replicas then reached FER 1e-2 at 1.38 dB, a gain of 2.63 dB over one, because fewer frames lost a quarter or a half of one replica to a chance difference in syndrome weight. The correction rates with a misdirected replica stayed equal to those of the good replica alone at every point. With a third threshold of 384 the two-replica result was the same, but at 3.8 dB, where the good replica alone corrects 17 % of frames, the misdirected one fell within 384 of it often enough to cost 3 corrections in 3,000 (0.10 %).
+The harness takes other weight thresholds and LLR tables on its command line (fer.py --thresholds and --table). The thresholds 160, 256 and 320 beat the earlier 96, 160 and 256 because fewer frames lose a quarter or a half of one replica to a chance difference in syndrome weight, while a misdirected replica still lies above the third threshold. With a third threshold of 384 the two-replica result was the same, but at 3.8 dB, where the good replica alone corrects 17 % of frames, the misdirected one fell within 384 of it often enough to cost 3 corrections in 3,000 (0.10 %).
 
 ================== ================================== =========================================================
-register           recommended value                  reason
+register           reset value                        reason
 ================== ================================== =========================================================
-ERASED_THRESHOLD   368 (as reset)                     1 % of the codeword bits, far below 18,432 and above the few zeros of an erased page
-GARBAGE_THRESHOLD  1,900 (as reset)                   4.6 deviations below random data and far above any replica that can decode alone
-WEIGHT_THRESHOLD1  160 (reset 96)                     3.5 deviations of the difference of two equal replicas
-WEIGHT_THRESHOLD2  256 (reset 160)
-WEIGHT_THRESHOLD3  320 (reset 256)                    a misdirected replica beside one that decodes alone lies about 500 or more above it
+ERASED_THRESHOLD   368                                1 % of the codeword bits, far below 18,432 and above the few zeros of an erased page
+GARBAGE_THRESHOLD  1,900                              4.6 deviations below random data and far above any replica that can decode alone
+WEIGHT_THRESHOLD1  160                                3.5 deviations of the difference of two equal replicas
+WEIGHT_THRESHOLD2  256
+WEIGHT_THRESHOLD3  320                                a misdirected replica beside one that decodes alone lies about 500 or more above it
 LLR table          12, 0, 3, -3, 3, -3, 0, -12        see below
 ================== ================================== =========================================================
 
-The ratio of the strong to the weak entry follows the exact pattern LLRs, which have a ratio close to 4 at both operating points. The scale was chosen by running the fixed-point decoder on 800 frames at 4.1 and 4.2 dB for one replica and at 1.4 and 1.5 dB for two, over strong entries from 10 to 20 and weak entries from 2 to 5. A larger scale helps a single replica but hurts two merged replicas, whose sum then exceeds what a check message (at most 23) can overturn. Entries 12 and 3 were best for two replicas and lost nothing for one. Patterns 1 and 6 cannot occur and take 0. The reset table of the interface specification (40, -4, 4, -12, 12, -12, 4, -40) gives pattern 2, which is a weak 0 for every bit whose key bit is 1, a third of the weight of pattern 4, and with it the fixed-point decoder failed 48 % of single-replica frames at 4.0 dB, 23 % at 4.4 dB and 99 % of two-replica frames at 1.8 dB (1,000 frames a point).
+The ratio of the strong to the weak entry follows the exact pattern LLRs, which have a ratio close to 4 at both operating points. The scale was chosen by running the fixed-point decoder on 800 frames at 4.1 and 4.2 dB for one replica and at 1.4 and 1.5 dB for two, over strong entries from 10 to 20 and weak entries from 2 to 5. A larger scale helps a single replica but hurts two merged replicas, whose sum then exceeds what a check message (at most 23) can overturn. Entries 12 and 3 were best for two replicas and lost nothing for one. Patterns 1 and 6 cannot occur and take 0. An earlier reset table (40, -4, 4, -12, 12, -12, 4, -40) gave pattern 2, which is a weak 0 for every bit whose key bit is 1, a third of the weight of pattern 4, and with it the fixed-point decoder failed 48 % of single-replica frames at 4.0 dB, 23 % at 4.4 dB and 99 % of two-replica frames at 1.8 dB (1,000 frames a point).

@@ -9,7 +9,7 @@ static int8_t llr_table[KS_DIE_CLASSES][8];
 static int llr_table_ready = 0;
 
 /* reset table of every die class */
-static const int8_t default_entries[8] = {40, -4, 4, -12, 12, -12, 4, -40};
+static const int8_t default_entries[8] = {12, 0, 3, -3, 3, -3, 0, -12};
 
 int ks_llr_default_entry(int pattern) { return default_entries[pattern & 7]; }
 

@@ -6,7 +6,7 @@
 /* registers */
 
 /* reset values, in the order of the KS_REG_ selectors */
-static const int register_defaults[KS_REG_COUNT] = {368, 1900, 96, 160, 256, 32, 8, 4096, 6};
+static const int register_defaults[KS_REG_COUNT] = {368, 1900, 160, 256, 320, 32, 8, 4096, 6};
 
 static int registers[KS_REG_COUNT];
 static int registers_ready = 0;

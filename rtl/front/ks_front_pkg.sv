@@ -73,9 +73,9 @@ package ks_front_pkg;
   localparam logic [31:0] TIMEOUT_MIN = 32'd64;
   localparam zcount_t ERASED_THRESHOLD_RESET = 16'd368;
   localparam sweight_t GARBAGE_THRESHOLD_RESET = 13'd1900;
-  localparam sweight_t WEIGHT_THRESHOLD1_RESET = 13'd96;
-  localparam sweight_t WEIGHT_THRESHOLD2_RESET = 13'd160;
-  localparam sweight_t WEIGHT_THRESHOLD3_RESET = 13'd256;
+  localparam sweight_t WEIGHT_THRESHOLD1_RESET = 13'd160;
+  localparam sweight_t WEIGHT_THRESHOLD2_RESET = 13'd256;
+  localparam sweight_t WEIGHT_THRESHOLD3_RESET = 13'd320;
 
   // descriptor fields as read from its first beat
   typedef struct packed {

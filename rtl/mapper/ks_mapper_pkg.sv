@@ -9,7 +9,7 @@ package ks_mapper_pkg;
 
   // table reset value, pattern 0 in the lowest entry
   localparam llr_table_t DEFAULT_TABLE = llr_table_t'({
-    -7'sd40, 7'sd4, -7'sd12, 7'sd12, -7'sd12, 7'sd4, -7'sd4, 7'sd40
+    -7'sd12, 7'sd0, -7'sd3, 7'sd3, -7'sd3, 7'sd3, 7'sd0, 7'sd12
   });
 
   // register offsets in region 0x2, word addresses

@@ -1057,13 +1057,13 @@ module tb_front_end #(
     read_expect(TIMEOUT, 600000);
     read_expect(ERASED_THRESHOLD, 368);
     read_expect(GARBAGE_THRESHOLD, 1900);
-    read_expect(WEIGHT_THRESHOLD1, 96);
-    read_expect(WEIGHT_THRESHOLD2, 160);
-    read_expect(WEIGHT_THRESHOLD3, 256);
+    read_expect(WEIGHT_THRESHOLD1, 160);
+    read_expect(WEIGHT_THRESHOLD2, 256);
+    read_expect(WEIGHT_THRESHOLD3, 320);
     read_expect(JOBS_ACCEPTED, 0);
     read_expect(JOBS_REJECTED, 0);
     read_expect(JOBS_COMPLETED, 0);
-    if (config_regs !== config_t'{6'd8, 6'd32, 32'd600000, 16'd368, 13'd1900, 13'd96, 13'd160, 13'd256})
+    if (config_regs !== config_t'{6'd8, 6'd32, 32'd600000, 16'd368, 13'd1900, 13'd160, 13'd256, 13'd320})
       fail("settings output differs from the reset values");
   endtask
 
