@@ -349,7 +349,7 @@ Flash request port
 
 Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 sense, 1 transfer), bit 14 the replica (0 A, 1 B) and bits 13:0 a sequence count that the block keeps per tag and increments on every request of that tag, across jobs. A request is issued only while the block holds a credit. It takes one credit, and each i_fcredit pulse returns one. The block never has two requests outstanding to one die.
 
-A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2). The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
+A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2, each signed). The block passes the offsets unchanged, and their unit is that of the channel controller. The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
 
 The block accepts responses at any time outside reset. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES, and so is an OK response to a transfer. A response status of 2 or 3 counts as FAIL. Sequence counts restart at 0 for every tag after reset.
 

@@ -122,11 +122,11 @@ A pass is corrected only if the decode stopped converged and the CRC matches. A 
 Calibration derivation
 ----------------------
 
-Calibration keeps, for each die class, pattern and decoded bit, a 32-bit saturating count. A derivation computes for each class whose total count is at least the minimum count register, and for each pattern p:
+Calibration keeps, for each die class, pattern and decoded bit, a 32-bit saturating count. It counts the information bits of a frame only, because it reads in step with the writeback's data read. A derivation computes for each class whose total count is at least the minimum count register, and for each pattern p:
 
 .. code-block:: text
 
-   n0 = count(p, bit 0) + 1,  n1 = count(p, bit 1) + 1
+   n0 = count(p, bit 0) + 1,  n1 = count(p, bit 1) + 1    (33 bits, so a saturated count gives L = 256)
    L(x) = 8e + f, where 2^e <= x < 2^(e+1) and f is the three bits that follow the leading one
           (padded with zeros when e < 3)
    D    = L(n0) - L(n1)                       (eighths of log2, leading-one approximation)
