@@ -119,7 +119,9 @@ module ks_front_post
   logic                           issue;
   record_t                        queue_entry;
   posted_t                        issued;
-  logic        [         LOW_W:0] low_sum;
+  logic        [            63:5] post_addr_r;
+  logic        [            63:5] retry_addr_r;
+  logic                           retry_wait_r;
   logic        [            31:0] base_high_next_r;
   axi_addr_t                      aw_in;
   axi_wdata_t                     w_in;
@@ -129,7 +131,7 @@ module ks_front_post
   assign room = tail_next != (i_head & mask);
   assign out_ready = aw_ready && w_ready && !sent_full;
 
-  assign retry = retry_valid && i_enable && !halted_r && out_ready;
+  assign retry = retry_valid && !retry_wait_r && i_enable && !halted_r && out_ready;
   assign post = (take_reject || take_queue) && i_enable && !halted_r && !i_ring_reset && room
       && retry_empty && out_ready;
   assign issue = post || retry;
@@ -151,16 +153,14 @@ module ks_front_post
       };
 
   always_comb begin
-    if (retry) issued = retry_head;
+    if (!retry_empty) issued = retry_head;
     else issued = '{entry: take_reject ? reject_r : queue_entry, index: tail_r, phase: phase_r};
   end
 
-  assign low_sum = {1'b0, i_base[31:5]} + (LOW_W + 1)'(issued.index);
-  assign aw_in = '{
-          addr: {low_sum[LOW_W] ? base_high_next_r : i_base[63:32], low_sum[LOW_W-1:0], 5'b0},
-          len: 8'd0
-      };
-  assign w_in = '{data: entry_beat(issued.entry, issued.phase), strb: '1, last: 1'b1};
+  // Both addresses are summed a cycle ahead, so the issue only picks a register. A retry waits a
+  // cycle after the one before it, until the address of the new head has been summed.
+  assign aw_in = '{addr: {retry_empty ? post_addr_r : retry_addr_r, 5'b0}, len: 8'd0};
+  assign w_in  = '{data: entry_beat(issued.entry, issued.phase), strb: '1, last: 1'b1};
 
   ks_skid #(
       .WIDTH($bits(axi_addr_t))
@@ -294,6 +294,25 @@ module ks_front_post
   assign o_code_release_code = code_release_code_r;
   assign o_code_release_version = code_release_version_r;
 
+  // ring addresses
+  function automatic logic [63:5] ring_address(input ring_index_t index);
+    logic [LOW_W:0] sum;
+    sum = {1'b0, i_base[31:5]} + (LOW_W + 1)'(index);
+    return {sum[LOW_W] ? base_high_next_r : i_base[63:32], sum[LOW_W-1:0]};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retry_wait_r <= 1'b0;
+    else retry_wait_r <= retry_pop;
+  end
+
+  // The addresses are a cycle old when used. Base and size change only while the ring is
+  // disabled, some cycles before it can post again.
+  always_ff @(posedge i_clk) begin
+    post_addr_r  <= post ? ring_address(tail_next) : ring_address(tail_r);
+    retry_addr_r <= ring_address(retry_head.index);
+  end
+
   assign o_tail = tail_r;
   assign o_phase = phase_r;
   assign o_halted = halted_r;
@@ -311,6 +330,12 @@ module ks_front_post
   a_ahead_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reject_valid_r |-> ahead_r <= queue_count);
+  a_post_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      post |-> {post_addr_r, 5'b0} == {i_base[63:5], 5'b0} + 64'({tail_r, 5'b0}));
+  a_retry_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retry |-> {retry_addr_r, 5'b0} == {i_base[63:5], 5'b0} + 64'({retry_head.index, 5'b0}));
   a_reject_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reject_valid |-> o_reject_ready);
   a_quiet_in_reset :
