@@ -19,16 +19,18 @@ module ks_fifo #(
 
   logic                   push_fire;
   logic                   pop_fire;
-  logic                   pop_valid;
+  logic                   pop_valid_r;
+  logic                   pop_valid_nxt;
   logic [COUNT_WIDTH-1:0] count_r;
   logic [COUNT_WIDTH-1:0] count_nxt;
   logic                   push_ready_r;
 
-  // handshakes, held off while in reset
+  // Reset gates only the outputs. The fires leave it out, as reset clears the count and pointers
+  // they move, which keeps i_rst_n off that logic.
   assign o_push_ready = push_ready_r && i_rst_n;
-  assign o_pop_valid  = pop_valid && i_rst_n;
-  assign push_fire    = i_push_valid && o_push_ready;
-  assign pop_fire     = o_pop_valid && i_pop_ready;
+  assign o_pop_valid  = pop_valid_r && i_rst_n;
+  assign push_fire    = i_push_valid && push_ready_r;
+  assign pop_fire     = pop_valid_r && i_pop_ready;
 
   // occupancy
   always_comb begin
@@ -41,15 +43,13 @@ module ks_fifo #(
     if (!i_rst_n) begin
       count_r      <= '0;
       push_ready_r <= 1'b1;
+      pop_valid_r  <= 1'b0;
     end else begin
       count_r      <= count_nxt;
       push_ready_r <= count_nxt != COUNT_WIDTH'(DEPTH);
+      pop_valid_r  <= pop_valid_nxt;
     end
   end
-
-  assign o_count = count_r;
-  assign o_full  = count_r == COUNT_WIDTH'(DEPTH);
-  assign o_empty = count_r == '0;
 
   if (!USE_RAM) begin : g_flops
     localparam int PTR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -72,8 +72,13 @@ module ks_fifo #(
       if (push_fire) entries[wr_ptr_r] <= i_push_data;
     end
 
-    assign pop_valid  = count_r != '0;
-    assign o_pop_data = entries[rd_ptr_r];
+    assign pop_valid_nxt = count_nxt != '0;
+    assign o_pop_data    = entries[rd_ptr_r];
+
+`ifndef SYNTHESIS
+    a_pop_valid_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid_r == (count_r != '0));
+`endif
 
   end else begin : g_ram
     // The RAM answers a cycle after the read, so up to three words are read ahead into a small
@@ -134,7 +139,7 @@ module ks_fifo #(
       if (read_pending_r) stage[stage_wr_r] <= ram_rd_data;
     end
 
-    assign pop_valid = stage_count_r != '0;
+    assign pop_valid_nxt = {1'b0, stage_count_r} + 3'(read_pending_r) != 3'(pop_fire);
 
     always_comb begin
       case (stage_rd_r)
@@ -148,11 +153,17 @@ module ks_fifo #(
     a_stage_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         read_pending_r |-> stage_count_r < 2'(STAGE_DEPTH) || pop_fire);
+    a_pop_valid_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid_r == (stage_count_r != '0));
     a_occupancy_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         count_r == stored_r + COUNT_WIDTH'(read_pending_r) + COUNT_WIDTH'(stage_count_r));
 `endif
   end
+
+  assign o_count = count_r;
+  assign o_full  = count_r == COUNT_WIDTH'(DEPTH);
+  assign o_empty = count_r == '0;
 
 `ifndef SYNTHESIS
   a_count_range :
