@@ -32,43 +32,47 @@ module ks_wb_dma
 
   localparam int PAGE_W = 12;
   localparam int BEAT_SHIFT = $clog2(STRB_W);
+  localparam int PAGE_HALF_W = (ADDR_W - PAGE_W) / 2;
 
   // address side
-  logic                         addr_active_r;
-  logic                         partial_r;
-  logic      [      PAGE_W-1:0] page_offset_r;
-  logic      [ ADDR_W-1:PAGE_W] page_r;
-  logic      [ ADDR_W-1:PAGE_W] page_next_r;
-  logic      [BEAT_COUNT_W-1:0] beats_left_r;
-  logic      [BEAT_COUNT_W-1:0] page_room;
-  logic      [BEAT_COUNT_W-1:0] burst_beats;
-  logic      [        PAGE_W:0] offset_sum;
-  logic                         last_burst;
-  logic                         addr_valid_r;
-  axi_addr_t                    addr_r;
-  logic                         addr_issue;
+  logic                                    addr_active_r;
+  logic                                    partial_r;
+  logic      [                 PAGE_W-1:0] page_offset_r;
+  logic      [            ADDR_W-1:PAGE_W] page_r;
+  logic      [            ADDR_W-1:PAGE_W] page_next_r;
+  logic      [              PAGE_HALF_W:0] next_low_r;
+  logic      [ADDR_W-1:PAGE_W+PAGE_HALF_W] next_high_r;
+  logic      [                        1:0] next_wait_r;
+  logic      [           BEAT_COUNT_W-1:0] beats_left_r;
+  logic      [           BEAT_COUNT_W-1:0] page_room;
+  logic      [           BEAT_COUNT_W-1:0] burst_beats;
+  logic      [                   PAGE_W:0] offset_sum;
+  logic                                    last_burst;
+  logic                                    addr_valid_r;
+  axi_addr_t                               addr_r;
+  logic                                    addr_issue;
 
   // data side
-  logic                         burst_push_ready;
-  logic                         burst_valid;
-  logic                         burst_pop;
-  burst_t                       burst_head;
-  logic      [             4:0] beat_index_r;
-  logic                         beat_push_ready;
-  logic                         beat_valid;
-  logic                         beat_pop;
-  logic      [      BEAT_W-1:0] beat_head;
-  logic                         data_last;
+  logic                                    burst_push_ready;
+  logic                                    burst_valid;
+  logic                                    burst_pop;
+  burst_t                                  burst_head;
+  logic      [                        4:0] beat_index_r;
+  logic                                    beat_push_ready;
+  logic                                    beat_valid;
+  logic                                    beat_pop;
+  logic      [                 BEAT_W-1:0] beat_head;
+  logic                                    data_last;
 
   // responses
-  logic                         record_push_ready;
-  logic                         record_valid;
-  logic                         record_last;
-  logic                         response_fire;
-  logic                         response_error;
-  logic                         error_r;
-  logic                         job_done_r;
-  logic                         job_error_r;
+  logic                                    record_push_ready;
+  logic                                    record_valid;
+  logic                                    record_last;
+  logic                                    response_fire;
+  logic                                    response_error;
+  logic                                    error_r;
+  logic                                    job_done_r;
+  logic                                    job_error_r;
 
   // bursts of up to 16 beats that stop at every 4 KiB boundary
   always_comb begin
@@ -80,14 +84,17 @@ module ks_wb_dma
     last_burst = beats_left_r == burst_beats;
   end
 
-  assign addr_issue = addr_active_r && (!addr_valid_r || i_wr_addr_ready) && burst_push_ready
-      && record_push_ready;
+  assign addr_issue = addr_active_r && next_wait_r == '0 && (!addr_valid_r || i_wr_addr_ready)
+      && burst_push_ready && record_push_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       addr_active_r <= 1'b0;
       addr_valid_r  <= 1'b0;
+      next_wait_r   <= '0;
     end else begin
+      if (i_task_valid) next_wait_r <= 2'd2;
+      else if (next_wait_r != '0) next_wait_r <= next_wait_r - 1'b1;
       if (i_task_valid) addr_active_r <= 1'b1;
       else if (addr_issue && last_burst) addr_active_r <= 1'b0;
       if (addr_issue) addr_valid_r <= 1'b1;
@@ -100,20 +107,25 @@ module ks_wb_dma
       partial_r     <= i_task_partial;
       page_offset_r <= i_task_dest[PAGE_W-1:0];
       page_r        <= i_task_dest[ADDR_W-1:PAGE_W];
-      page_next_r   <= i_task_dest[ADDR_W-1:PAGE_W] + 1'b1;
       beats_left_r  <= i_task_beats;
     end else if (addr_issue) begin
       page_offset_r <= offset_sum[PAGE_W-1:0];
-      if (offset_sum[PAGE_W]) begin
-        page_r      <= page_next_r;
-        page_next_r <= page_next_r + 1'b1;
-      end
+      if (offset_sum[PAGE_W]) page_r <= page_next_r;
       beats_left_r <= beats_left_r - burst_beats;
     end
     if (addr_issue) begin
       addr_r.addr <= {page_r, page_offset_r};
       addr_r.len  <= burst_beats - 1'b1;
     end
+  end
+
+  // The next page follows page_r two cycles late, summed in two halves so that no 52-bit carry
+  // falls in one cycle. Issue waits for it when a task starts, which costs two cycles a task. Page
+  // crossings are at least eight bursts apart, so it has caught up by the next one.
+  always_ff @(posedge i_clk) begin
+    next_low_r  <= {1'b0, page_r[PAGE_W+PAGE_HALF_W-1:PAGE_W]} + 1'b1;
+    next_high_r <= page_r[ADDR_W-1:PAGE_W+PAGE_HALF_W];
+    page_next_r <= {next_high_r + next_low_r[PAGE_HALF_W], next_low_r[PAGE_HALF_W-1:0]};
   end
 
   assign o_wr_addr_valid = addr_valid_r && i_rst_n;
@@ -235,6 +247,9 @@ module ks_wb_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> beat_push_ready);
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_resp_valid |-> record_valid);
+  a_next_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      addr_issue && offset_sum[PAGE_W] |-> page_next_r == page_r + 1'b1);
   a_burst_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       addr_issue |-> burst_beats != '0 && burst_beats <= BURST_MAX);
