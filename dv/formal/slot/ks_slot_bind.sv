@@ -1,0 +1,30 @@
+bind ks_sense_path ks_slot_props #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_SLOTS(NUM_SLOTS),
+    .NUM_TAGS (NUM_TAGS)
+) slot_props (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .req_valid      (i_slot_req_valid),
+    .req_ready      (o_slot_req_ready),
+    .req_tag        (i_slot_req.tag),
+    .grant_valid    (o_slot_grant_valid),
+    .grant          (o_slot_grant),
+    .close_valid    (i_slot_close_valid),
+    .close_slot     (i_slot_close_slot),
+    .close_replica  (i_slot_close_replica),
+    .free_valid     (i_slot_free_valid),
+    .free_slot      (i_slot_free_slot),
+    .load_end_valid (i_load_end_valid),
+    .load_end_slot  (i_load_end_slot),
+    .start_valid    (start_valid),
+    .start_xfer     (start_xfer),
+    .start_rsp_valid(start_rsp_valid),
+    .start_rsp      (start_rsp),
+    .wr_req         (wr_req),
+    .wr_ok          (wr_ok),
+    .wr_grant       (wr_grant),
+    .free_count     (free_count),
+    .return_valid   (allocator.return_valid),
+    .return_slot    (allocator.return_slot)
+);
