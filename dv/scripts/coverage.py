@@ -1,0 +1,405 @@
+#!/usr/bin/env python3
+"""Measure line and branch coverage of the RTL under Verilator and collect the test plan's cover points."""
+
+import argparse
+import collections
+import concurrent.futures
+import hashlib
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+RTL_DIR = "rtl/"
+MACRO_DIR = "rtl/common/macros/"
+BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+COVER_LINE = re.compile(r"^\s*cover (.+): (\d+)\s*$")
+
+
+def build(key, args, root, threads):
+    files, top = key
+    digest = hashlib.sha1(files.encode()).hexdigest()[:8]
+    work = Path(args.out).resolve() / "verilator" / f"{top}-{digest}"
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "build.log"
+    log.write_text("")
+    binary = f"{work}/V{top}"
+    start = time.monotonic()
+    if not (root / files).is_file():
+        return key, f"missing file list {files}", binary, 0.0
+    command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+               "--x-initial", "unique", "-j", str(threads), "--top-module", top,
+               "-f", files, "-Mdir", str(work), "-o", binary]
+    status = run_tests.execute(command, log, root, args.build_timeout)
+    verdict = None if status == 0 else f"build exit {status}, log {log}"
+    return key, verdict, binary, time.monotonic() - start
+
+
+def run_one(test, binary, args):
+    root = Path(args.root).resolve()
+    work = Path(args.out).resolve() / "tests" / test["name"]
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "verilator.log"
+    log.write_text("")
+    data = work / "coverage.dat"
+    data.unlink(missing_ok=True)
+    start = time.monotonic()
+    verdict = None
+
+    command = run_tests.verilator_commands(test, binary)[0]
+    command.append(f"+verilator+coverage+file+{data}")
+    status = run_tests.execute(command, log, root, test["timeout"] or args.timeout)
+    if status != 0:
+        verdict = f"exit {status}"
+
+    lines = log.read_text(errors="replace").splitlines()
+    if verdict is None:
+        name = test["name"] if test["plus"] else test["top"]
+        if any(line.startswith("FAIL") for line in lines):
+            verdict = "reported FAIL"
+        elif f"PASS {name}" not in (line.strip() for line in lines):
+            verdict = "no PASS line"
+    if verdict is None and not data.is_file():
+        verdict = "no coverage data"
+    return test, verdict, time.monotonic() - start, data, read_covers(log)
+
+
+def read_covers(log):
+    covers = {}
+    lines = log.read_text(errors="replace").splitlines() if log.is_file() else []
+    for line in lines:
+        match = COVER_LINE.match(line)
+        if match:
+            covers[match.group(1)] = covers.get(match.group(1), 0) + int(match.group(2))
+    return covers
+
+
+def parse_points(path):
+    points = collections.Counter()
+    for raw in Path(path).read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        key, _, count = raw[3:].rpartition("' ")
+        fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
+        identity = (fields.get("f", ""), int(fields.get("l", 0)), int(fields.get("n", 0)),
+                    fields.get("o", ""), fields.get("S", ""))
+        points[identity] += int(count)
+    return points
+
+
+def span_lines(span):
+    lines = set()
+    for part in filter(None, span.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def parse_exclusions(root, path):
+    exclusions = []
+    for number, raw in enumerate((root / path).read_text().splitlines(), 1):
+        text = raw.split("#")[0].strip()
+        if not text:
+            continue
+        match = re.match(r'^(\S+):(\d+)(?:-(\d+))?\s+"([^"]+)"\s+(\S.*)$', text)
+        if not match:
+            raise SystemExit(f"{path}:{number}: expected FILE:FIRST[-LAST] \"TEXT\" REASON")
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        source = root / match.group(1)
+        lines = source.read_text().splitlines() if source.is_file() else []
+        # the quoted text must stand on the first line, so an entry cannot drift onto other code
+        matches = first <= len(lines) and match.group(4) in lines[first - 1]
+        exclusions.append({"file": match.group(1), "first": first, "last": last,
+                           "reason": match.group(5), "where": f"{path}:{number}",
+                           "used": 0 if matches else -1})
+    return exclusions
+
+
+def assertion_regions(root, paths):
+    regions = []
+    for path in paths:
+        stack = []
+        for number, raw in enumerate((root / path).read_text(errors="replace").splitlines(), 1):
+            words = raw.split()
+            if not words:
+                continue
+            if words[0] in ("`ifdef", "`ifndef"):
+                stack.append((words[0] == "`ifndef" and words[1:2] == ["SYNTHESIS"], number))
+            elif words[0] == "`endif" and stack:
+                assertion_only, first = stack.pop()
+                if assertion_only:
+                    regions.append({"file": path, "first": first, "last": number,
+                                    "reason": "assertion-only code", "where": "rule", "used": 0})
+    return regions
+
+
+def in_scope(path):
+    return path.startswith(RTL_DIR) and not path.startswith(MACRO_DIR) and path.endswith(".sv")
+
+
+def measure(points, exclusions):
+    files = collections.defaultdict(lambda: {"lines": {}, "branches": []})
+    excluded = 0
+    for (path, line, column, kind, span), count in points.items():
+        if not in_scope(path):
+            continue
+        rule = next((e for e in exclusions if e["file"] == path and e["first"] <= line <= e["last"]
+                     and e["used"] >= 0), None)
+        if rule:
+            rule["used"] += 1
+            excluded += 1
+            continue
+        record = files[path]
+        for number in span_lines(span):
+            record["lines"][number] = record["lines"].get(number, 0) + count
+        if kind in BRANCH_KINDS:
+            record["branches"].append((line, column, kind, count))
+    return files, excluded
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def summarize(files):
+    rows = {}
+    for path, record in files.items():
+        lines = record["lines"]
+        branches = record["branches"]
+        rows[path] = (sum(1 for c in lines.values() if c), len(lines),
+                      sum(1 for b in branches if b[3]), len(branches))
+    return rows
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top level files"
+
+
+def add(totals, row):
+    return tuple(a + b for a, b in zip(totals, row))
+
+
+def holes(files, limit):
+    found = []
+    for path, record in files.items():
+        missed = sorted(n for n, c in record["lines"].items() if c == 0)
+        missed_branches = {b[0] for b in record["branches"] if b[3] == 0}
+        ranges = []
+        for number in sorted(set(missed) | missed_branches):
+            if ranges and number - ranges[-1][1] <= 3:
+                ranges[-1][1] = number
+            else:
+                ranges.append([number, number])
+        for first, last in ranges:
+            weight = sum(1 for n in missed if first <= n <= last) + sum(
+                1 for b in record["branches"] if b[3] == 0 and first <= b[0] <= last)
+            found.append((weight, path, first, last))
+    return sorted(found, key=lambda h: (-h[0], h[1], h[2]))[:limit]
+
+
+def plan_cover_points(path):
+    required = {}
+    rows = re.findall(r"^\s*\* - (\S+)\n\s+- .*?\n\s+- (.*?)\n", Path(path).read_text(), re.M)
+    for test, cell in rows:
+        if test == "test":
+            continue
+        points = []
+        for item in (i.strip() for i in cell.split(",")):
+            need = 1
+            if item.endswith("(twice)"):
+                item, need = item[:-len("(twice)")].strip(), 2
+            causes = re.match(r"^(status \d+) and causes (\d+) to (\d+)$", item)
+            outcomes = re.match(r"^outcomes? (.+)$", item)
+            if item == "none":
+                continue
+            if causes:
+                points.append((causes.group(1), need))
+                points += [(f"reject cause {c}", need)
+                           for c in range(int(causes.group(2)), int(causes.group(3)) + 1)]
+            elif outcomes:
+                points += [("replica outcome OUT_" + o.strip().upper().replace(" ", "_"), need)
+                           for o in outcomes.group(1).split(" and ")]
+            else:
+                points.append((item, need))
+        required[f"tb_top_{test}"] = points
+    return required
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--only", action="append", help="run only this test")
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--testplan", default="doc/testplan.rst")
+    parser.add_argument("--min-lines", type=float, default=90.0)
+    parser.add_argument("--min-branches", type=float, default=90.0)
+    parser.add_argument("--holes", type=int, default=20)
+    parser.add_argument("--report-only", action="store_true",
+                        help="use the coverage data of the last run")
+    args = parser.parse_args()
+
+    root = Path(args.root)
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    tests = run_tests.parse_tests(root / args.list)
+    if args.only:
+        tests = [t for t in tests if t["name"] in args.only]
+    results = []
+
+    if args.report_only:
+        for test in tests:
+            work = out / "tests" / test["name"]
+            state = (work / "verdict").read_text().strip() if (work / "verdict").is_file() else "not run"
+            results.append((test, None if state == "pass" else state, 0.0,
+                            work / "coverage.dat", read_covers(work / "verilator.log")))
+    else:
+        # the top-level builds take longest, so they start first with more threads
+        keys = sorted({(t["files"], t["top"]) for t in tests},
+                      key=lambda k: (not k[0].startswith("dv/tb/"), k))
+        binaries = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+            threads = {k: 4 if k[0].startswith("dv/tb/") else 2 for k in keys}
+            for key, verdict, binary, seconds in pool.map(
+                    lambda k: build(k, args, root, threads[k]), keys):
+                binaries[key] = (verdict, binary)
+                print(f"{'built' if verdict is None else 'FAIL'} {key[1]} from {key[0]} "
+                      f"{seconds:.0f}s{'' if verdict is None else ' ' + verdict}", flush=True)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = []
+            for test in tests:
+                verdict, binary = binaries[(test["files"], test["top"])]
+                work = out / "tests" / test["name"]
+                work.mkdir(parents=True, exist_ok=True)
+                if verdict is None:
+                    futures.append(pool.submit(run_one, test, binary, args))
+                else:
+                    (work / "coverage.dat").unlink(missing_ok=True)
+                    results.append((test, verdict, 0.0, work / "coverage.dat", {}))
+            for future in concurrent.futures.as_completed(futures):
+                results.append(future.result())
+        for test, verdict, seconds, data, _ in results:
+            (data.parent / "verdict").write_text((verdict or "pass") + "\n")
+            state = "PASS" if verdict is None else f"FAIL {verdict}"
+            print(f"{state} {test['name']} {seconds:.1f}s", flush=True)
+
+    # merge the data of the passing tests only
+    passing = [r for r in results if r[1] is None]
+    failing = [r for r in results if r[1] is not None]
+    merged = out / "merged.dat"
+    merged.unlink(missing_ok=True)
+    if not passing:
+        print("FAIL coverage: no test passed, nothing to merge")
+        sys.exit(1)
+    merge = subprocess.run(["verilator_coverage", "--write", str(merged)]
+                           + [str(r[3]) for r in passing], capture_output=True, text=True)
+    if merge.returncode != 0 or not merged.is_file():
+        print(merge.stdout + merge.stderr)
+        print("FAIL coverage: merging the coverage data failed")
+        sys.exit(1)
+    subprocess.run(["verilator_coverage", "--write-info", str(out / "merged.info"), str(merged)],
+                   capture_output=True)
+
+    points = parse_points(merged)
+    exclusions = parse_exclusions(root, args.exclusions)
+    regions = assertion_regions(root, sorted({p[0] for p in points if in_scope(p[0])}))
+    files, excluded = measure(points, exclusions + regions)
+    rows = summarize(files)
+    stale = [e for e in exclusions if e["used"] <= 0]
+
+    # report per file and per unit
+    report = ["file lines_hit lines branches_hit branches lines% branches%"]
+    units = collections.defaultdict(lambda: (0, 0, 0, 0))
+    total = (0, 0, 0, 0)
+    for path in sorted(rows):
+        row = rows[path]
+        units[unit_of(path)] = add(units[unit_of(path)], row)
+        total = add(total, row)
+        report.append(f"{path} {row[0]} {row[1]} {row[2]} {row[3]} "
+                      f"{percent(row[0], row[1]):.1f} {percent(row[2], row[3]):.1f}")
+    (out / "files.txt").write_text("\n".join(report) + "\n")
+
+    print(f"\n{'unit':<16}{'lines':>16}{'branches':>18}")
+    for unit in sorted(units):
+        row = units[unit]
+        print(f"{unit:<16}{row[0]:>6}/{row[1]:<6}{percent(row[0], row[1]):5.1f}%"
+              f"{row[2]:>6}/{row[3]:<6}{percent(row[2], row[3]):5.1f}%")
+    line_total = percent(total[0], total[1])
+    branch_total = percent(total[2], total[3])
+    print(f"{'total':<16}{total[0]:>6}/{total[1]:<6}{line_total:5.1f}%"
+          f"{total[2]:>6}/{total[3]:<6}{branch_total:5.1f}%")
+    silent = sorted(str(p.relative_to(root)) for p in (root / RTL_DIR).rglob("*.sv")
+                    if in_scope(str(p.relative_to(root))) and str(p.relative_to(root)) not in rows)
+    print(f"per file: {out / 'files.txt'}, lcov: {out / 'merged.info'}")
+    print(f"{len(silent)} RTL files hold no coverage point: {' '.join(Path(p).name for p in silent)}")
+    print(f"{len(exclusions)} listed exclusions and {sum(1 for r in regions if r['used'])} "
+          f"assertion-only regions removed {excluded} coverage points")
+
+    print("\nlargest uncovered ranges (missed lines and branches):")
+    for weight, path, first, last in holes(files, args.holes):
+        print(f"  {path}:{first}-{last} {weight}")
+
+    # cover points of the test plan
+    counts = collections.Counter()
+    failing_counts = collections.Counter()
+    for test, verdict, _, _, covers in results:
+        (counts if verdict is None else failing_counts).update(covers)
+    required = plan_cover_points(root / args.testplan)
+    by_name = {r[0]["name"]: r for r in results}
+    print("\ncover points of the test plan not reached:")
+    missed = 0
+    for test_name, points in required.items():
+        result = by_name.get(test_name)
+        for point, need in points:
+            seen = result[4].get(point, 0) if result else 0
+            if seen < need:
+                missed += 1
+                where = "not run" if not result else ("passed" if result[1] is None else "failed")
+                print(f"  {test_name} ({where}): {point} {seen} of {need}, "
+                      f"{counts[point]} in all passing tests")
+    if not missed:
+        print("  none")
+    never = sorted({p for points in required.values() for p, _ in points if counts[p] == 0})
+    print("cover points with count 0 over all passing tests: "
+          + (", ".join(f"{p} ({failing_counts[p]} in failing tests)" for p in never) or "none"))
+
+    status = 0
+    if not required:
+        print(f"FAIL coverage: no cover points found in {args.testplan}")
+        status = 1
+    known = run_tests.parse_known(root / args.known)
+    for test, verdict, *_ in failing:
+        reason = known.get(f"{test['name']}:verilator") or known.get(test["name"])
+        note = f", known failure: {reason}" if reason else ""
+        print(f"FAIL {test['name']} {verdict}, its coverage is not counted{note}")
+        if not reason:
+            status = 1
+    for rule in stale:
+        problem = "does not match the source" if rule["used"] < 0 else "covers no coverage point"
+        print(f"FAIL exclusion {rule['where']} {rule['file']}:{rule['first']}-{rule['last']} "
+              f"{problem}")
+        status = 1
+    if line_total < args.min_lines or branch_total < args.min_branches:
+        print(f"FAIL coverage: lines {line_total:.1f}% (target {args.min_lines:.0f}%), "
+              f"branches {branch_total:.1f}% (target {args.min_branches:.0f}%)")
+        status = 1
+    else:
+        print(f"PASS coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%")
+    sys.exit(status)
+
+
+if __name__ == "__main__":
+    main()
