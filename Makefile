@@ -66,6 +66,12 @@ mutants:
 	  --sim-cmd='$(SIM_CMD)' --sim-build-only='$(SIM_BUILD_ONLY)' \
 	  --sim-random-init='$(SIM_RANDOM_INIT)'
 
+# line and branch coverage of the RTL under Verilator, and the cover points of the test plan
+.PHONY: coverage
+
+coverage:
+	@$(PYTHON) dv/scripts/coverage.py --out build/coverage --jobs $(JOBS)
+
 # synthesis at the slow corner, outside CI; a unit is built alone with its default parameters
 SYNTH_OUT := build/syn
 SYNTH_SDC := syn/ks.sdc
