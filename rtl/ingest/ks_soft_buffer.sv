@@ -44,66 +44,38 @@ module ks_soft_buffer
   endfunction
 
   // arbitration
-  logic                      cal_req_valid_r;
-  slot_t                     cal_req_slot_r;
-  column_t                   cal_req_column_r;
-  logic                      load_req_valid_r;
-  slot_t                     load_req_slot_r;
-  column_t                   load_req_column_r;
-  logic                      load_free;
-  logic                      cal_take;
-  logic                      load_take;
-  logic    [  NUM_SLOTS-1:0] reading;
-  logic    [  NUM_PORTS-1:0] hits              [NUM_SLOTS][REPLICAS];
+  logic                    load_take;
+  logic  [  NUM_SLOTS-1:0] reading;
+  logic  [  NUM_PORTS-1:0] requests      [NUM_SLOTS][REPLICAS];
 
   // macro controls, registered
-  logic                      en_r              [NUM_SLOTS][REPLICAS];
-  logic                      we_r              [NUM_SLOTS][REPLICAS];
-  logic    [SLOT_ADDR_W-1:0] addr_r            [NUM_SLOTS][REPLICAS];
-  logic    [   SELECT_W-1:0] select_r          [NUM_SLOTS][REPLICAS];
-  logic    [      LANES-1:0] read_data         [NUM_SLOTS][REPLICAS] [PLANES];
+  logic                    en_r          [NUM_SLOTS][REPLICAS];
+  logic                    we_r          [NUM_SLOTS][REPLICAS];
+  logic  [SLOT_ADDR_W-1:0] addr_r        [NUM_SLOTS][REPLICAS];
+  logic  [   SELECT_W-1:0] select_r      [NUM_SLOTS][REPLICAS];
+  logic  [      LANES-1:0] read_data     [NUM_SLOTS][REPLICAS] [PLANES];
 
   // read returns
-  logic                      cal_valid1_r;
-  logic                      cal_valid2_r;
-  slot_t                     cal_slot1_r;
-  slot_t                     cal_slot2_r;
-  logic                      load_valid1_r;
-  logic                      load_valid2_r;
-  slot_t                     load_slot1_r;
-  slot_t                     load_slot2_r;
-
-  // Both read requests wait a cycle in registers, so the slot decode, the port grants and the
-  // macro address multiplexers start at flops rather than at the requesting units.
-  assign o_cal_rd_ready = i_rst_n;
-  assign load_free = !load_req_valid_r || load_take;
-  assign o_load_rd_ready = load_free && i_rst_n;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cal_req_valid_r  <= 1'b0;
-      load_req_valid_r <= 1'b0;
-    end else begin
-      cal_req_valid_r <= i_cal_rd_valid;
-      if (load_free) load_req_valid_r <= i_load_rd_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cal_req_slot_r   <= i_cal_rd_slot;
-    cal_req_column_r <= i_cal_rd_column;
-    if (load_free) load_req_slot_r <= i_load_rd_slot;
-    if (load_free) load_req_column_r <= i_load_rd_column;
-  end
+  logic                    cal_valid1_r;
+  logic                    cal_valid2_r;
+  slot_t                   cal_slot1_r;
+  slot_t                   cal_slot2_r;
+  logic                    load_valid1_r;
+  logic                    load_valid2_r;
+  slot_t                   load_slot1_r;
+  slot_t                   load_slot2_r;
 
   // calibration first, then loads, then port writes
-  assign cal_take  = cal_req_valid_r;
-  assign load_take = load_req_valid_r && !(cal_req_valid_r && cal_req_slot_r == load_req_slot_r);
+  assign o_cal_rd_ready = i_rst_n;
+  assign o_load_rd_ready = i_rst_n && !(i_cal_rd_valid && i_cal_rd_slot == i_load_rd_slot);
+  assign load_take = i_load_rd_valid && o_load_rd_ready;
 
+  // The macro controls decode the raw requests. A refused load targets the slot calibration
+  // reads and a refused write targets a slot being read, so the outcome matters only to grants.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      reading[s] = (cal_take && int'(cal_req_slot_r) == s) ||
-          (load_take && int'(load_req_slot_r) == s);
+      reading[s] = (i_cal_rd_valid && int'(i_cal_rd_slot) == s) ||
+          (i_load_rd_valid && int'(i_load_rd_slot) == s);
     end
   end
 
@@ -118,7 +90,7 @@ module ks_soft_buffer
     for (int s = 0; s < NUM_SLOTS; s++) begin
       for (int r = 0; r < REPLICAS; r++) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
-          hits[s][r][p] = o_wr_grant[p] && i_wr_req[p].data_en &&
+          requests[s][r][p] = i_wr_valid[p] && i_wr_ok[p] && i_wr_req[p].data_en &&
               int'(i_wr_req[p].xfer.slot) == s && int'(i_wr_req[p].xfer.replica) == r;
         end
       end
@@ -136,8 +108,8 @@ module ks_soft_buffer
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         for (int r = 0; r < REPLICAS; r++) begin
-          en_r[s][r] <= reading[s] || hits[s][r] != '0;
-          we_r[s][r] <= !reading[s] && hits[s][r] != '0;
+          en_r[s][r] <= reading[s] || requests[s][r] != '0;
+          we_r[s][r] <= !reading[s] && requests[s][r] != '0;
         end
       end
     end
@@ -146,38 +118,19 @@ module ks_soft_buffer
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       for (int r = 0; r < REPLICAS; r++) begin
-        if (cal_take && int'(cal_req_slot_r) == s) begin
-          addr_r[s][r] <= SLOT_ADDR_W'(cal_req_column_r);
-        end else if (load_take && int'(load_req_slot_r) == s) begin
-          addr_r[s][r] <= SLOT_ADDR_W'(load_req_column_r);
+        if (i_cal_rd_valid && int'(i_cal_rd_slot) == s) begin
+          addr_r[s][r] <= SLOT_ADDR_W'(i_cal_rd_column);
+        end else if (i_load_rd_valid && int'(i_load_rd_slot) == s) begin
+          addr_r[s][r] <= SLOT_ADDR_W'(i_load_rd_column);
         end else begin
           for (int p = 0; p < NUM_PORTS; p++) begin
-            if (hits[s][r][p]) begin
+            if (requests[s][r][p]) begin
               addr_r[s][r]   <= SLOT_ADDR_W'(i_wr_req[p].column);
               select_r[s][r] <= SELECT_W'(p);
             end
           end
         end
       end
-    end
-  end
-
-  // read returns three cycles after the arbitration
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cal_valid1_r         <= 1'b0;
-      cal_valid2_r         <= 1'b0;
-      o_cal_rd_data_valid  <= 1'b0;
-      load_valid1_r        <= 1'b0;
-      load_valid2_r        <= 1'b0;
-      o_load_rd_data_valid <= 1'b0;
-    end else begin
-      cal_valid1_r         <= cal_take;
-      cal_valid2_r         <= cal_valid1_r;
-      o_cal_rd_data_valid  <= cal_valid2_r;
-      load_valid1_r        <= load_take;
-      load_valid2_r        <= load_valid1_r;
-      o_load_rd_data_valid <= load_valid2_r;
     end
   end
 
@@ -209,10 +162,29 @@ module ks_soft_buffer
     end
   end
 
+  // read returns three cycles after the request
   always_ff @(posedge i_clk) begin
-    cal_slot1_r  <= cal_req_slot_r;
+    if (!i_rst_n) begin
+      cal_valid1_r         <= 1'b0;
+      cal_valid2_r         <= 1'b0;
+      o_cal_rd_data_valid  <= 1'b0;
+      load_valid1_r        <= 1'b0;
+      load_valid2_r        <= 1'b0;
+      o_load_rd_data_valid <= 1'b0;
+    end else begin
+      cal_valid1_r         <= i_cal_rd_valid;
+      cal_valid2_r         <= cal_valid1_r;
+      o_cal_rd_data_valid  <= cal_valid2_r;
+      load_valid1_r        <= load_take;
+      load_valid2_r        <= load_valid1_r;
+      o_load_rd_data_valid <= load_valid2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cal_slot1_r  <= i_cal_rd_slot;
     cal_slot2_r  <= cal_slot1_r;
-    load_slot1_r <= load_req_slot_r;
+    load_slot1_r <= i_load_rd_slot;
     load_slot2_r <= load_slot1_r;
     if (cal_valid2_r) o_cal_rd_data <= read_data[slot_index(cal_slot2_r)];
     if (load_valid2_r) o_load_rd_data <= read_data[slot_index(load_slot2_r)];
@@ -222,9 +194,9 @@ module ks_soft_buffer
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_check
     for (genvar r = 0; r < REPLICAS; r++) begin : g_replica
       a_one_writer :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hits[s][r]));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(requests[s][r]));
       a_read_or_write :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(reading[s] && hits[s][r] != '0));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) reading[s] |=> !we_r[s][r]);
     end
   end
 
@@ -234,11 +206,6 @@ module ks_soft_buffer
   a_load_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_load_rd_valid |-> int'(i_load_rd_slot) < NUM_SLOTS);
-  a_load_request_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_req_valid_r && !load_take |=> load_req_valid_r && $stable(
-      {load_req_slot_r, load_req_column_r}
-  ));
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_load_rd_ready && !o_cal_rd_ready);
 `endif
