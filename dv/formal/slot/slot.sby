@@ -4,6 +4,7 @@ progress
 cover
 
 [options]
+timeout 600
 prove: mode prove
 prove: depth 4
 progress: mode prove
