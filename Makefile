@@ -96,5 +96,25 @@ synth-unit:
 	  $(SYNTH_OUT)/$(UNIT)/summary.txt \
 	  && echo "PASS synth $(UNIT)" || { echo "FAIL synth $(UNIT): negative setup slack"; exit 1; }
 
+# proofs at small sizes, one folder each; a task that fails, stays undecided, times out or errors
+# fails the target
+FORMAL_OUT := build/formal
+FORMAL_NAMES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby))))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
+
+formal:
+	@test -n "$(FORMAL_NAMES)" || { echo "FAIL formal: no proofs found"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(words $(FORMAL_NAMES)) \
+	  $(addprefix formal-,$(FORMAL_NAMES))
+
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%:
+	@mkdir -p $(FORMAL_OUT)
+	@(cd dv/formal/$* && sby -f --prefix $(CURDIR)/$(FORMAL_OUT)/$* $*.sby) \
+	  > $(FORMAL_OUT)/$*.log 2>&1 \
+	  && echo "PASS formal $*" \
+	  || { grep -E 'DONE|failed assertion|unreached|ERROR' $(FORMAL_OUT)/$*.log; \
+	       echo "FAIL formal $*"; exit 1; }
+
 clean:
 	rm -rf $(BUILD)
