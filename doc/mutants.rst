@@ -1,0 +1,277 @@
+Mutation tests
+==============
+
+The mutation tests measure whether the unit tests notice a small fault in the RTL. A mutant is a one-line change to the RTL of a unit. It is applied to a copy of the source tree under ``build/mutants/<id>/`` and run against one unit test under the simulator. The mutants are deliberate test faults and are never applied to the RTL that is built or delivered.
+
+Table and runner
+----------------
+
+The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows.
+
+``make mutants`` runs every row of the units listed in ``dv/mutants/units.txt``. For each row the runner copies ``rtl/`` and ``dv/``, replaces the line, builds the test and runs it under the simulator from a random initial state of the unit, as ``make test`` does. A mutant is killed when its test fails and survives when the test passes. A survivor must get a test that kills it or a proof that it is equivalent to the RTL. At most two survivors may be waived instead, each with a reason in ``dv/mutants/waivers.txt``, and the runner then reports them as waived.
+
+Results
+-------
+
+The table gives the results of ``make mutants`` on the current RTL and tests. Of the 30 mutants, 27 are killed and the other 3 are proved equivalent to the RTL. None is waived. The run took 16 minutes on 8 cores, most of it in the decoder test of M024, which runs for 15 minutes against that mutant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 18 28 28 8 6
+
+   * - id
+     - unit
+     - file:line
+     - old
+     - new
+     - test
+     - result
+   * - M001
+     - seq
+     - rtl/seq/ks_seq_engine.sv:445
+     - ``: s2_ctx_r.replica[event_replica].state == REPLICA_TRANSFERRING;``
+     - ``: s2_ctx_r.replica[event_replica].state != REPLICA_TRANSFERRING;``
+     - tb_seq
+     - killed
+   * - M002
+     - front
+     - rtl/front/ks_front_check.sv:91
+     - ``assign recipe_ok = !fault_r.recipe_range && i_recipe_valid[desc_r.recipe[RECIPE_W-1:0]];``
+     - ``assign recipe_ok = !fault_r.recipe_range || i_recipe_valid[desc_r.recipe[RECIPE_W-1:0]];``
+     - tb_front_end
+     - killed
+   * - M003
+     - seq
+     - rtl/seq/ks_seq_regs.sv:235
+     - ``if (i_expired) timeout_count_r <= timeout_count_r + 1'b1;``
+     - ``if (i_expired) timeout_count_r <= timeout_count_r - 1'b1;``
+     - tb_seq
+     - killed
+   * - M004
+     - seq
+     - rtl/seq/ks_flash_port.sv:106
+     - ``assign out_fire = out_valid_r && i_freq_ready;``
+     - ``assign out_fire = out_valid_r;``
+     - tb_seq
+     - killed
+   * - M005
+     - ingest
+     - rtl/ingest/ks_slot_alloc.sv:139
+     - ``(i_load_end_valid && int'(i_load_end_slot) == s));``
+     - ``(i_load_end_valid && int'(i_load_end_slot) != s));``
+     - tb_sense_path
+     - killed
+   * - M006
+     - front
+     - rtl/front/ks_host_master.sv:199
+     - ``id: WRITE_ID_BASE + HOST_ID_W'(aw_grant_index),``
+     - ``id: WRITE_ID_BASE - HOST_ID_W'(aw_grant_index),``
+     - tb_host_master
+     - killed
+   * - M007
+     - mapper
+     - rtl/mapper/ks_dispatcher.sv:202
+     - ``else if (assign_fire && grant[c])``
+     - ``else if (assign_fire)``
+     - tb_dispatcher
+     - killed
+   * - M008
+     - front
+     - rtl/front/ks_front_post.sv:293
+     - ``assign o_code_release_valid = code_release_valid_r && i_rst_n;``
+     - ``assign o_code_release_valid = code_release_valid_r;``
+     - tb_front_end
+     - killed
+   * - M009
+     - seq
+     - rtl/seq/ks_seq_engine.sv:623
+     - ``s3_valid_r <= 1'b0;``
+     - ``s3_valid_r <= 1'b1;``
+     - tb_seq
+     - killed
+   * - M010
+     - seq
+     - rtl/seq/ks_seq_engine.sv:509
+     - ``actions.close_valid = s3_r.event_data.kind == EVENT_TIMEOUT``
+     - ``actions.close_valid = s3_r.event_data.kind != EVENT_TIMEOUT``
+     - tb_seq
+     - killed
+   * - M011
+     - ingest
+     - rtl/ingest/ks_soft_buffer.sv:170
+     - ``o_cal_rd_data_valid  <= 1'b0;``
+     - ``o_cal_rd_data_valid  <= 1'b1;``
+     - tb_sense_path
+     - killed
+   * - M012
+     - seq
+     - rtl/seq/ks_flash_port.sv:164
+     - ``out_valid_r <= 1'b0;``
+     - ``out_valid_r <= 1'b1;``
+     - tb_seq
+     - killed
+   * - M013
+     - ingest
+     - rtl/ingest/ks_code_check.sv:209
+     - ``assign o_busy = walk_r != WALK_IDLE;``
+     - ``assign o_busy = walk_r == WALK_IDLE;``
+     - tb_code_table
+     - killed
+   * - M014
+     - ingest
+     - rtl/ingest/ks_ingest_syndrome.sv:274
+     - ``r2_valid_r <= 1'b0;``
+     - ``r2_valid_r <= 1'b1;``
+     - tb_sense_path
+     - killed
+   * - M015
+     - mapper
+     - rtl/mapper/ks_mapper.sv:101
+     - ``LOAD_READ: if (read_fire && read_column_r == last_column) state_nxt = LOAD_DRAIN;``
+     - ``LOAD_READ: if (!(read_fire && read_column_r == last_column)) state_nxt = LOAD_DRAIN;``
+     - tb_mapper
+     - killed
+   * - M016
+     - dec
+     - rtl/dec/ks_dec_unload.sv:40
+     - ``if (!i_rst_n) begin``
+     - ``if (!(!i_rst_n)) begin``
+     - tb_dec_core
+     - killed
+   * - M017
+     - mapper
+     - rtl/mapper/ks_dispatcher.sv:159
+     - ``assign copy_ended = last_return && task_r.core == core_t'(c) && task_r.buffer == BUFFER;``
+     - ``assign copy_ended = last_return || task_r.core == core_t'(c) && task_r.buffer == BUFFER;``
+     - tb_dispatcher
+     - killed
+   * - M018
+     - front
+     - rtl/front/ks_front_post.sv:269
+     - ``if (!i_rst_n) base_high_next_r <= '0;``
+     - ``if (!i_rst_n) base_high_next_r <= '1;``
+     - tb_front_end
+     - survived, proved equivalent
+   * - M019
+     - seq
+     - rtl/seq/ks_seq_dies.sv:212
+     - ``if (!i_rst_n) begin``
+     - ``if (!(!i_rst_n)) begin``
+     - tb_seq
+     - killed
+   * - M020
+     - ingest
+     - rtl/ingest/ks_slot_alloc.sv:192
+     - ``for (int s = 0; s < NUM_SLOTS; s++) begin``
+     - ``for (int s = 0; s <= NUM_SLOTS; s++) begin``
+     - tb_sense_path
+     - survived, proved equivalent
+   * - M021
+     - ingest
+     - rtl/ingest/ks_ingest_syndrome.sv:305
+     - ``for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk``
+     - ``for (genvar k = 0; k <= CHUNKS; k++) begin : g_chunk``
+     - tb_sense_path
+     - survived, proved equivalent
+   * - M022
+     - ingest
+     - rtl/ingest/ks_code_check.sv:185
+     - ``if (degree_r == '0) bad_layer_r <= 1'b1;``
+     - ``if (degree_r == '0) bad_layer_r <= 1'b0;``
+     - tb_code_table
+     - killed
+   * - M023
+     - common
+     - rtl/common/ks_ram_1r1w.sv:27
+     - ``if (i_wr_en) memory[i_wr_addr] <= i_wr_data;``
+     - ``if (!(i_wr_en)) memory[i_wr_addr] <= i_wr_data;``
+     - tb_ks_ram
+     - killed
+   * - M024
+     - dec
+     - rtl/dec/ks_dec_core.sv:271
+     - ``.i_old_zero      (stage_edge_r[5].iteration == '0),``
+     - ``.i_old_zero      (stage_edge_r[5].iteration == '1),``
+     - tb_dec_core
+     - killed
+   * - M025
+     - ingest
+     - rtl/ingest/ks_code_table.sv:139
+     - ``!ack_r && csr_r == CSR_IDLE;``
+     - ``!ack_r && csr_r != CSR_IDLE;``
+     - tb_code_table
+     - killed
+   * - M026
+     - dec
+     - rtl/dec/ks_dec_qfifo.sv:60
+     - ``.OUT_REG(1'b1)``
+     - ``.OUT_REG(1'b0)``
+     - tb_dec_core
+     - killed
+   * - M027
+     - seq
+     - rtl/seq/ks_seq_engine.sv:384
+     - ``ctx.flags[FLAG_TIMEOUT_A+int'(event_replica)] = 1'b1;``
+     - ``ctx.flags[FLAG_TIMEOUT_A+int'(event_replica)] = 1'b0;``
+     - tb_seq
+     - killed
+   * - M028
+     - common
+     - rtl/common/ks_fifo.sv:67
+     - ``if (pop_fire) rd_ptr_r <= (rd_ptr_r == PTR_WIDTH'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;``
+     - ``if (pop_fire) rd_ptr_r <= (rd_ptr_r == PTR_WIDTH'(DEPTH - 1)) ? '1 : rd_ptr_r + 1'b1;``
+     - tb_ks_fifo
+     - killed
+   * - M029
+     - wb
+     - rtl/wb/ks_writeback.sv:416
+     - ``.i_pop_ready (record_pop && record_head.dma),``
+     - ``.i_pop_ready (record_pop),``
+     - tb_writeback
+     - killed
+   * - M030
+     - ingest
+     - rtl/ingest/ks_code_table.sv:320
+     - ``if (check_done) begin``
+     - ``if (!(check_done)) begin``
+     - tb_code_table
+     - killed
+
+The first run of the table left six survivors. Three of them are now killed by checks added to the unit tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - id
+     - check that kills it
+   * - M008
+     - tb_front_end resets the front end in each cycle from the handoff of a completion up to its code-version release, so that one reset starts in the cycle of the release pulse. Every ready, valid and pulse output must be low in every reset cycle.
+   * - M011
+     - tb_sense_path requires the load and calibration data strobes to be low from the second reset cycle on, and every calibration strobe to answer a calibration read taken three cycles before. While a slot is loaded it also reads the slot through the calibration port, compares the planes with the model and checks that a load read of the same slot waits for the calibration read.
+   * - M022
+     - tb_code_table commits two images whose only fault is a layer of one entry, once as the first and once as the last layer of the schedule, and expects commit result 6.
+
+Equivalent mutants
+------------------
+
+M018, M020 and M021 cannot be seen at the ports of their modules. Each is proved equivalent with eqy, which compares the module with its mutated copy. The proof of each mutant and a note of its result are kept in ``dv/mutants/equiv/<id>/``, and ``dv/mutants/equiv/prove.py <id>`` runs it from the repository root. A proof counts only if eqy proves every partition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - id
+     - reason
+     - proof
+   * - M018
+     - The reset value of ``base_high_next_r`` in ks_front_post matters only in the first cycle after a reset, in which no completion write can be issued.
+     - Both sides start from their state after one reset cycle. abc pdr proves 1,030 partitions in about 5 minutes.
+   * - M020
+     - The extra loop iteration in ks_slot_alloc writes only to elements outside its arrays.
+     - The sat strategy proves 2,146 partitions in about 20 minutes.
+   * - M021
+     - The extra popcount instance in ks_ingest_syndrome drives an element outside its array, so its output reaches nothing.
+     - The sat strategy proves 6,566 partitions in about 5 minutes.
+
+The runner does not read the proofs, so ``make mutants`` still reports these three as survived and exits with an error.
