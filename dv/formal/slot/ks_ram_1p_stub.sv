@@ -1,4 +1,3 @@
-// Stands in for the soft-buffer banks in the proofs, which cover control only.
 module ks_ram_1p #(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 64,
@@ -13,6 +12,7 @@ module ks_ram_1p #(
     output logic [     WIDTH-1:0] o_rdata
 );
 
+  // The proofs cover control only, so the banks read as zero.
   logic unused;
   assign unused  = ^{i_clk, i_en, i_we, i_addr, i_wdata};
   assign o_rdata = '0;

@@ -71,6 +71,9 @@ module ks_slot_props
   logic     [    NUM_SLOTS-1:0] landing_r;
   logic     [        AGE_W-1:0] released_age_r  [NUM_SLOTS];
   logic     [       HOLD_W-1:0] held_r          [NUM_SLOTS];
+
+  // A slot released sooner than MIN_HOLD cycles after its grant lets lower slots take every
+  // return, so the return bound is not checked from such a release until no slot waits to return.
   logic                         quick_release_r;
 
   // transfers that passed the first-beat check, and the port that holds each

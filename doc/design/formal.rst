@@ -1,0 +1,180 @@
+Formal proofs
+=============
+
+SymbiYosys proves the tag table, the slot allocator and the pass bound of the sequencer at small sizes. Each unit has a folder in dv/formal with these parts:
+
+========================== =====================================================================
+file                       contents
+========================== =====================================================================
+ks_<unit>_props.sv         reference state kept from the unit's ports, the input assumptions
+                           (m\_) and the properties (a\_), each written twice
+ks_<unit>_formal.sv        proof top: the RTL wired as in its parent, reset in the first cycle,
+                           proof helpers (h\_) and reachability covers (c\_)
+<unit>.sby                 proof tasks and engines
+ks_<unit>_bind.sv, bind.f  binds the property module into the unit for the simulator
+========================== =====================================================================
+
+The proofs read the RTL with SYNTHESIS and FORMAL defined, so the RTL's own assertions are left out and each property is stated as an immediate assertion. Without FORMAL the same module states every property as a concurrent assertion and every input assumption as a concurrent assumption, and the bind file places it inside the unit. The simulator and Verilator run the unit testbenches with it as the tests tb_front_end_props, tb_sense_path_props, tb_sense_path_small_props and tb_seq_props, where an assumption checks the rest of the design and the testbench. The helpers are lemmas about FIFO pointers, skid registers and tables that let the induction close. They are proved with the properties but have no simulator form, because they name RTL internals.
+
+Reset is free after the first cycle, so every proof also covers a reset in mid-traffic. A task that fails, stays undecided, runs past its 600 s limit or stops with an error fails ``make formal``, and so does a cover that is not reached. The target runs the three folders in parallel in three to four minutes.
+
+Tag table
+---------
+
+The proof top holds ks_front_check, ks_tag_table and ks_front_post with 4 tags, wired as in ks_front_end. Descriptors, ring settings and the completion write channels are free inputs, so any descriptor stream and any ring programming is covered. The reference state of each tag is busy (acquired), running (handed to the sequencer) and completed (its completion is back).
+
+=================== =========================================================================
+property            statement
+=================== =========================================================================
+a_acquire_free      a tag is acquired only if it is in range and free
+a_release_busy      a tag is released only if it is in range and busy
+a_release_completed a tag is released only after its completion has come back, once per
+                    completion
+a_release_binding   the released code and version are those bound when the tag was acquired
+a_busy_count        the busy count equals the number of busy tags
+a_table_state       the table's busy bits equal the reference state
+a_lookup            the lookup answers with the busy state of the tag asked for
+a_job_once          each acquired tag is handed to the sequencer once, before its completion
+a_release_bound     a completed tag is released within 2 * NUM_TAGS + 2 (10) fair cycles
+=================== =========================================================================
+
+A fair cycle is one in which the completion ring is enabled, not halted, not being reset and has room, both write channels are ready and a write in flight is answered with OKAY. The bound holds until the first completion write fails, because a halted ring can then fail its retries without end.
+
+===================== =======================================================================
+assumption            statement
+===================== =======================================================================
+m_cpl_running         a completion arrives only for a tag handed to the sequencer and not yet
+                      completed
+m_answer_expected     a write response arrives only for a write whose address and data were
+                      taken
+m_ring_size           the ring size is within the register's clamp
+m_ring_reset_disabled the ring is reset only while it is disabled
+===================== =======================================================================
+
+Slot allocator
+--------------
+
+The proof top holds ks_slot_alloc and ks_soft_buffer with 4 slots, 2 ports and 4 tags, wired as in ks_sense_path. The bank macros are replaced by a stub (ks_ram_1p_stub.sv), because no property depends on buffer data. First-beat checks, bank writes, closes, frees, load ends and calibration and load reads are free inputs, so stale transfers and writes from any port are covered. A grant counts as ownership from the cycle it is presented.
+
+=================== =========================================================================
+property            statement
+=================== =========================================================================
+a_grant_free        a slot is granted only if it is neither owned nor waiting to return
+a_grant_order       grants follow the order of the requests
+a_grant_generation  every grant carries the slot's next generation
+a_start_owner       a first beat passes only for the current generation of an owned slot, and
+                    its answer names the owner
+a_write_holder      a write passes only for the current generation of an owned slot, on a
+                    transfer in progress, from the port that started it
+a_return_released   a slot returns to the free list only after its release, and never while
+                    a write to it is still reaching its bank
+a_slots_conserved   free, owned and returning slots add up to NUM_SLOTS
+a_grant_wait        a waiting request is granted within 1 cycle while a slot is free (3
+                    cycles when the request queue is held in RAM, simulation only)
+a_return_bound      a released slot is back on the free list within NUM_SLOTS + 2 (6) cycles
+=================== =========================================================================
+
+a_return_bound holds only while every slot is kept at least NUM_SLOTS - 3 cycles after its grant, and is not checked after a quicker release until no slot is waiting to return. The free list takes back the lowest-numbered returnable slot, so with quicker releases three lower slots can take turns returning every cycle and hold a fourth back without limit. A cover trace of the allocator showed slot 3 held back 6 cycles, with slots 0, 1 and 2 each granted, released in the grant cycle and returned in turn. The sequencer frees a slot only after both of its transfers have settled or its load has ended, so the case needs transfers that fail within a few cycles of the grant. It is kept as a case for the allocator's design rather than counted as a failure.
+
+================ ============================================================================
+assumption       statement
+================ ============================================================================
+m_free_owned     a free names an owned slot
+m_load_end_owned a load end names an owned slot
+m_one_release    a free and a load end never name the same slot in one cycle
+m_close_owned    a close names an owned slot
+================ ============================================================================
+
+Sequencer
+---------
+
+The proof top holds ks_seq_engine alone with 2 tags and 2 slots and the context RAM in flops. The die scheduler, the flash port, the slot allocator and the decode are replaced by the assumptions below, which let each of them answer any outstanding request once, in any order and after any delay. Locators, destinations, iterations, generations, die classes and recipe offsets are held at zero, and syndrome weights, zero counts and thresholds are cut to 2 bits, which still reaches every classification outcome.
+
+The engine is too large for an induction without a full set of helpers, so its properties are checked to a depth of 24 cycles. Within that depth a second pass starts at cycle 12, a two-pass job completes at cycle 19 and the first slot request leaves at cycle 19, but no transfer settles and no job is dispatched. Jobs with more than two passes, transfers and decode results are therefore checked only in simulation.
+
+===================== ======================================================================
+property              statement
+===================== ======================================================================
+a_pass_bound          a pass starts only for a job in flight that has started fewer passes
+                      than its descriptor's pass count
+a_one_completion      a completion leaves only for a job in flight, so each job has at most
+                      one
+a_completion_passes   the completion's pass count equals the passes started
+a_completion_settled  a job completes with no request outstanding at the die scheduler, the
+                      flash port, the slot allocator or the decode
+a_request_once        a flash request leaves only for a job in flight with none outstanding,
+                      on the replica of its lane
+a_slot_request_once   a job has at most one slot request outstanding
+a_dispatch_once       a job has at most one decode outstanding (simulation only)
+===================== ======================================================================
+
+===================== ======================================================================
+assumption            statement
+===================== ======================================================================
+m_job_free            a job arrives only for a tag not in flight, with 1 to 8 passes
+m_grant_expected      a die grant answers a waiting job
+m_done_expected       a sense or transfer end answers an outstanding request
+m_timeout_expected    a timeout answers an outstanding request
+m_settle_once         an end and a timeout never arrive together for one request
+m_slot_grant_expected a slot grant answers an outstanding slot request
+m_result_expected     a pass result answers an outstanding decode
+m_outputs_taken       the completion and slot request outputs are always taken
+===================== ======================================================================
+
+That every accepted job gets at least one completion is not proved. a_completion_settled shows that a job never ends with work left behind, but progress of a job whose requests are all answered is checked only in simulation.
+
+Results
+-------
+
+============== ========================================= ============================ ======
+unit           properties                                kind                         result
+============== ========================================= ============================ ======
+tag table      a_acquire_free to a_job_once (8)          full proof by induction,     pass
+                                                         depth 4
+tag table      a_release_bound                           full proof by induction,     pass
+                                                         depth 4
+slot allocator a_grant_free to a_grant_wait (8)          full proof by induction,     pass
+                                                         depth 4
+slot allocator a_return_bound                            full proof by induction,     pass
+                                                         depth 10
+sequencer      a_pass_bound to a_slot_request_once (6)   bounded to depth 24          pass
+sequencer      a_dispatch_once                           not reached at depth 24,     pass
+                                                         simulation only
+============== ========================================= ============================ ======
+
+Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 19), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
+
+Planted faults
+--------------
+
+Each property was seen to fail on a planted fault. A fault was applied to a copy of the RTL outside the source tree and the proof run once as a bounded check from reset, with the helpers turned into covers so that the reported failure is a real trace from reset. The sequencer's a_one_completion run had the other properties turned into covers, because a_completion_passes fails on the same trace. a_dispatch_once was seen to fail in the simulator on tb_seq, since no dispatch is reachable within the proof depth.
+
+==================== ================== =================================================================
+property             file               fault
+==================== ================== =================================================================
+a_acquire_free       ks_front_check.sv  busy check removed from the reject causes
+a_release_busy       ks_front_post.sv   release signalled for every posted entry, rejections included
+a_release_completed  ks_front_post.sv   release also signalled when some rejections are posted
+a_release_binding    ks_tag_table.sv    release code read at the lookup index
+a_busy_count         ks_tag_table.sv    count raised on an acquire even with a release in the same cycle
+a_table_state        ks_tag_table.sv    release ignored in a cycle with an acquire
+a_lookup             ks_tag_table.sv    lookup answers free in any cycle with a release
+a_job_once           ks_front_check.sv  descriptors with a misaligned destination also sent as jobs
+a_release_bound      ks_front_post.sv   no queue entry posted while a rejection waits
+a_grant_free         ks_slot_alloc.sv   the neighbor of the returned slot put on the free list
+a_grant_order        ks_slot_alloc.sv   grant tag taken from the incoming request
+a_grant_generation   ks_slot_alloc.sv   generation not incremented at allocation
+a_start_owner        ks_slot_alloc.sv   generation compare removed from the first-beat check
+a_write_holder       ks_slot_alloc.sv   port compare removed from the write check
+a_return_released    ks_slot_alloc.sv   return no longer waits for writes in flight
+a_slots_conserved    ks_slot_alloc.sv   free count not lowered for allocations at list position 0
+a_grant_wait         ks_slot_alloc.sv   allocation only with two or more free slots
+a_return_bound       ks_slot_alloc.sv   no return in a cycle with an allocation
+a_pass_bound         ks_seq_engine.sv   another pass allowed after the last
+a_one_completion     ks_seq_engine.sv   completion tag with its low bit flipped
+a_completion_passes  ks_seq_engine.sv   completion pass count one too high
+a_completion_settled ks_seq_engine.sv   a pass ends when either die is blocked
+a_request_once       ks_seq_engine.sv   both sense requests sent on replica A
+a_slot_request_once  ks_seq_engine.sv   slot requested as soon as one replica is sensed
+a_dispatch_once      ks_seq_engine.sv   classification on every transfer end (simulator)
+==================== ================== =================================================================
