@@ -35,52 +35,57 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner, for the RTL as committed when this section was written. Cells include the macros.
+All figures are at the slow corner, for the RTL as committed when this section was written. Cells include the macros. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
 =============== ========= ======= ================= ===============================
-ks_front_end    16,422    2       8                 ``make synth-unit UNIT=ks_front_end``
-ks_host_master  4,364     0       7                 ``make synth-unit UNIT=ks_host_master``
-ks_seq          91,894    13      2                 ``make synth-unit UNIT=ks_seq``
-ks_sense_path   271,505   98      -66               ``make synth-unit UNIT=ks_sense_path``
+ks_front_end    16,457    2       1                 ``make synth-unit UNIT=ks_front_end``
+ks_host_master  4,369     0       104               ``make synth-unit UNIT=ks_host_master``
+ks_seq          92,141    13      5                 ``make synth-unit UNIT=ks_seq``
+ks_sense_path   270,776   98      1                 ``make synth-unit UNIT=ks_sense_path``
 ks_code_table   3,656     9       8                 ``make synth-unit UNIT=ks_code_table``
-ks_mapper       52,806    0       44                ``make synth-unit UNIT=ks_mapper``
-ks_dispatcher   10,018    0       12                ``make synth-unit UNIT=ks_dispatcher``
-ks_dec_core     200,052   292     1                 ``make synth-unit UNIT=ks_dec_core``
-ks_writeback    21,389    0       15                ``make synth-unit UNIT=ks_writeback``
-ks_large        1,222,384 1,290   -41               ``make synth``
+ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_mapper``
+ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_dispatcher``
+ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_dec_core``
+ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
+ks_large        1,222,394 1,290   5                 ``make synth``
 =============== ========= ======= ================= ===============================
 
 The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 805 fakeregfile_128x64 and 380 fakeregfile_32x46, most of them in the four decoder cores.
 
-The latest path of each unit that meets the clock is listed below.
+The latest path of each unit is listed below. Inside ks_large the decoder core, built once, has 18 ps of slack on its reset-gated done valid (i_rst_n to o_done_valid), timed against the budget that the writeback leaves at the core port.
 
 =============== ============================================================= ============================================
 unit            latest path                                                   logic
 =============== ============================================================= ============================================
-ks_front_end    cq_size_r to posting.ahead_r                                  completion ring occupancy
+ks_front_end    i_wr_resp to jobs_completed_r                                 completed-job counter on a write response
 ks_host_master  order_queue rd_ptr_r to o_wr0_data_ready                      write order queue head to a ready output
-ks_seq          i_rst_n to o_cpl_valid                                        reset gate on the completion valid
+ks_seq          engine.s2_event_r to engine.s3_r                              event stage of the pass engine
+ks_sense_path   port engine.pair_r to engine.chunk_r                          syndrome weight count of a row pair
 ks_code_table   image_addr_r to rdata_r                                       register read multiplexer
-ks_mapper       i_csr_req to tables.shadow_r                                  register write decode into the shadow tables
-ks_dispatcher   g_cores[0].g_buffers[0].state_r to o_start                    buffer state to the start payload
+ks_mapper       i_rst_n to o_csr_rsp                                          reset gate on the register response
+ks_dispatcher   g_cores[3].g_buffers[0].state_r to o_start                    buffer state to the start payload
 ks_dec_core     u_qfifo read data register to u_write.p4_r                    write phase of the layer pipeline
-ks_writeback    dest_r to dma.page_next_r[63]                                 64-bit address of the next page
+ks_writeback    half_valid_r to crc.group_r                                   CRC group update
+ks_large        core stage_edge_r to u_read.old_message_r                     old check message of the layer read
 =============== ============================================================= ============================================
 
-Failing paths
--------------
+Timing measures in the RTL
+--------------------------
 
-============== =============================================================== ======== ==============================================================
-unit           start and end                                                   slack    logic on the path
-============== =============================================================== ======== ==============================================================
-ks_large       i_rst_n to u_top.u_front_end.posting.aw_slice.out_data_r[33]    -41 ps   reset gate on the ready of the completion address skid buffer, then the retry and issue select, the issued-entry multiplexer and the 27-bit ring address sum (base plus index) into the skid data register
-ks_sense_path  i_load_rd_slot[2] to buffer.addr_r[15][1][0]                    -66 ps   load slot compare with the calibration slot, load take, per-slot reading flag, port write grants and hits, then the priority address multiplexer of each of the 32 slot and replica address registers, spread over 96 macros
-ks_dec_core    i_rst_n to o_done_valid (core as built once inside ks_large)    -2 ps    reset gate on the pop valid of the done queue, timed against the budget that the writeback leaves at the core port
-============== =============================================================== ======== ==============================================================
+The whole-block timing of ks_large counts long wires in full, and synthesis does not make up for them inside a unit. A change in one unit can therefore move the latest path of the block into another. The table lists the paths that have missed the clock in this timing or in a unit run, and how the RTL keeps them short.
 
-The ks_sense_path case is a unit run, where i_load_rd_slot has the full input budget. Inside ks_large the slot comes from the mapper, and the path misses by no more than the 41 ps of the block, since that is the latest path there. This run does not show whether it meets. The ks_large and ks_dec_core cases are both the reset gate of a valid or ready output, which the specification requires, placed ahead of further logic in the same cycle.
+=============================================== ============================================================
+path                                            measure
+=============================================== ============================================================
+reset to the completion address skid register   The completion ring addresses of the next post and of the head of the retry queue are summed a cycle ahead from registers, and the issue only picks one by the retry queue level. A retry waits a cycle after the one before it, so that the address of the new head is ready.
+load slot to the soft-buffer macro addresses    The macro enables and addresses decode the raw read and write requests. The arbitration outcome reaches only the write grants to the ports, since a refused load or write always targets a slot that is read anyway. The read latency stays at three cycles.
+reset to the done valid of a decoder core       Every ks_fifo registers its pop valid, so reset reaches an output through one gate beside one flop. The internal push and pop leave reset out, as reset clears the count and pointers they move.
+next page of the writeback DMA                  The page after the current one is summed in two 26-bit halves over two cycles. The first burst of a task waits two cycles for it, and later page crossings are at least eight bursts apart.
+=============================================== ============================================================
+
+Every valid and ready output keeps its reset gate, so no port takes a transfer while i_rst_n is low, including the first cycle of a reset.
 
 Layout
 ------
