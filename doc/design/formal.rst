@@ -90,7 +90,7 @@ Sequencer
 
 The proof top holds ks_seq_engine alone with 2 tags and 2 slots and the context RAM in flops. The die scheduler, the flash port, the slot allocator and the decode are replaced by the assumptions below, which let each of them answer any outstanding request once, in any order and after any delay. Locators, destinations, iterations, generations, die classes and recipe offsets are held at zero, and syndrome weights, zero counts and thresholds are cut to 2 bits, which still reaches every classification outcome.
 
-The engine is too large for an induction without a full set of helpers, so its properties are checked to a depth of 24 cycles. Within that depth a second pass starts at cycle 12, a two-pass job completes at cycle 19 and the first slot request leaves at cycle 19, but no transfer settles and no job is dispatched. Jobs with more than two passes, transfers and decode results are therefore checked only in simulation.
+The engine is too large for an induction without a full set of helpers, so its properties are checked to a depth of 24 cycles. Within that depth a second pass starts at cycle 12 and a job completes at cycle 13 (the covers of the proof top), and a cover run with deeper targets reached a two-pass completion and the first slot request at cycle 19, but no transfer settles and no job is dispatched. Jobs with more than two passes, transfers and decode results are therefore checked only in simulation.
 
 ===================== ======================================================================
 property              statement
@@ -142,7 +142,7 @@ sequencer      a_dispatch_once                           not reached at depth 24
                                                          simulation only
 ============== ========================================= ============================ ======
 
-Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 19), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
+Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
 
 Planted faults
 --------------

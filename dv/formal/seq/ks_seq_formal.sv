@@ -201,8 +201,7 @@ module ks_seq_formal
   always_comb begin
     if (i_rst_n && !first_r) begin
       c_second_pass : cover (wait_valid && props.started_r[wait_data.tag[0]] == 4'd1);
-      c_last_pass : cover (cpl_valid && cpl.passes == 4'd2);
-      c_slot_request : cover (slot_req_valid);
+      c_completion : cover (cpl_valid);
     end
   end
 

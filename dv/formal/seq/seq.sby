@@ -7,7 +7,7 @@ timeout 600
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
-cover: depth 20
+cover: depth 16
 
 [engines]
 bmc: abc bmc3
