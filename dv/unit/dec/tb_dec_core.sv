@@ -509,7 +509,9 @@ module tb_dec_core;
     seed = 2000;
     while (jobs.size() < CYCLE_FRAMES) begin
       frame_t frame;
-      frame = new_frame(SLOT_DEFAULT, seed, 2500, 8);
+      // below the two-replica threshold, so most frames run the whole budget
+      if (seed > 2000 + 50 * CYCLE_FRAMES) $fatal(1, "%s: too few frames of 8 iterations", NAME);
+      frame = new_frame(SLOT_DEFAULT, seed, 1000, 8);
       if (frame.iterations == 8 && frame.layers == 8 * frame.mb) jobs.push_back(frame);
       else void'(ks_frame_free(frame.handle));
       seed++;
