@@ -17,7 +17,7 @@ SLANG_LINT := slang -Weverything
 RUN_TESTS := $(PYTHON) dv/scripts/run_tests.py --out $(BUILD)/tests --jobs $(JOBS) \
 	--sim-cmd='$(SIM_CMD)' --sim-random-init='$(SIM_RANDOM_INIT)'
 
-.PHONY: all lint test test-one elab mutants clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all lint test test-one elab mutants mutant-proofs clean $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -60,6 +60,10 @@ test:
 test-one:
 	@test -n "$(TB)" || { echo "usage: make test-one TB=<test name>"; exit 2; }
 	@$(RUN_TESTS) $(addprefix --only ,$(TB))
+
+# reruns the equivalence proofs of the surviving mutants, about 40 minutes on 8 cores
+mutant-proofs:
+	@$(PYTHON) dv/mutants/equiv/prove.py --jobs $(JOBS) $(notdir $(wildcard dv/mutants/equiv/M*))
 
 mutants:
 	@$(PYTHON) dv/scripts/mutants.py run --jobs $(JOBS) \

@@ -175,7 +175,17 @@ def draw(args):
     write_table(rows)
 
 
+def proved(row):
+    """A survivor with a committed eqy proof and its recorded pass, rerun by make mutant-proofs."""
+    folder = Path("dv/mutants/equiv") / row["id"]
+    note = folder / "README.rst"
+    return ((folder / f"{row['id']}.eqy").is_file() and note.is_file()
+            and "(DONE, PASS)" in note.read_text())
+
+
 def run_mutant(row, tests, args):
+    if proved(row):
+        return row, "equivalent"
     work = Path("build/mutants") / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv"):
