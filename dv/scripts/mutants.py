@@ -214,7 +214,10 @@ def run_mutant(row, tests, args):
                              "--known", "/dev/null", f"--sim-cmd={args.sim_cmd}",
                              f"--sim-random-init={args.sim_random_init}"],
                             capture_output=True, text=True)
-    return row, "killed" if result.returncode != 0 else "survived"
+    if result.returncode == 0:
+        return row, "survived"
+    # a wall-clock limit is no kill, only the test's own checks and cycle watchdog are
+    return row, "timeout" if "exit timeout" in result.stdout else "killed"
 
 
 def run(args):
@@ -241,7 +244,7 @@ def run(args):
             print(f"{verdict:9} {row['id']} {row['file']}:{row['line']} {row['test']}", flush=True)
     summary = ", ".join(f"{value} {key}" for key, value in sorted(counts.items()))
     print(summary or "no mutants enabled")
-    bad = sum(counts.get(key, 0) for key in ("survived", "no build", "line gone", "no test"))
+    bad = sum(counts.get(key, 0) for key in ("survived", "timeout", "no build", "line gone", "no test"))
     sys.exit(1 if bad or not rows else 0)
 
 
