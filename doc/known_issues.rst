@@ -1,14 +1,34 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it.
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. No test is listed there at present.
 
 Features not built
 ------------------
 
-- Calibration is not built. Region 0x4 answers every access with SLVERR, the CALIBRATED flag is never set, and the calibration ports of the mapper and the soft buffer are tied idle at the top level. The pass result carries no calibration bit yet, and the slot allocator has no hold for a claimed frame (design review finding 4 has no test).
-- The decoder core has no bypass. A read of a column with a pending write waits until the write has committed to RAM. The default code's schedule keeps such waits out of the back-to-back figure, but codes whose neighbouring layers share late-written columns decode more slowly.
-- Line and branch coverage, the coverage target and its exclusions are not in the build yet.
+- Calibration is not built. Region 0x4 answers every access with SLVERR, the CALIBRATED flag is never set, and the calibration ports of the mapper and the soft buffer are tied idle at the top level. The pass result carries no calibration bit yet, the slot allocator has no hold for a claimed frame, and the writeback has no port that shows calibration its data reads, so design review finding 4 has no test.
+- The decoder core has no bypass. A read of a column with a pending write waits until the write has committed to RAM. The default code's schedule keeps such waits out of the back-to-back figure (4,662 cycles a codeword), but codes whose neighbouring layers share columns written late and read early decode more slowly.
 
-Open items
-----------
+Verification gaps
+-----------------
+
+- The top-level run at full rate with sense skew and slot occupancy (design review finding 11), and the top-level run of a dead die under full load with the throughput of other jobs measured (finding 6), have not been written. Finding 6 is covered by the sequencer's unit test only.
+- The large build runs one short smoke test at the top level. The end-to-end tests run the small build with its one core.
+- Line and branch coverage (``make coverage``) does not run in CI yet, and the 90% target has not been shown.
+- The sequencer's pass bound and single completion are checked by a bounded proof of 24 cycles, which reaches a second pass but no transfer or decode result. Longer jobs are checked in simulation only.
+- The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
+- tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
+- Each Verilator build takes 1 to 5 minutes, which dominates ``make test``.
+
+Implementation
+--------------
+
+- Layout has been run on ks_dispatcher alone. ks_front_end met timing after global routing, but the detailed router left 568 violations at the pins of a fakeregfile_128x64 macro against the power grid, so units with macros need a floorplan or power-grid change before ``make pnr`` can pass. There is no ``make pnr`` target yet, and no gate-level simulation, fast-corner hold or equivalence check of any netlist other than ks_dispatcher's has been run.
+- The setup slack of ks_large at the slow corner is +5 ps in the synthesis estimate, and it moves by tens of picoseconds between runs, so the margin is thin.
+- The macro Liberty files have a typical corner only, which stands in for both corners.
+
+Figures
+-------
+
+- The sum-product decoder saw no frame error at 1.4 dB with two replicas, so its FER 1e-2 crossing is extended from the slope between 1.2 and 1.3 dB.
+- Below FER 1e-2 the two-replica fixed-point curve flattens near 2e-3, partly from a weight of 1/2 given to one of two equal replicas by a chance difference in syndrome weight.

@@ -53,7 +53,7 @@ Each busy tag has at most one completion in the queue, because a tag is released
 
 An entry is posted when CQ_ENABLE is set, posting is not halted, no retry is waiting, the ring has room and fewer than four writes are unanswered. Posting writes one beat with all strobes set (ID 1), advances CQ_TAIL, toggles the phase when CQ_TAIL wraps to 0, releases the tag and pulses the code-version release in the next cycle. A successful response counts in JOBS_COMPLETED and raises COMPLETION.
 
-An error response halts posting and moves the entry to the retry queue. Responses of later writes still arrive and are handled the same way. HALT_CLEAR bit 1 resumes posting, and the retry queue is written first, each entry with its original ring index and phase. A retry is written to the ring base current at the time of the retry.
+An error response halts posting and moves the entry to the retry queue. Responses of later writes still arrive and are handled the same way. HALT_CLEAR bit 1 resumes posting, and the retry queue is written first, each entry with its original ring index and phase. A retry is written to the ring base current at the time of the retry. The ring addresses of the next post and of the head retry are summed a cycle ahead, so two retries back to back have one idle cycle between them.
 
 Registers
 ---------

@@ -50,7 +50,7 @@ bursts              4       beat count of each issued burst and whether its last
 response records    16      one per issued burst, marking the last burst of a job
 =================== ======= ================================================================
 
-A column is read only while the beats already queued plus the columns read and not yet in a beat stay below 16. With Z of 128 each column counts as a beat, which is conservative. The address side splits the job into bursts of at most 16 beats that end at every 4 KiB boundary, computing the page offset with a 12-bit add and the page number from a registered increment. The data side sends the beats of each burst with WLAST on its last beat, and with Z of 128 and an odd Kb the last beat of the job has only its low 16 strobes set. A new data job can start as soon as the address side has issued the last burst of the previous one.
+A column is read only while the beats already queued plus the columns read and not yet in a beat stay below 16. With Z of 128 each column counts as a beat, which is conservative. The address side splits the job into bursts of at most 16 beats that end at every 4 KiB boundary, computing the page offset with a 12-bit add and the next page number in two halves over two cycles, so the first address of a job waits two cycles for it. The data side sends the beats of each burst with WLAST on its last beat, and with Z of 128 and an odd Kb the last beat of the job has only its low 16 strobes set. A new data job can start as soon as the address side has issued the last burst of the previous one.
 
 With the host always ready, tb_writeback measured 270 cycles from the first column read of a corrected default-code word to its release, and 135 cycles for a word that is only checked. A core finishes a word about every 5,200 cycles, so four cores keep the writeback busy for about a fifth of the time.
 
