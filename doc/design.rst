@@ -22,3 +22,5 @@ The block is one clock domain at 600 MHz. A job enters as a descriptor, runs up 
 .. include:: design/model.rst
 
 .. include:: design/implementation.rst
+
+.. include:: design/formal.rst
