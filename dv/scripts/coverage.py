@@ -33,7 +33,8 @@ def build(key, args, root, threads):
         return key, f"missing file list {files}", binary, 0.0
     command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-               "--x-initial", "unique", "-j", str(threads), "--top-module", top,
+               "--x-initial", "unique", "-j", str(threads), "--output-split", "5000",
+               "--top-module", top,
                "-f", files, "-Mdir", str(work), "-o", binary]
     status = run_tests.execute(command, log, root, args.build_timeout)
     verdict = None if status == 0 else f"build exit {status}, log {log}"
@@ -256,6 +257,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     tests = run_tests.parse_tests(root / args.list)
     if args.only:
+        missing = set(args.only) - {t["name"] for t in tests}
+        if missing:
+            raise SystemExit(f"not in {args.list}: {' '.join(sorted(missing))}")
         tests = [t for t in tests if t["name"] in args.only]
     results = []
 
@@ -269,32 +273,30 @@ def main():
         # the top-level builds take longest, so they start first with more threads
         keys = sorted({(t["files"], t["top"]) for t in tests},
                       key=lambda k: (not k[0].startswith("dv/tb/"), k))
-        binaries = {}
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-            threads = {k: 4 if k[0].startswith("dv/tb/") else 2 for k in keys}
-            for key, verdict, binary, seconds in pool.map(
-                    lambda k: build(k, args, root, threads[k]), keys):
-                binaries[key] = (verdict, binary)
+        threads = {k: args.jobs if k[0].startswith("dv/tb/") else 2 for k in keys}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builds, \
+                concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runs:
+            futures = [builds.submit(build, k, args, root, threads[k]) for k in keys]
+            started = []
+            for future in concurrent.futures.as_completed(futures):
+                key, verdict, binary, seconds = future.result()
                 print(f"{'built' if verdict is None else 'FAIL'} {key[1]} from {key[0]} "
                       f"{seconds:.0f}s{'' if verdict is None else ' ' + verdict}", flush=True)
-
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = []
-            for test in tests:
-                verdict, binary = binaries[(test["files"], test["top"])]
-                work = out / "tests" / test["name"]
-                work.mkdir(parents=True, exist_ok=True)
-                if verdict is None:
-                    futures.append(pool.submit(run_one, test, binary, args))
-                else:
-                    (work / "coverage.dat").unlink(missing_ok=True)
-                    results.append((test, verdict, 0.0, work / "coverage.dat", {}))
-            for future in concurrent.futures.as_completed(futures):
+                for test in (t for t in tests if (t["files"], t["top"]) == key):
+                    if verdict is None:
+                        started.append(runs.submit(run_one, test, binary, args))
+                    else:
+                        work = out / "tests" / test["name"]
+                        work.mkdir(parents=True, exist_ok=True)
+                        (work / "coverage.dat").unlink(missing_ok=True)
+                        results.append((test, verdict, 0.0, work / "coverage.dat", {}))
+            for future in concurrent.futures.as_completed(started):
+                test, verdict, seconds, data, _ = future.result()
                 results.append(future.result())
-        for test, verdict, seconds, data, _ in results:
+                print(f"{'PASS' if verdict is None else 'FAIL ' + verdict} {test['name']} "
+                      f"{seconds:.1f}s", flush=True)
+        for test, verdict, _, data, _ in results:
             (data.parent / "verdict").write_text((verdict or "pass") + "\n")
-            state = "PASS" if verdict is None else f"FAIL {verdict}"
-            print(f"{state} {test['name']} {seconds:.1f}s", flush=True)
 
     # merge the data of the passing tests only
     passing = [r for r in results if r[1] is None]
@@ -376,29 +378,33 @@ def main():
     print("cover points with count 0 over all passing tests: "
           + (", ".join(f"{p} ({failing_counts[p]} in failing tests)" for p in never) or "none"))
 
-    status = 0
+    problems = []
     if not required:
-        print(f"FAIL coverage: no cover points found in {args.testplan}")
-        status = 1
+        problems.append(f"no cover points found in {args.testplan}")
+    if missed:
+        problems.append(f"{missed} cover points of the test plan not reached")
     known = run_tests.parse_known(root / args.known)
     for test, verdict, *_ in failing:
         reason = known.get(f"{test['name']}:verilator") or known.get(test["name"])
         note = f", known failure: {reason}" if reason else ""
         print(f"FAIL {test['name']} {verdict}, its coverage is not counted{note}")
         if not reason:
-            status = 1
+            problems.append(f"test {test['name']} failed")
     for rule in stale:
         problem = "does not match the source" if rule["used"] < 0 else "covers no coverage point"
         print(f"FAIL exclusion {rule['where']} {rule['file']}:{rule['first']}-{rule['last']} "
               f"{problem}")
-        status = 1
-    if line_total < args.min_lines or branch_total < args.min_branches:
-        print(f"FAIL coverage: lines {line_total:.1f}% (target {args.min_lines:.0f}%), "
-              f"branches {branch_total:.1f}% (target {args.min_branches:.0f}%)")
-        status = 1
+        problems.append(f"exclusion {rule['where']} is stale")
+    if line_total < args.min_lines:
+        problems.append(f"lines below {args.min_lines:.0f}%")
+    if branch_total < args.min_branches:
+        problems.append(f"branches below {args.min_branches:.0f}%")
+    figures = f"lines {line_total:.1f}%, branches {branch_total:.1f}%"
+    if problems:
+        print(f"FAIL coverage: {figures}; " + "; ".join(problems))
     else:
-        print(f"PASS coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%")
-    sys.exit(status)
+        print(f"PASS coverage: {figures}")
+    sys.exit(1 if problems else 0)
 
 
 if __name__ == "__main__":
