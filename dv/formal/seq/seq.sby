@@ -1,17 +1,16 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
 timeout 600
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -f files.f --top ks_seq_formal
