@@ -331,6 +331,32 @@ module ks_seq_formal
     end
   end
 
+  // replica states that each job state allows, with at least one replica still open where the
+  // job waits on the flash port
+  function automatic logic replicas_fit(input job_ctx_t ctx);
+    logic [1:0] idle;
+    logic [1:0] sensing;
+    logic [1:0] sensed;
+    logic [1:0] moving;
+    logic [1:0] settled;
+    for (int r = 0; r < 2; r++) begin
+      idle[r] = ctx.replica[r].state == REPLICA_IDLE;
+      sensing[r] = ctx.replica[r].state == REPLICA_SENSING;
+      sensed[r] = ctx.replica[r].state == REPLICA_SENSED;
+      moving[r] = ctx.replica[r].state == REPLICA_TRANSFERRING;
+      settled[r] = ctx.replica[r].state == REPLICA_DELIVERED ||
+          ctx.replica[r].state == REPLICA_FAILED;
+    end
+    case (ctx.state)
+      JOB_WAIT_DIES: return idle == 2'b11;
+      JOB_SENSE: return sensing != '0 && (sensing | sensed | settled) == 2'b11;
+      JOB_WAIT_SLOT: return sensed != '0 && (sensed | settled) == 2'b11;
+      JOB_TRANSFER: return moving != '0 && (moving | settled) == 2'b11;
+      JOB_DECODE: return settled == 2'b11;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   function automatic logic known(input tag_t tag);
     return int'(tag) < NUM_TAGS;
   endfunction
@@ -465,6 +491,7 @@ module ks_seq_formal
               latest[t].replica[0].state == REPLICA_TRANSFERRING) &&
               move_tokens[t][1] == int'(latest[t].state == JOB_TRANSFER &&
               latest[t].replica[1].state == REPLICA_TRANSFERRING));
+          h_replicas : assert (replicas_fit(latest[t]));
           if (engine.s1_valid_r && int'(engine.s1_event_r.tag) == t) begin
             h_read_stage : assert (engine.s1_ctx == latest[t]);
           end
