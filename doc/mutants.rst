@@ -8,12 +8,12 @@ Table and runner
 
 The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows.
 
-``make mutants`` runs every row of the units listed in ``dv/mutants/units.txt``. For each row the runner copies ``rtl/`` and ``dv/``, replaces the line, builds the test and runs it under the simulator from a random initial state of the unit, as ``make test`` does. A mutant is killed when its test fails and survives when the test passes. A survivor must get a test that kills it or a proof that it is equivalent to the RTL. At most two survivors may be waived instead, each with a reason in ``dv/mutants/waivers.txt``, and the runner then reports them as waived.
+``make mutants`` runs every row of the units listed in ``dv/mutants/units.txt``. For each row the runner copies ``rtl/`` and ``dv/``, replaces the line, builds the test and runs it under the simulator from a random initial state of the unit, as ``make test`` does. A mutant is killed when its test fails and survives when the test passes. A survivor must get a test that kills it or a proof that it is equivalent to the RTL. At most two survivors may be waived instead, each with a reason in ``dv/mutants/waivers.txt``. The runner reports a waived mutant as waived, and a mutant whose proof has passed as equivalent without running its test. ``make mutants`` fails on any survivor, and on any mutant that does not build, whose line is gone or whose test hits the wall-clock limit.
 
 Results
 -------
 
-The table gives the results of ``make mutants`` on the current RTL and tests. Of the 30 mutants, 27 are killed and the other 3 are proved equivalent to the RTL. None is waived. The run took 16 minutes on 8 cores, most of it in the decoder test of M024, which runs for 15 minutes against that mutant.
+The table gives the results of ``make mutants`` on the current RTL and tests, which ends with ``3 equivalent, 27 killed``. None is waived. The run takes under a minute on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -151,7 +151,7 @@ The table gives the results of ``make mutants`` on the current RTL and tests. Of
      - ``if (!i_rst_n) base_high_next_r <= '0;``
      - ``if (!i_rst_n) base_high_next_r <= '1;``
      - tb_front_end
-     - survived, proved equivalent
+     - equivalent
    * - M019
      - seq
      - rtl/seq/ks_seq_dies.sv:212
@@ -165,14 +165,14 @@ The table gives the results of ``make mutants`` on the current RTL and tests. Of
      - ``for (int s = 0; s < NUM_SLOTS; s++) begin``
      - ``for (int s = 0; s <= NUM_SLOTS; s++) begin``
      - tb_sense_path
-     - survived, proved equivalent
+     - equivalent
    * - M021
      - ingest
      - rtl/ingest/ks_ingest_syndrome.sv:305
      - ``for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk``
      - ``for (genvar k = 0; k <= CHUNKS; k++) begin : g_chunk``
      - tb_sense_path
-     - survived, proved equivalent
+     - equivalent
    * - M022
      - ingest
      - rtl/ingest/ks_code_check.sv:185
@@ -255,7 +255,7 @@ The first run of the table left six survivors. Three of them are now killed by c
 Equivalent mutants
 ------------------
 
-M018, M020 and M021 cannot be seen at the ports of their modules. Each is proved equivalent with eqy, which compares the module with its mutated copy. The proof of each mutant and a note of its result are kept in ``dv/mutants/equiv/<id>/``, and ``dv/mutants/equiv/prove.py <id>`` runs it from the repository root. A proof counts only if eqy proves every partition.
+M018, M020 and M021 cannot be seen at the ports of the modules that their tests drive. Each is proved equivalent with eqy, which compares the module with a copy that holds the mutant. The proof of each mutant and a note of its result are kept in ``dv/mutants/equiv/<id>/``, and ``dv/mutants/equiv/prove.py <id>`` runs it from the repository root. A proof counts only if eqy proves every partition, and ``make mutant-proofs`` reruns all three in about 40 minutes on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -265,13 +265,11 @@ M018, M020 and M021 cannot be seen at the ports of their modules. Each is proved
      - reason
      - proof
    * - M018
-     - The reset value of ``base_high_next_r`` in ks_front_post matters only in the first cycle after a reset, in which no completion write can be issued.
-     - Both sides start from their state after one reset cycle. abc pdr proves 1,030 partitions in about 5 minutes.
+     - The reset value of ``base_high_next_r`` in ks_front_post reaches the ring addresses only in the first two cycles after a reset, and no completion write can be issued before CQ_ENABLE is set in the third.
+     - On ks_front_end, with both sides starting from their state after one reset cycle. abc pdr proves 1,799 partitions in about 14 minutes.
    * - M020
      - The extra loop iteration in ks_slot_alloc writes only to elements outside its arrays.
-     - The sat strategy proves 2,146 partitions in about 20 minutes.
+     - The sat strategy proves 2,147 partitions in about 18 minutes.
    * - M021
      - The extra popcount instance in ks_ingest_syndrome drives an element outside its array, so its output reaches nothing.
-     - The sat strategy proves 6,566 partitions in about 5 minutes.
-
-The runner does not read the proofs, so ``make mutants`` still reports these three as survived and exits with an error.
+     - The sat strategy proves 6,563 partitions in about 4 minutes.
