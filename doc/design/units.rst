@@ -90,7 +90,7 @@ o_cv_en[P], o_cv_code[P], o_cv_version[P], o_cv_index[P]  out       column-view 
 i_cv_valid[P], i_cv_entry[P]               in    column_entry_t
 i_params[NUM_CODES*NUM_VERSIONS]           in    code_params_t
 i_cal_rd_valid/o_cal_rd_ready, i_cal_rd_slot, i_cal_rd_column  in  calibration reads, first in arbitration
-o_cal_rd_data_valid, o_cal_rd_data[REPLICAS][PLANES][LANES]  out    raw planes of one column
+o_cal_rd_data_valid, o_cal_rd_data[REPLICAS][PLANES][LANES]  out    descrambled planes of one column
 i_csr_req, o_csr_rsp                       in/out                   region 0x5
 ========================================== ===== ================== =================================
 

@@ -70,6 +70,10 @@ module ks_sense_path
   localparam int FREE_W = $clog2(NUM_SLOTS + 1);
   localparam int MERGE_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
+  // read strobes of the soft buffer, held low in reset at the ports
+  logic                                        cal_data_valid;
+  logic                                        load_data_valid;
+
   // ports
   logic                                        start_valid         [NUM_PORTS];
   xfer_id_t                                    start_xfer          [NUM_PORTS];
@@ -206,15 +210,19 @@ module ks_sense_path
       .o_cal_rd_ready      (o_cal_rd_ready),
       .i_cal_rd_slot       (i_cal_rd_slot),
       .i_cal_rd_column     (i_cal_rd_column),
-      .o_cal_rd_data_valid (o_cal_rd_data_valid),
+      .o_cal_rd_data_valid (cal_data_valid),
       .o_cal_rd_data       (o_cal_rd_data),
       .i_load_rd_valid     (i_load_rd_valid),
       .o_load_rd_ready     (o_load_rd_ready),
       .i_load_rd_slot      (i_load_rd_slot),
       .i_load_rd_column    (i_load_rd_column),
-      .o_load_rd_data_valid(o_load_rd_data_valid),
+      .o_load_rd_data_valid(load_data_valid),
       .o_load_rd_data      (o_load_rd_data)
   );
+
+  // a read taken in the cycle before a reset would otherwise show its strobe in the first reset cycle
+  assign o_cal_rd_data_valid = cal_data_valid && i_rst_n;
+  assign o_load_rd_data_valid = load_data_valid && i_rst_n;
 
   // report merge, one report a cycle into a queue of two per slot
   ks_rr_arb #(
