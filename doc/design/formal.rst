@@ -88,9 +88,9 @@ m_close_owned    a close names an owned slot
 Sequencer
 ---------
 
-The proof top holds ks_seq_engine alone with 2 tags and 2 slots and the context RAM in flops. The die scheduler, the flash port, the slot allocator and the decode are replaced by the assumptions below, which let each of them answer any outstanding request once, in any order and after any delay. Locators, destinations, iterations, generations, die classes and recipe offsets are held at zero, and syndrome weights, zero counts and thresholds are cut to 2 bits, which still reaches every classification outcome.
+The proof top holds ks_seq_engine alone with 2 tags, 2 slots and queues of 4, and the context RAM in flops. The die scheduler, the flash port, the slot allocator and the decode are replaced by the assumptions below, which let each of them answer any outstanding request once, in any order and after any delay. Every data input is free at full width.
 
-The engine is too large for an induction without a full set of helpers, so its properties are checked to a depth of 24 cycles. Within that depth a second pass starts at cycle 12 and a job completes at cycle 13 (the covers of the proof top), and a cover run with deeper targets reached a two-pass completion and the first slot request at cycle 19, but no transfer settles and no job is dispatched. Jobs with more than two passes, transfers and decode results are therefore checked only in simulation.
+The helpers count, for each job in flight, the requests and events it has in each place: an action leaving the engine, an output queue, the environment, a skid register, the slot-grant queue or a pipeline stage. They state that the job has exactly those that the state of its latest context calls for (one die wait, one sense or transfer per replica still open, one slot request, one decode or one completion), that each job state leaves its replicas only in the states it allows, with at least one open while the job waits on the flash port, that a job waiting in the input has nothing else, and that the pipeline stages hold the latest context of their tag. With these the properties close by induction at depth 4.
 
 ===================== ======================================================================
 property              statement
@@ -105,7 +105,7 @@ a_completion_settled  a job completes with no request outstanding at the die sch
 a_request_once        a flash request leaves only for a job in flight with none outstanding,
                       on the replica of its lane
 a_slot_request_once   a job has at most one slot request outstanding
-a_dispatch_once       a job has at most one decode outstanding (simulation only)
+a_dispatch_once       a job has at most one decode outstanding
 ===================== ======================================================================
 
 ===================== ======================================================================
@@ -121,7 +121,7 @@ m_result_expected     a pass result answers an outstanding decode
 m_outputs_taken       the completion and slot request outputs are always taken
 ===================== ======================================================================
 
-That every accepted job gets at least one completion is not proved. a_completion_settled shows that a job never ends with work left behind, but progress of a job whose requests are all answered is checked only in simulation.
+That every accepted job gets at least one completion is not proved as such. The helpers show that a job in flight always has a request, an event or its completion pending somewhere, so no job is left waiting on nothing, and a_completion_settled shows that a job never ends with work left behind. That each waiting step is taken in bounded time, given answers from the environment and the engine's round-robin pick, is checked only in simulation.
 
 Results
 -------
@@ -137,9 +137,8 @@ slot allocator a_grant_free to a_grant_wait (8)          full proof by induction
                                                          depth 4
 slot allocator a_return_bound                            full proof by induction,     pass
                                                          depth 10
-sequencer      a_pass_bound to a_slot_request_once (6)   bounded to depth 24          pass
-sequencer      a_dispatch_once                           not reached at depth 24,     pass
-                                                         simulation only
+sequencer      a_pass_bound to a_dispatch_once (7)       full proof by induction,     pass
+                                                         depth 4
 ============== ========================================= ============================ ======
 
 Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
@@ -147,7 +146,7 @@ Every cover of the three proof tops is reached (tag table by cycle 8, slot alloc
 Planted faults
 --------------
 
-Each property was seen to fail on a planted fault. A fault was applied to a copy of the RTL outside the source tree and the proof run once as a bounded check from reset, with the helpers turned into covers so that the reported failure is a real trace from reset. The sequencer's a_one_completion run had the other properties turned into covers, because a_completion_passes fails on the same trace. a_dispatch_once was seen to fail in the simulator on tb_seq, since no dispatch is reachable within the proof depth.
+Each property was seen to fail on a planted fault. A fault was applied to a copy of the RTL outside the source tree and the proof run once as a bounded check from reset, with the helpers turned into covers so that the reported failure is a real trace from reset. The sequencer's a_one_completion run had the other properties turned into covers, because a_completion_passes fails on the same trace. The sequencer runs went to a depth of 22 (30 for a_slot_request_once, whose duplicate request leaves at cycle 22). A bounded run to 45 cycles did not finish in its 600 s, so the a_dispatch_once fault was seen to stop the induction from closing (the helper h_tokens fails first) and to fail the property in the simulator on tb_seq with the property module bound in.
 
 ==================== ================== =================================================================
 property             file               fault
@@ -176,5 +175,5 @@ a_completion_passes  ks_seq_engine.sv   completion pass count one too high
 a_completion_settled ks_seq_engine.sv   a pass ends when either die is blocked
 a_request_once       ks_seq_engine.sv   both sense requests sent on replica A
 a_slot_request_once  ks_seq_engine.sv   slot requested as soon as one replica is sensed
-a_dispatch_once      ks_seq_engine.sv   classification on every transfer end (simulator)
+a_dispatch_once      ks_seq_engine.sv   classification on every transfer end
 ==================== ================== =================================================================
