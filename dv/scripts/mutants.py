@@ -179,7 +179,11 @@ def proved(row):
     """A survivor with a committed eqy proof and its recorded pass, rerun by make mutant-proofs."""
     folder = Path("dv/mutants/equiv") / row["id"]
     note = folder / "README.rst"
-    return ((folder / f"{row['id']}.eqy").is_file() and note.is_file()
+    lines = Path(row["file"]).read_text().splitlines()
+    index = int(row["line"]) - 1
+    # the proof speaks only of the line it was made on
+    unchanged = index < len(lines) and lines[index].strip() == row["old"]
+    return (unchanged and (folder / f"{row['id']}.eqy").is_file() and note.is_file()
             and "(DONE, PASS)" in note.read_text())
 
 
