@@ -50,7 +50,10 @@ extern "C" {
 #define KS_TEST_COL_DEGREE16 4
 #define KS_TEST_RANDOM 5
 #define KS_TEST_LARGEST 6
+#define KS_TEST_OVERLAP 7
 #define KS_TEST_Z256 0x100
+/* OR KS_TEST_ADVERSE to make each layer read first the columns the layer before it writes last */
+#define KS_TEST_ADVERSE 0x200
 
 /* ks_code_commit results, as CODE_STATUS reports them */
 #define KS_COMMIT_OK 0

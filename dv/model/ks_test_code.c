@@ -60,6 +60,41 @@ static void random_shifts(int shift[KS_MAX_MB][KS_MAX_NB], int rows[], int count
   for (int k = 0; k < count; k++) shift[rows[k]][c] = (int)ks_rng_below(rng, (uint32_t)z);
 }
 
+/* reorder each layer after the first so that it reads the columns it shares with the layer before
+   it in the reverse of that layer's order, ahead of its other columns */
+static int adverse_order(ks_code_t *code) {
+  uint32_t *schedule = code->image + KS_IMG_SCHEDULE;
+  for (int l = 1; l < code->mb; l++) {
+    int previous = code->layer_start[l - 1];
+    int previous_degree = code->layer_start[l] - previous;
+    int start = code->layer_start[l];
+    int degree = code->layer_start[l + 1] - start;
+    uint32_t words[KS_MAX_NB];
+    int rank[KS_MAX_NB];
+    for (int i = 0; i < degree; i++) {
+      words[i] = schedule[start + i] & ~0x800000u;
+      rank[i] = previous_degree + i;
+      for (int p = 0; p < previous_degree; p++) {
+        if (((schedule[previous + p] >> 8) & 0xFF) == ((words[i] >> 8) & 0xFF))
+          rank[i] = previous_degree - 1 - p;
+      }
+    }
+    for (int i = 1; i < degree; i++) {
+      for (int j = i; j > 0 && rank[j] < rank[j - 1]; j--) {
+        int t = rank[j];
+        rank[j] = rank[j - 1];
+        rank[j - 1] = t;
+        uint32_t w = words[j];
+        words[j] = words[j - 1];
+        words[j - 1] = w;
+      }
+    }
+    for (int i = 0; i < degree; i++)
+      schedule[start + i] = words[i] | (i == degree - 1 ? 0x800000u : 0u);
+  }
+  return ks_code_parse(code);
+}
+
 int ks_code_make_test(int slot, int kind, int seed) {
   ks_code_t *code = ks_code_get(slot);
   if (!code) return -1;
@@ -71,7 +106,7 @@ int ks_code_make_test(int slot, int kind, int seed) {
   int order = 1;
   ks_rng_t rng;
 
-  ks_rng_seed(&rng, ((uint64_t)(unsigned)kind << 32) ^ (uint32_t)seed ^ 0x7E57C0DEull);
+  ks_rng_seed(&rng, ((uint64_t)(unsigned)(kind & ~KS_TEST_ADVERSE) << 32) ^ (uint32_t)seed ^ 0x7E57C0DEull);
   clear_matrix(shift);
 
   switch (kind & 0xFF) {
@@ -179,6 +214,18 @@ int ks_code_make_test(int slot, int kind, int seed) {
       break;
     }
 
+    case KS_TEST_OVERLAP:
+      /* every information column in three consecutive layers, so neighbours share most columns */
+      mb = 4;
+      nb = 20;
+      add_parity(shift, mb, nb, z, &rng);
+      for (int c = 0; c < nb - mb; c++) {
+        int rows[3] = {c % mb, (c + 1) % mb, (c + 2) % mb};
+        random_shifts(shift, rows, 3, c, z, &rng);
+      }
+      order = 3;
+      break;
+
     case KS_TEST_LARGEST:
       mb = 16;
       nb = 160;
@@ -199,5 +246,7 @@ int ks_code_make_test(int slot, int kind, int seed) {
       layer_rows[j] = t;
     }
   }
-  return ks_code_from_matrix(code, z, mb, nb, shift, layer_rows, order, &rng);
+  int status = ks_code_from_matrix(code, z, mb, nb, shift, layer_rows, order, &rng);
+  if (status == 0 && (kind & KS_TEST_ADVERSE)) status = adverse_order(code);
+  return status;
 }

@@ -76,12 +76,16 @@ module tb_dec_core;
   localparam int KS_TEST_MIXED_DEGREE = 3;
   localparam int KS_TEST_COL_DEGREE16 = 4;
   localparam int KS_TEST_RANDOM = 5;
+  localparam int KS_TEST_OVERLAP = 7;
   localparam int KS_TEST_Z256 = 'h100;
+  localparam int KS_TEST_ADVERSE = 'h200;
   localparam int KS_CH_AWGN = 0;
 
   localparam string NAME = "tb_dec_core";
   localparam int SLOT_DEFAULT = 0;
   localparam int SLOT_TEST = 1;
+  localparam int SLOT_OTHER = 2;
+  localparam int SLOT_THIRD = 3;
   localparam int WEIGHT_FULL = 3;
   localparam int CYCLE_TARGET = 5200;
   localparam int CYCLE_FRAMES = 4;
@@ -443,22 +447,25 @@ module tb_dec_core;
     run_case(label, 400000);
   endtask
 
-  // A frame that converges in mid-iteration, with the next frame of the same code already
-  // started in the other buffer.
-  task automatic test_stop_then_loaded();
+  // A frame that converges in mid-iteration, with the next frame, of the same or another code,
+  // already started in the other buffer.
+  task automatic test_stop_then_loaded(input string label, input int slot, input int next_slot,
+                                       input int snr_mdb);
     frame_t first;
     int unsigned seed;
     seed = 1000;
     do begin
-      first = new_frame(SLOT_DEFAULT, seed, 4500, 20);
+      if (seed > 1400) $fatal(1, "%s: %s: no frame stops in mid-iteration", NAME, label);
+      first = new_frame(slot, seed, snr_mdb, 20);
       if (!(first.converged != 0 && first.layers % first.mb != 0))
         void'(ks_frame_free(first.handle));
       seed++;
     end while (!(first.converged != 0 && first.layers % first.mb != 0));
     jobs.push_back(first);
-    jobs.push_back(new_frame(SLOT_DEFAULT, seed, 4500, 20));
-    run_case("stop in mid-iteration, then a loaded frame", 400000);
-    check(start_cycle[1] < done_cycle[0], "second frame was not started before the first stopped");
+    jobs.push_back(new_frame(next_slot, seed, snr_mdb, 20));
+    run_case(label, 400000);
+    check(start_cycle[1] < done_cycle[0], {
+          label, ": second frame was not started before the first stopped"});
   endtask
 
   // reset in the middle of a decode, with the other buffer being filled, then traffic from the
@@ -503,23 +510,48 @@ module tb_dec_core;
     run_case("after a reset in mid-decode", 400000);
   endtask
 
-  // back to back decodes of the default code at exactly 8 iterations
-  task automatic measure_cycles(output int per_codeword);
+  // back to back decodes at exactly 8 iterations, below the threshold so most frames run the
+  // whole budget
+  task automatic measure_cycles(input string label, input int slot, input int snr_mdb,
+                                output int per_codeword);
     int unsigned seed;
     seed = 2000;
     while (jobs.size() < CYCLE_FRAMES) begin
       frame_t frame;
-      // below the two-replica threshold, so most frames run the whole budget
-      if (seed > 2000 + 50 * CYCLE_FRAMES) $fatal(1, "%s: too few frames of 8 iterations", NAME);
-      frame = new_frame(SLOT_DEFAULT, seed, 1000, 8);
+      if (seed > 2000 + 50 * CYCLE_FRAMES)
+        $fatal(1, "%s: %s: too few frames of 8 iterations", NAME, label);
+      frame = new_frame(slot, seed, snr_mdb, 8);
       if (frame.iterations == 8 && frame.layers == 8 * frame.mb) jobs.push_back(frame);
       else void'(ks_frame_free(frame.handle));
       seed++;
     end
-    run_case("back to back at 8 iterations", 400000);
+    run_case({label, ", back to back at 8 iterations"}, 400000);
     per_codeword = int'((done_cycle[$] - done_cycle[0]) / (CYCLE_FRAMES - 1));
-    $display("%s: cycles per codeword at 8 iterations, default code: %0d (target %0d)", NAME,
-             per_codeword, CYCLE_TARGET);
+    $display("%s: cycles per codeword at 8 iterations, %s: %0d", NAME, label, per_codeword);
+  endtask
+
+  task automatic measure_test_code(input string label, input int kind, input int seed);
+    int per_codeword;
+    check(ks_code_make_test(SLOT_TEST, kind, seed) == 0, {label, ": model refused the code"});
+    measure_cycles(label, SLOT_TEST, -2000, per_codeword);
+  endtask
+
+  // frames of three adverse-order codes in random order, back to back
+  task automatic test_mixed_codes();
+    int slots[3];
+    slots = '{SLOT_TEST, SLOT_OTHER, SLOT_THIRD};
+    check(ks_code_make_test(SLOT_TEST, KS_TEST_OVERLAP | KS_TEST_ADVERSE, 21) == 0,
+          "model refused the overlap code");
+    check(ks_code_make_test(SLOT_OTHER, KS_TEST_MB2 | KS_TEST_ADVERSE | KS_TEST_Z256, 22) == 0,
+          "model refused the mb 2 code");
+    check(ks_code_make_test(SLOT_THIRD, KS_TEST_COL_DEGREE16 | KS_TEST_ADVERSE, 23) == 0,
+          "model refused the column degree 16 code");
+    for (int i = 0; i < 2 * FRAMES_PER_CASE; i++) begin
+      jobs.push_back(
+          new_frame(
+          slots[$urandom_range(2)], $urandom(), $urandom_range(8000, 3000), $urandom_range(12, 2)));
+    end
+    run_case("adverse-order codes mixed, back to back", 800000);
   endtask
 
   initial begin
@@ -553,7 +585,8 @@ module tb_dec_core;
 
     random_frames(SLOT_DEFAULT, FRAMES_PER_CASE, 3000, 6000, 2, 20);
     run_case("default code", 800000);
-    test_stop_then_loaded();
+    test_stop_then_loaded("stop in mid-iteration, then a loaded frame", SLOT_DEFAULT, SLOT_DEFAULT,
+                          4500);
     test_code("z 128", KS_TEST_SMALL, 1);
     test_code("column in three consecutive layers", KS_TEST_TRIPLE_LAYER, 2);
     test_code("column in three consecutive layers, z 256", KS_TEST_TRIPLE_LAYER | KS_TEST_Z256, 3);
@@ -566,10 +599,38 @@ module tb_dec_core;
       jobs.push_back(zero_word_frame(SLOT_TEST, $urandom(), $urandom_range(12, 2)));
     end
     run_case("short layers after long ones", 400000);
+
+    test_code("adverse order, overlapping layers", KS_TEST_OVERLAP | KS_TEST_ADVERSE, 11);
+    test_code("adverse order, overlapping layers, z 256",
+              KS_TEST_OVERLAP | KS_TEST_ADVERSE | KS_TEST_Z256, 12);
+    test_code("adverse order, column in three consecutive layers, z 256",
+              KS_TEST_TRIPLE_LAYER | KS_TEST_ADVERSE | KS_TEST_Z256, 13);
+    test_code("adverse order, column degree 16", KS_TEST_COL_DEGREE16 | KS_TEST_ADVERSE, 14);
+    test_code("adverse order, column degree 16, z 256",
+              KS_TEST_COL_DEGREE16 | KS_TEST_ADVERSE | KS_TEST_Z256, 15);
+    test_code("adverse order, mb 2", KS_TEST_MB2 | KS_TEST_ADVERSE, 16);
+    test_code("adverse order, mb 2, z 256", KS_TEST_MB2 | KS_TEST_ADVERSE | KS_TEST_Z256, 17);
+    test_code("adverse order, row degrees 4 and 64", KS_TEST_MIXED_DEGREE | KS_TEST_ADVERSE, 18);
+    check(ks_code_make_test(SLOT_TEST, KS_TEST_OVERLAP | KS_TEST_ADVERSE, 19) == 0,
+          "model refused the overlap code");
+    check(ks_code_make_test(SLOT_OTHER, KS_TEST_OVERLAP | KS_TEST_ADVERSE | KS_TEST_Z256, 20) == 0,
+          "model refused the overlap code with z 256");
+    test_stop_then_loaded("adverse order, stop in mid-iteration, then another code", SLOT_TEST,
+                          SLOT_OTHER, 6000);
+    test_mixed_codes();
     test_reset();
-    measure_cycles(per_codeword);
+
+    measure_cycles("default code", SLOT_DEFAULT, 1000, per_codeword);
     check(per_codeword <= CYCLE_TARGET, $sformatf(
           "%0d cycles per codeword, target %0d", per_codeword, CYCLE_TARGET));
+    measure_test_code("adverse order, overlapping layers", KS_TEST_OVERLAP | KS_TEST_ADVERSE, 31);
+    measure_test_code("adverse order, overlapping layers, z 256",
+                      KS_TEST_OVERLAP | KS_TEST_ADVERSE | KS_TEST_Z256, 32);
+    measure_test_code("adverse order, column degree 16", KS_TEST_COL_DEGREE16 | KS_TEST_ADVERSE,
+                      33);
+    measure_test_code("adverse order, mb 2", KS_TEST_MB2 | KS_TEST_ADVERSE, 34);
+    measure_test_code("adverse order, row degrees 4 and 64", KS_TEST_MIXED_DEGREE | KS_TEST_ADVERSE,
+                      35);
 
     if (errors == 0) $display("PASS %s", NAME);
     else $display("FAIL %s %0d errors", NAME, errors);
