@@ -189,7 +189,7 @@ The table gives the results of ``make mutants`` on the current RTL and tests, wh
      - killed
    * - M024
      - dec
-     - rtl/dec/ks_dec_core.sv:271
+     - rtl/dec/ks_dec_core.sv:305
      - ``.i_old_zero      (stage_edge_r[5].iteration == '0),``
      - ``.i_old_zero      (stage_edge_r[5].iteration == '1),``
      - tb_dec_core
@@ -203,7 +203,7 @@ The table gives the results of ``make mutants`` on the current RTL and tests, wh
      - killed
    * - M026
      - dec
-     - rtl/dec/ks_dec_qfifo.sv:60
+     - rtl/dec/ks_dec_qfifo.sv:64
      - ``.OUT_REG(1'b1)``
      - ``.OUT_REG(1'b0)``
      - tb_dec_core

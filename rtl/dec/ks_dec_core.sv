@@ -130,20 +130,21 @@ module ks_dec_core
   end
 
   // schedule copies and issue
-  logic         run;
-  logic         head_valid;
-  sched_entry_t head_entry;
-  edge_addr_t   head_address;
-  logic         head_wrap;
-  degree_t      head_degree;
-  logic         pop_head;
-  logic         commit_valid;
-  column_t      commit_column;
-  shift_t       commit_shift;
-  layer_t       commit_layer;
-  post_vec_t    commit_data;
-  logic         issue_valid;
-  edge_t        issue_edge;
+  logic          run;
+  logic          head_valid;
+  sched_entry_t  head_entry;
+  edge_addr_t    head_address;
+  logic          head_wrap;
+  degree_t       head_degree;
+  logic          pop_head;
+  logic          commit_valid;
+  column_t       commit_column;
+  shift_t        commit_shift;
+  layer_t        commit_layer;
+  post_vec_t     commit_data;
+  logic          issue_valid;
+  edge_t         issue_edge;
+  write_stages_t write_stages;
 
   assign run = decoding_r && !flush_r;
 
@@ -184,6 +185,7 @@ module ks_dec_core
       .i_clear_valid (commit_valid),
       .i_clear_column(commit_column),
       .i_clear_layer (commit_layer),
+      .i_write_stages(write_stages),
       .o_edge_valid  (issue_valid),
       .o_edge        (issue_edge)
   );
@@ -206,6 +208,8 @@ module ks_dec_core
   // posteriors
   post_vec_t             read_data;
   shift_t                read_rotation;
+  post_vec_t             written_data;
+  shift_t                written_rotation;
   logic                  unload_read_valid;
   logic                  unload_read_buffer;
   column_t               unload_read_column;
@@ -213,41 +217,71 @@ module ks_dec_core
   shift_t                unload_rotation;
 
   ks_dec_posterior u_posterior (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_load_valid     (i_load_valid),
-      .i_load_buffer    (i_load_buffer),
-      .i_load_column    (i_load_column),
-      .i_load_llr       (i_load_llr),
-      .i_read_valid     (issue_valid),
-      .i_read_buffer    (current_r),
-      .i_read_column    (issue_edge.column),
-      .o_read_data      (read_data),
-      .o_read_rotation  (read_rotation),
-      .i_commit_valid   (commit_valid),
-      .i_commit_buffer  (current_r),
-      .i_commit_column  (commit_column),
-      .i_commit_shift   (commit_shift),
-      .i_commit_data    (commit_data),
-      .i_unload_valid   (unload_read_valid),
-      .i_unload_buffer  (unload_read_buffer),
-      .i_unload_column  (unload_read_column),
-      .o_unload_hard    (unload_hard),
-      .o_unload_rotation(unload_rotation)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_load_valid      (i_load_valid),
+      .i_load_buffer     (i_load_buffer),
+      .i_load_column     (i_load_column),
+      .i_load_llr        (i_load_llr),
+      .i_read_valid      (issue_valid && issue_edge.forward == FORWARD_NONE),
+      .i_read_buffer     (current_r),
+      .i_read_column     (issue_edge.column),
+      .o_read_data       (read_data),
+      .o_read_rotation   (read_rotation),
+      .i_commit_valid    (commit_valid),
+      .i_commit_buffer   (current_r),
+      .i_commit_column   (commit_column),
+      .i_commit_shift    (commit_shift),
+      .i_commit_data     (commit_data),
+      .o_written_data    (written_data),
+      .o_written_rotation(written_rotation),
+      .i_unload_valid    (unload_read_valid),
+      .i_unload_buffer   (unload_read_buffer),
+      .i_unload_column   (unload_read_column),
+      .o_unload_hard     (unload_hard),
+      .o_unload_rotation (unload_rotation)
+  );
+
+  // posterior from the RAM or forwarded from the write phase
+  post_vec_t stage4_data;
+  shift_t    stage4_shift;
+  post_vec_t stage5_data;
+  shift_t    stage5_shift;
+  post_vec_t source_data;
+  shift_t    source_rotation;
+
+  ks_dec_forward u_forward (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (flush_r),
+      .i_read_valid  (issue_valid),
+      .i_read_forward(issue_edge.forward),
+      .i_stage4_data (stage4_data),
+      .i_stage4_shift(stage4_shift),
+      .i_stage5_data (stage5_data),
+      .i_stage5_shift(stage5_shift),
+      .i_stage6_data (commit_data),
+      .i_stage6_shift(commit_shift),
+      .i_stage7_data (written_data),
+      .i_stage7_shift(written_rotation),
+      .i_ram_data    (read_data),
+      .i_ram_rotation(read_rotation),
+      .o_data        (source_data),
+      .o_rotation    (source_rotation)
   );
 
   // rotation from the stored alignment to this layer's shift
   shift_t    amount;
   post_vec_t aligned;
 
-  assign amount = (stage_edge_r[2].shift - read_rotation)
+  assign amount = (stage_edge_r[2].shift - source_rotation)
       & (z256_r ? shift_t'(LANES - 1) : shift_t'(HALF_LANES - 1));
 
   ks_dec_shifter u_shifter (
       .i_clk   (i_clk),
       .i_z256  (z256_r),
       .i_amount(amount),
-      .i_data  (read_data),
+      .i_data  (source_data),
       .o_data  (aligned)
   );
 
@@ -285,17 +319,19 @@ module ks_dec_core
   );
 
   // q fifo
-  q_entry_t push_entry;
-  q_entry_t pop_entry;
-  logic     fifo_nonempty;
-  logic     pop;
-  logic     lookahead;
+  q_entry_t   push_entry;
+  write_tag_t push_tag;
+  write_tag_t pop_tag;
+  q_entry_t   pop_entry;
+  logic       fifo_nonempty;
+  logic       pop;
+  logic       lookahead;
 
   always_comb begin
     push_entry.q = push_q;
     push_entry.hard = push_hard;
     for (int g = 0; g < GROUPS; g++) push_entry.position[g] = stage_edge_r[8].position;
-    push_entry.tag = '{
+    push_tag = '{
         column: stage_edge_r[8].column,
         shift: stage_edge_r[8].shift,
         last: stage_edge_r[8].last,
@@ -313,8 +349,10 @@ module ks_dec_core
       .i_flush     (flush_r),
       .i_push      (stage_valid_r[8]),
       .i_push_entry(push_entry),
+      .i_push_tag  (push_tag),
       .i_pop       (pop),
       .o_nonempty  (fifo_nonempty),
+      .o_pop_tag   (pop_tag),
       .o_pop_entry (pop_entry)
   );
 
@@ -339,12 +377,18 @@ module ks_dec_core
       .i_handoff_parity   (handoff_parity),
       .i_fifo_nonempty    (fifo_nonempty),
       .o_pop              (pop),
+      .i_pop_tag          (pop_tag),
       .i_pop_entry        (pop_entry),
       .o_commit_valid     (commit_valid),
       .o_commit_column    (commit_column),
       .o_commit_shift     (commit_shift),
       .o_commit_layer     (commit_layer),
       .o_commit_data      (commit_data),
+      .o_stages           (write_stages),
+      .o_stage4_data      (stage4_data),
+      .o_stage4_shift     (stage4_shift),
+      .o_stage5_data      (stage5_data),
+      .o_stage5_shift     (stage5_shift),
       .o_finish_valid     (finish),
       .o_finish_converged (finish_converged),
       .o_finish_iterations(finish_iterations)
@@ -442,6 +486,71 @@ module ks_dec_core
   a_finish_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       finish |-> decoding_r && state_r[current_r] == BUFFER_DECODING);
+
+  // A forwarded posterior and its rotation must equal what the RAM receives when the write
+  // commits, whether the commit comes after the forward or before it. A flush in between
+  // squashes both.
+  logic     forwarded;
+  forward_e forwarded_from;
+  column_t  forwarded_column;
+
+  assign forwarded = stage_valid_r[2] && stage_edge_r[2].forward != FORWARD_NONE;
+  assign forwarded_from = stage_edge_r[2].forward;
+  assign forwarded_column = stage_edge_r[2].column;
+
+  a_forward_w2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      forwarded && forwarded_from == FORWARD_W2 && !flush_r, 2
+  ) && !$past(
+      flush_r
+  ) && !flush_r |-> commit_valid && commit_column == $past(
+      forwarded_column, 2
+  ) && commit_shift == $past(
+      source_rotation, 2
+  ) && commit_data == $past(
+      source_data, 2
+  ));
+
+  a_forward_w3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      forwarded && forwarded_from == FORWARD_W3 && !flush_r
+  ) && !flush_r |-> commit_valid && commit_column == $past(
+      forwarded_column
+  ) && commit_shift == $past(
+      source_rotation
+  ) && commit_data == $past(
+      source_data
+  ));
+
+  a_forward_w4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush_r)
+      forwarded && forwarded_from == FORWARD_W4 |-> commit_valid
+      && commit_column == forwarded_column && commit_shift == source_rotation
+      && commit_data == source_data);
+
+  a_forward_w5 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush_r)
+      forwarded && forwarded_from == FORWARD_W5 |-> $past(
+      commit_valid
+  ) && $past(
+      commit_column
+  ) == forwarded_column && $past(
+      commit_shift
+  ) == source_rotation && $past(
+      commit_data
+  ) == source_data);
+
+  a_forward_w6 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush_r)
+      forwarded && forwarded_from == FORWARD_W6 |-> $past(
+      commit_valid, 2
+  ) && $past(
+      commit_column, 2
+  ) == forwarded_column && $past(
+      commit_shift, 2
+  ) == source_rotation && $past(
+      commit_data, 2
+  ) == source_data);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

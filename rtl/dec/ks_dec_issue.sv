@@ -2,23 +2,24 @@ module ks_dec_issue
   import ks_pkg::*;
   import ks_dec_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic         i_start,
-    input  logic         i_run,
-    input  logic         i_flush,
-    input  iter_t        i_budget,
-    input  logic         i_head_valid,
-    input  sched_entry_t i_head_entry,
-    input  edge_addr_t   i_head_address,
-    input  logic         i_head_wrap,
-    input  degree_t      i_head_degree,
-    output logic         o_pop,
-    input  logic         i_clear_valid,
-    input  column_t      i_clear_column,
-    input  layer_t       i_clear_layer,
-    output logic         o_edge_valid,
-    output edge_t        o_edge
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_start,
+    input  logic          i_run,
+    input  logic          i_flush,
+    input  iter_t         i_budget,
+    input  logic          i_head_valid,
+    input  sched_entry_t  i_head_entry,
+    input  edge_addr_t    i_head_address,
+    input  logic          i_head_wrap,
+    input  degree_t       i_head_degree,
+    output logic          o_pop,
+    input  logic          i_clear_valid,
+    input  column_t       i_clear_column,
+    input  layer_t        i_clear_layer,
+    input  write_stages_t i_write_stages,
+    output logic          o_edge_valid,
+    output edge_t         o_edge
 );
 
   // The write-phase register serves one layer at a time. A layer of degree d holds it for
@@ -32,6 +33,7 @@ module ks_dec_issue
   degree_t handoff_wait_r;
   logic    issued_all_r;
   logic    pending;
+  layer_t  reader;
   logic    first;
   logic    handoff_ok;
   logic    issue;
@@ -46,6 +48,7 @@ module ks_dec_issue
       .i_flush        (i_flush),
       .i_lookup_column(i_head_entry.column),
       .o_pending      (pending),
+      .o_reader       (reader),
       .i_set_valid    (issue),
       .i_set_column   (i_head_entry.column),
       .i_set_layer    (layer_r),
@@ -54,10 +57,27 @@ module ks_dec_issue
       .i_clear_layer  (i_clear_layer)
   );
 
+  // A column with a pending write is read from the write phase once the youngest reader's write
+  // has reached W2, so that it is in a register of the write phase when the read reaches I2.
+  logic     [FORWARD_LAST:FORWARD_FIRST] hit;
+  logic                                  ready;
+  forward_e                              forward;
+
+  always_comb begin
+    forward = FORWARD_NONE;
+    for (int k = FORWARD_FIRST; k <= FORWARD_LAST; k++) begin
+      hit[k] = i_write_stages[k].valid && i_write_stages[k].column == i_head_entry.column
+          && i_write_stages[k].layer == reader;
+      if (pending && hit[k]) forward = forward_e'(k);
+    end
+  end
+
+  assign ready = !pending || forward != FORWARD_NONE;
+
   // issue decision
   assign first = position_r == '0;
   assign handoff_ok = !first || handoff_wait_r < i_head_degree;
-  assign issue = i_run && !i_start && i_head_valid && !issued_all_r && !pending && handoff_ok;
+  assign issue = i_run && !i_start && i_head_valid && !issued_all_r && ready && handoff_ok;
   assign o_pop = issue;
 
   assign layer_end = i_head_entry.last;
@@ -101,16 +121,21 @@ module ks_dec_issue
         last: layer_end,
         layer: layer_r,
         iteration: iteration_r,
-        final_layer: final_layer
+        final_layer: final_layer,
+        forward: forward
     };
     if (!i_rst_n || i_flush) o_edge_valid <= 1'b0;
     else o_edge_valid <= issue;
   end
 
 `ifndef SYNTHESIS
-  // without a bypass, a column is read only once its last reader has written it back
-  a_no_pending_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !pending);
+  // a layer writes each column once, so at most one write in flight can be the youngest reader's
+  a_one_forward_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(hit));
+
+  a_forward_only_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && pending |-> forward != FORWARD_NONE);
 
   a_layer_degree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

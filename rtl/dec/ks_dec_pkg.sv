@@ -32,6 +32,19 @@ package ks_dec_pkg;
 
   typedef check_t [LANES-1:0] check_vec_t;
 
+  // stage of the write phase that a read forwards from, as seen at issue
+  typedef enum logic [2:0] {
+    FORWARD_NONE = 3'd0,
+    FORWARD_W2   = 3'd2,
+    FORWARD_W3   = 3'd3,
+    FORWARD_W4   = 3'd4,
+    FORWARD_W5   = 3'd5,
+    FORWARD_W6   = 3'd6
+  } forward_e;
+
+  localparam int FORWARD_FIRST = 2;
+  localparam int FORWARD_LAST = 6;
+
   localparam check_t CHECK_INIT = '{min1: '1, min2: '1, index: '0, sign_product: 1'b0};
 
   // one circulant on its way down the read pipeline
@@ -46,6 +59,7 @@ package ks_dec_pkg;
     layer_t     layer;
     iter_t      iteration;
     logic       final_layer;
+    forward_e   forward;
   } edge_t;
 
   // the part of an edge that the write phase needs
@@ -58,12 +72,21 @@ package ks_dec_pkg;
     logic    final_layer;
   } write_tag_t;
 
-  // the position is stored once per lane group, so each group reads its own copy
+  // a write of the write phase, as the issue stage compares it
+  typedef struct packed {
+    logic    valid;
+    column_t column;
+    layer_t  layer;
+  } write_stage_t;
+
+  typedef write_stage_t [FORWARD_LAST:FORWARD_FIRST] write_stages_t;
+
+  // The position is stored once per lane group, so each group reads its own copy. The tag is
+  // kept apart, since the issue stage needs it a cycle ahead of the entry.
   typedef struct packed {
     post_vec_t           q;
     logic [LANES-1:0]    hard;
     index_t [GROUPS-1:0] position;
-    write_tag_t          tag;
   } q_entry_t;
 
   localparam logic signed [POST_W:0] POST_HIGH = (POST_W + 1)'(POST_MAX);

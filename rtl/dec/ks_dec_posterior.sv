@@ -18,6 +18,8 @@ module ks_dec_posterior
     input  column_t                          i_commit_column,
     input  shift_t                           i_commit_shift,
     input  post_vec_t                        i_commit_data,
+    output post_vec_t                        o_written_data,
+    output shift_t                           o_written_rotation,
     input  logic                             i_unload_valid,
     input  logic                             i_unload_buffer,
     input  column_t                          i_unload_column,
@@ -29,6 +31,8 @@ module ks_dec_posterior
 
   post_vec_t read_data       [2];
   shift_t    read_rotation   [2];
+  post_vec_t written_data    [2];
+  shift_t    written_rotation[2];
   logic      read_buffer_r;
   logic      unload_buffer_r;
 
@@ -48,6 +52,8 @@ module ks_dec_posterior
     logic      [ LANES*POST_W-1:0] read_bits;
 
     assign read_data[b] = post_vec_t'(read_bits);
+    assign written_data[b] = wr_data_r;
+    assign written_rotation[b] = wr_rotation_r;
 
     assign load = i_load_valid && i_load_buffer == (b != 0);
     assign commit = i_commit_valid && i_commit_buffer == (b != 0);
@@ -125,6 +131,11 @@ module ks_dec_posterior
   end
 
   assign o_unload_rotation = read_rotation[unload_buffer_r];
+
+  // A buffer being decoded takes no loads, so its write register holds the commit of the cycle
+  // before, whether that commit was valid or not.
+  assign o_written_data = written_data[i_commit_buffer];
+  assign o_written_rotation = written_rotation[i_commit_buffer];
 
 `ifndef SYNTHESIS
   a_ports_on_two_buffers :

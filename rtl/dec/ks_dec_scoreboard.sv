@@ -7,6 +7,7 @@ module ks_dec_scoreboard
     input  logic    i_flush,
     input  column_t i_lookup_column,
     output logic    o_pending,
+    output layer_t  o_reader,
     input  logic    i_set_valid,
     input  column_t i_set_column,
     input  layer_t  i_set_layer,
@@ -35,8 +36,12 @@ module ks_dec_scoreboard
 
   always_comb begin
     o_pending = 1'b0;
+    o_reader  = '0;
     for (int c = 0; c < NB_MAX; c++) begin
-      if (i_lookup_column == column_t'(c)) o_pending = pending_r[c];
+      if (i_lookup_column == column_t'(c)) begin
+        o_pending = pending_r[c];
+        o_reader  = reader_r[c];
+      end
     end
   end
 

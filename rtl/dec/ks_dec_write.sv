@@ -2,28 +2,34 @@ module ks_dec_write
   import ks_pkg::*;
   import ks_dec_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_flush,
-    input  logic                   i_z256,
-    input  logic       [  ROW_W:0] i_mb,
-    input  logic                   i_lookahead,
-    input  logic                   i_handoff_valid,
-    input  degree_t                i_handoff_degree,
-    input  layer_t                 i_handoff_layer,
-    input  check_vec_t             i_handoff_state,
-    input  logic       [LANES-1:0] i_handoff_parity,
-    input  logic                   i_fifo_nonempty,
-    output logic                   o_pop,
-    input  q_entry_t               i_pop_entry,
-    output logic                   o_commit_valid,
-    output column_t                o_commit_column,
-    output shift_t                 o_commit_shift,
-    output layer_t                 o_commit_layer,
-    output post_vec_t              o_commit_data,
-    output logic                   o_finish_valid,
-    output logic                   o_finish_converged,
-    output iter_t                  o_finish_iterations
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    input  logic                      i_z256,
+    input  logic          [  ROW_W:0] i_mb,
+    input  logic                      i_lookahead,
+    input  logic                      i_handoff_valid,
+    input  degree_t                   i_handoff_degree,
+    input  layer_t                    i_handoff_layer,
+    input  check_vec_t                i_handoff_state,
+    input  logic          [LANES-1:0] i_handoff_parity,
+    input  logic                      i_fifo_nonempty,
+    output logic                      o_pop,
+    input  write_tag_t                i_pop_tag,
+    input  q_entry_t                  i_pop_entry,
+    output logic                      o_commit_valid,
+    output column_t                   o_commit_column,
+    output shift_t                    o_commit_shift,
+    output layer_t                    o_commit_layer,
+    output post_vec_t                 o_commit_data,
+    output write_stages_t             o_stages,
+    output post_vec_t                 o_stage4_data,
+    output shift_t                    o_stage4_shift,
+    output post_vec_t                 o_stage5_data,
+    output shift_t                    o_stage5_shift,
+    output logic                      o_finish_valid,
+    output logic                      o_finish_converged,
+    output iter_t                     o_finish_iterations
 );
 
   localparam int CREDIT_W = DEGREE_W + 2;
@@ -72,11 +78,12 @@ module ks_dec_write
 
   // new messages and posteriors
   logic       valid3;
-  write_tag_t tag3;
+  write_tag_t tag3_r;
   post_vec_t  p_new;
 
   assign valid3 = pop_r[3];
-  assign tag3   = i_pop_entry.tag;
+
+  always_ff @(posedge i_clk) tag3_r <= i_pop_tag;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -97,7 +104,7 @@ module ks_dec_write
   always_ff @(posedge i_clk) begin
     p4_r <= p_new;
     hard4_r <= i_pop_entry.hard;
-    tag4_r <= tag3;
+    tag4_r <= tag3_r;
     syndrome_bad4_r <= syndrome_bad_r;
     if (!i_rst_n || i_flush) valid4_r <= 1'b0;
     else valid4_r <= valid3;
@@ -186,6 +193,17 @@ module ks_dec_write
     else if (o_finish_valid) squash_r <= 1'b1;
   end
 
+  // writes that a read may forward from
+  assign o_stages[2] = '{valid: pop_r[2], column: i_pop_tag.column, layer: i_pop_tag.layer};
+  assign o_stages[3] = '{valid: valid3, column: tag3_r.column, layer: tag3_r.layer};
+  assign o_stages[4] = '{valid: valid4_r, column: tag4_r.column, layer: tag4_r.layer};
+  assign o_stages[5] = '{valid: valid5_r, column: tag5_r.column, layer: tag5_r.layer};
+  assign o_stages[6] = '{valid: valid6_r, column: column6_r, layer: layer6_r};
+  assign o_stage4_data = p4_r;
+  assign o_stage4_shift = tag4_r.shift;
+  assign o_stage5_data = p5_r;
+  assign o_stage5_shift = tag5_r.shift;
+
 `ifndef SYNTHESIS
   // every edge at the rebuild stage belongs to the layer in the write-phase register
   layer_t                wp_layer_r;
@@ -204,7 +222,7 @@ module ks_dec_write
 
   a_rebuild_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      valid3 |-> wp_remaining_r != '0 && tag3.layer == wp_layer_r);
+      valid3 |-> wp_remaining_r != '0 && tag3_r.layer == wp_layer_r);
 
   a_handoff_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
