@@ -173,6 +173,29 @@ module tb_dec_core;
     end
   end
 
+  // stops of a decode while a read fed from the write phase is still in the read pipeline
+  int stops_with_forwards = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && dut.finish) begin
+      bit in_flight;
+      in_flight = dut.issue_valid && dut.issue_edge.forward != ks_dec_pkg::FORWARD_NONE;
+      for (int s = 2; s <= 8; s++) begin
+        in_flight |= dut.stage_valid_r[s] && dut.stage_edge_r[s].forward != ks_dec_pkg::FORWARD_NONE;
+      end
+      if (in_flight) stops_with_forwards++;
+    end
+  end
+
+  // reads forwarded from each stage of the write phase
+  int forwards[2:6] = '{default: 0};
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && dut.issue_valid && dut.issue_edge.forward != ks_dec_pkg::FORWARD_NONE) begin
+      forwards[int'(dut.issue_edge.forward)]++;
+    end
+  end
+
   // frames of the running case, in start order
   frame_t jobs        [$];
   frame_t buffer_frame[2];
@@ -615,8 +638,13 @@ module tb_dec_core;
           "model refused the overlap code");
     check(ks_code_make_test(SLOT_OTHER, KS_TEST_OVERLAP | KS_TEST_ADVERSE | KS_TEST_Z256, 20) == 0,
           "model refused the overlap code with z 256");
-    test_stop_then_loaded("adverse order, stop in mid-iteration, then another code", SLOT_TEST,
-                          SLOT_OTHER, 6000);
+    begin
+      int stops_before;
+      stops_before = stops_with_forwards;
+      test_stop_then_loaded("adverse order, stop in mid-iteration, then another code", SLOT_TEST,
+                            SLOT_OTHER, 6000);
+      check(stops_with_forwards > stops_before, "no stop came with forwarded reads in flight");
+    end
     test_mixed_codes();
     test_reset();
 
@@ -631,6 +659,11 @@ module tb_dec_core;
     measure_test_code("adverse order, mb 2", KS_TEST_MB2 | KS_TEST_ADVERSE, 34);
     measure_test_code("adverse order, row degrees 4 and 64", KS_TEST_MIXED_DEGREE | KS_TEST_ADVERSE,
                       35);
+
+    for (int k = 2; k <= 6; k++) begin
+      $display("%s: reads forwarded from W%0d: %0d", NAME, k, forwards[k]);
+      check(forwards[k] != 0, $sformatf("no read was forwarded from W%0d", k));
+    end
 
     if (errors == 0) $display("PASS %s", NAME);
     else $display("FAIL %s %0d errors", NAME, errors);
