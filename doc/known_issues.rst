@@ -7,7 +7,6 @@ Features not built
 ------------------
 
 - Calibration is not built. Region 0x4 answers every access with SLVERR, the CALIBRATED flag is never set, and the calibration ports of the mapper and the soft buffer are tied idle at the top level. The pass result carries no calibration bit yet, the slot allocator has no hold for a claimed frame, and the writeback has no port that shows calibration its data reads, so design review finding 4 has no test.
-- The decoder core has no bypass. A read of a column with a pending write waits until the write has committed to RAM. The default code's schedule keeps such waits out of the back-to-back figure (4,662 cycles a codeword), but codes whose neighbouring layers share columns written late and read early decode more slowly.
 
 Weaknesses
 ----------

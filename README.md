@@ -38,7 +38,7 @@ Karlstad-LDPC is a soft-decision read-recovery subsystem for an all-flash array 
 - Four sense stream ports with transfer-id checks on every bank write, short, long, stale and duplicate packet handling, descrambling, zero count and an on-the-fly syndrome weight.
 - Replica classification by zero count, syndrome weight and the difference of the two replicas' weights, with weights 0, 1/2, 3/4 and 1 and a saturating 7-bit merge through 32 die-class LLR tables.
 - Four run-time loadable codes with two versions each (Z of 128 or 256, up to 16 by 160 base matrix, 640 circulants), swapped under traffic without affecting bound jobs.
-- Layered normalized min-sum cores with 256 lanes, 8-bit posteriors, compressed 6-bit messages, hazard scoreboard, early stop and double-buffered posteriors.
+- Layered normalized min-sum cores with 256 lanes, 8-bit posteriors, compressed 6-bit messages, hazard scoreboard with column-overlap bypass, early stop and double-buffered posteriors.
 - CRC-32C check of every decode and 4 KiB data DMA.
 
 The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, formats) together with the arithmetic rules in [doc/design.rst](doc/design.rst). The review table is [doc/design_review.rst](doc/design_review.rst), the test plan [doc/testplan.rst](doc/testplan.rst), and open items are listed in [doc/known_issues.rst](doc/known_issues.rst). A C register header is in [sw/include/ks_regs.h](sw/include/ks_regs.h).
@@ -58,6 +58,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | figure | measured | target | target that measured it |
 | --- | --- | --- | --- |
 | decoder core, cycles per codeword at 8 iterations on the default code, back to back | 4,662 | at most 5,200 | `make test-one TB=tb_dec_core` |
+| decoder core, cycles per codeword at 8 iterations on the adverse-order test codes, back to back, without and with the bypass | 1,215 and 1,060 (overlapping layers), 2,471 and 1,836 (column degree 16), 551 and 476 (Mb of 2), 2,535 and 2,380 (row degrees 4 and 64) | fewer with the bypass | `make test-one TB=tb_dec_core` |
+| setup slack of ks_dec_core at the slow corner, synthesis estimate, with and without the bypass | +4 ps and +12 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_core` (outside CI) |
 | large build, codewords a second at 600 MHz (4 cores, from the figure above) | about 515,000 | about 460,000 | derived from `tb_dec_core`, not measured at the top level |
 | fixed point against floating-point sum-product at FER 1e-2, one replica | 0.08 dB | at most 0.25 dB | `make fer` |
 | fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.05 dB | at most 0.25 dB | `make fer` |
