@@ -19,7 +19,7 @@ Findings
      - A column read by three consecutive layers: the middle layer reads inside the bypass window, the oldest write then clears a single scoreboard bit, and the third layer reads a stale posterior while the middle write is pending.
      - high
      - The scoreboard keeps the sequence number of the youngest reader per column, and a write clears only its own entry. The same rule covers the rotation and check state.
-     - tb_dec_core cases "column in three consecutive layers" (Z of 128 and 256), "mb 2" and "column degree 16", every bit compared with the model
+     - tb_dec_core cases "column in three consecutive layers" (Z of 128 and 256), "mb 2" and "column degree 16", every bit compared with the model, and the same on the adverse-order codes, where reads forward from the youngest write
    * - 2
      - A degree-4 layer after a degree-64 layer finishes its minimum search while the write-phase register still serves the long layer.
      - high
@@ -29,7 +29,7 @@ Findings
      - The stop verdict arrives after the next layer's first write has committed, and squashed reads leave scoreboard, Q FIFO and minimum state behind for the next codeword.
      - high
      - Writes commit a fixed number of stages after their flip bits are known, so the verdict can squash the next layer. The core drains and clears before another codeword. Rotation state is per buffer and changes only on committed writes.
-     - tb_dec_core case "stop in mid-iteration, then a loaded frame" of the same code
+     - tb_dec_core case "stop in mid-iteration, then a loaded frame" of the same code, and case "adverse order, stop in mid-iteration, then another code" with forwarded reads in flight at the stop
    * - 4
      - Calibration reads a slot after the writeback has released it, so patterns of one job are counted against another job's decoded bits.
      - high
