@@ -98,6 +98,8 @@ module ks_slot_alloc
   // releases and returns
   logic          [         NUM_SLOTS-1:0] release_now;
   logic          [         NUM_SLOTS-1:0] returnable;
+  logic          [         NUM_SLOTS-1:0] return_grant;
+  index_t                                 return_index;
   logic                                   return_valid;
   slot_t                                  return_slot;
 
@@ -121,18 +123,16 @@ module ks_slot_alloc
       .o_empty     (queue_empty_unused)
   );
 
-  assign allocate   = queue_valid && count_r != '0;
+  assign allocate = queue_valid && count_r != '0;
   assign alloc_slot = list_r[head_r];
-  assign alloc_gen  = gen_r[slot_index(alloc_slot)] + 1'b1;
+  assign alloc_gen = gen_r[slot_index(alloc_slot)] + 1'b1;
 
-  // releases, and the lowest released slot whose writes have landed
+  // released slots whose writes have landed
+  assign returnable = pending_r & ~i_write_busy;
+  assign return_slot = slot_t'(return_index);
+
+  // releases
   always_comb begin
-    returnable   = pending_r & ~i_write_busy;
-    return_valid = returnable != '0;
-    return_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (returnable[s]) return_slot = slot_t'(s);
-    end
     for (int s = 0; s < NUM_SLOTS; s++) begin
       release_now[s] = allocated_r[s] &&
           ((i_free_valid && int'(i_free_slot) == s) ||
@@ -196,7 +196,7 @@ module ks_slot_alloc
         for (int r = 0; r < REPLICAS; r++) state_nxt[s][r] = XFER_CLOSED;
       end
     end
-    if (return_valid) pending_nxt[slot_index(return_slot)] = 1'b0;
+    pending_nxt = pending_nxt & ~return_grant;
     if (allocate) begin
       allocated_nxt[slot_index(alloc_slot)] = 1'b1;
       for (int r = 0; r < REPLICAS; r++) begin
@@ -235,6 +235,20 @@ module ks_slot_alloc
       key_r[slot_index(alloc_slot)][1] <= xorshift_step(locator_seed(queue_head.locator_b));
     end
   end
+
+  // Returnable slots go back one a cycle in round-robin order. A lowest-first pick would let
+  // low slots that are granted and released within a few cycles hold a high slot back forever.
+  ks_rr_arb #(
+      .N(NUM_SLOTS)
+  ) return_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (returnable),
+      .i_advance    (return_valid),
+      .o_grant      (return_grant),
+      .o_grant_index(return_index),
+      .o_grant_valid(return_valid)
+  );
 
   // free list, every slot on it after reset
   always_ff @(posedge i_clk) begin

@@ -5,7 +5,6 @@ module ks_slot_props
     parameter  int NUM_PORTS    = 4,
     parameter  int NUM_SLOTS    = 16,
     parameter  int NUM_TAGS     = 128,
-    parameter  int MIN_HOLD     = NUM_SLOTS - 3,
     parameter  int RETURN_BOUND = NUM_SLOTS + 2,
     localparam int COUNT_W      = $clog2(NUM_SLOTS + 1)
 ) (
@@ -47,7 +46,6 @@ module ks_slot_props
   localparam int QUEUE_INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam int QUEUE_COUNT_W = $clog2(NUM_TAGS + 1);
   localparam int AGE_W = $clog2(RETURN_BOUND + 1);
-  localparam int HOLD_W = $clog2(MIN_HOLD + 1) + 1;
 
   // A request queue held in RAM answers three cycles later than one held in flops.
   localparam int GRANT_WAIT = ks_ram_pkg::use_flops($bits(slot_request_t), NUM_TAGS) ? 1 : 3;
@@ -62,31 +60,26 @@ module ks_slot_props
   logic     [    NUM_SLOTS-1:0] owned_r;
   logic     [    NUM_SLOTS-1:0] owned;
   logic     [    NUM_SLOTS-1:0] released_r;
-  tag_t                         owner_r         [NUM_SLOTS];
-  tag_t                         owner           [NUM_SLOTS];
-  gen_t                         gen_r           [NUM_SLOTS];
-  gen_t                         gen             [NUM_SLOTS];
+  tag_t                         owner_r       [NUM_SLOTS];
+  tag_t                         owner         [NUM_SLOTS];
+  gen_t                         gen_r         [NUM_SLOTS];
+  gen_t                         gen           [NUM_SLOTS];
   logic     [    NUM_SLOTS-1:0] release_now;
   logic     [    NUM_SLOTS-1:0] written;
   logic     [    NUM_SLOTS-1:0] landing_r;
-  logic     [        AGE_W-1:0] released_age_r  [NUM_SLOTS];
-  logic     [       HOLD_W-1:0] held_r          [NUM_SLOTS];
-
-  // A slot released sooner than MIN_HOLD cycles after its grant lets lower slots take every
-  // return, so the return bound is not checked from such a release until no slot waits to return.
-  logic                         quick_release_r;
+  logic     [        AGE_W-1:0] released_age_r[NUM_SLOTS];
 
   // transfers that passed the first-beat check, and the port that holds each
-  logic                         receiving_r     [NUM_SLOTS] [REPLICAS];
-  logic                         receiving       [NUM_SLOTS] [REPLICAS];
-  logic     [       PORT_W-1:0] holder_r        [NUM_SLOTS] [REPLICAS];
-  logic     [       PORT_W-1:0] holder          [NUM_SLOTS] [REPLICAS];
-  logic                         start_ok_r      [NUM_PORTS];
-  tag_t                         start_owner_r   [NUM_PORTS];
-  xfer_id_t                     start_xfer_r    [NUM_PORTS];
+  logic                         receiving_r   [NUM_SLOTS] [REPLICAS];
+  logic                         receiving     [NUM_SLOTS] [REPLICAS];
+  logic     [       PORT_W-1:0] holder_r      [NUM_SLOTS] [REPLICAS];
+  logic     [       PORT_W-1:0] holder        [NUM_SLOTS] [REPLICAS];
+  logic                         start_ok_r    [NUM_PORTS];
+  tag_t                         start_owner_r [NUM_PORTS];
+  xfer_id_t                     start_xfer_r  [NUM_PORTS];
 
   // requests in arrival order
-  tag_t                         queue_r         [ NUM_TAGS];
+  tag_t                         queue_r       [ NUM_TAGS];
   logic     [QUEUE_INDEX_W-1:0] queue_head_r;
   logic     [QUEUE_COUNT_W-1:0] queue_count_r;
   logic                         req_fire;
@@ -123,21 +116,18 @@ module ks_slot_props
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owned_r         <= '0;
-      released_r      <= '0;
-      landing_r       <= '0;
-      quick_release_r <= 1'b0;
+      owned_r    <= '0;
+      released_r <= '0;
+      landing_r  <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         gen_r[s] <= '0;
         released_age_r[s] <= '0;
-        held_r[s] <= '0;
         for (int r = 0; r < REPLICAS; r++) receiving_r[s][r] <= 1'b0;
       end
       for (int p = 0; p < NUM_PORTS; p++) start_ok_r[p] <= 1'b0;
     end else begin
       landing_r <= written;
       gen_r     <= gen;
-      if (released_r == '0) quick_release_r <= 1'b0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         owned_r[s] <= owned[s] && !release_now[s];
         if (release_now[s] && owned[s]) released_r[s] <= 1'b1;
@@ -147,9 +137,6 @@ module ks_slot_props
         end else if (!released_r[s]) begin
           released_age_r[s] <= '0;
         end
-        if (owned[s] && release_now[s] && int'(held_r[s]) < MIN_HOLD) quick_release_r <= 1'b1;
-        if (!owned[s] || release_now[s]) held_r[s] <= '0;
-        else if (int'(held_r[s]) < MIN_HOLD) held_r[s] <= held_r[s] + 1'b1;
         for (int r = 0; r < REPLICAS; r++) begin
           receiving_r[s][r] <= receiving[s][r] && owned[s] && !release_now[s] &&
               !(close_valid && int'(close_slot) == s && int'(close_replica) == r);
@@ -244,7 +231,7 @@ module ks_slot_props
 `ifdef FORMAL_PROGRESS
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     always_comb begin
-      if (i_rst_n && !quick_release_r) begin
+      if (i_rst_n) begin
         a_return_bound : assert (released_age_r[s] != AGE_W'(RETURN_BOUND));
       end
     end
@@ -306,7 +293,7 @@ module ks_slot_props
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     a_return_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || quick_release_r)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
         released_r[s] |-> ##[0:RETURN_BOUND-1] !released_r[s]);
   end
 `endif

@@ -25,6 +25,7 @@ prep -top ks_slot_formal
 ../../../rtl/common/ks_pkg.sv
 ../../../rtl/common/ks_ram_pkg.sv
 ../../../rtl/common/ks_onehot_enc.sv
+../../../rtl/common/ks_rr_arb.sv
 ../../../rtl/common/ks_fifo.sv
 ../../../rtl/common/ks_ram_1r1w.sv
 ../../../rtl/ingest/ks_ingest_pkg.sv
@@ -38,6 +39,7 @@ ks_slot_formal.sv
 ks_pkg.sv
 ks_ram_pkg.sv
 ks_onehot_enc.sv
+ks_rr_arb.sv
 ks_fifo.sv
 ks_ram_1r1w.sv
 ks_ingest_pkg.sv
