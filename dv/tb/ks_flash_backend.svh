@@ -52,7 +52,15 @@ class ks_flash_backend;
   int timeout = 600000;
   int late_delay_percent = 250;
   int die_sense_delay[int];
+  int skew_min[2];
+  int skew_max[2];
   bit paused;
+
+  // a die that never answers a sense
+  int dead_die = -1;
+  int dead_senses;
+  int dead_blocked;
+  longint unsigned dead_last_sense;
 
   // credits and request ids
   int dut_credits;
@@ -299,6 +307,13 @@ class ks_flash_backend;
       tb_error($sformatf("%s replica %0d pass %0d: offsets %h, recipe %0d gives %h", job.name(),
                          replica, pass, offsets, job.recipe, expected_offsets));
 
+    if (die_index == dead_die) begin
+      plan = PLAN_NO_SENSE_RESPONSE;
+      dead_senses++;
+      dead_last_sense = cycle;
+      sb.hit("sense to the dead die");
+    end
+
     kind = plan == PLAN_ERASED ? KS_CH_ERASED :
            plan == PLAN_MISDIRECTED ? KS_CH_MISDIRECTED : job.channel_kind;
     void'(ks_frame_read(job.frame, replica, kind, job.snr_mdb, offsets,
@@ -312,6 +327,7 @@ class ks_flash_backend;
     response.pass = pass;
     response.replica = replica;
     response.due = cycle + rng.range(sense_delay_min, sense_delay_max);
+    if (skew_max[replica] > 0) response.due = cycle + rng.range(skew_min[replica], skew_max[replica]);
     if (die_sense_delay.exists(die_index)) response.due = cycle + die_sense_delay[die_index];
     response.status = 0;
     response.hold_page = 1;
@@ -356,6 +372,9 @@ class ks_flash_backend;
                          replica));
       return;
     end
+    if (job.channel[1-replica] * 8 + job.die[1-replica] == dead_die &&
+        job.sense_count[1-replica] != pass + 1)
+      dead_die_blocked(job, pass, 1 - replica);
     if (xfer[15:12] >= build.slots || xfer[11] != replica[0])
       tb_error($sformatf("%s replica %0d: transfer id %h names slot %0d replica %0d", job.name(),
                          replica, xfer, xfer[15:12], xfer[11]));
@@ -456,6 +475,21 @@ class ks_flash_backend;
       dropped_expected++;
       sb.hit("duplicated transfer");
     end
+  endfunction
+
+  // The pass skipped the dead die, so it must have been blocked when the other sense went out.
+  // The margin of a quarter timeout covers the wait of that sense for a credit.
+  function void dead_die_blocked(ks_job job, int pass, int replica);
+    longint unsigned latest = dead_last_sense + 5 * longint'(timeout) + 2 * longint'(timeout) / 4;
+    dead_blocked++;
+    if (dead_senses == 0)
+      tb_error($sformatf("%s replica %0d: no sense to the dead die, which has never expired a request",
+                         job.name(), replica));
+    else if (job.sense_cycle[1-replica] > latest)
+      tb_error($sformatf("%s replica %0d: dead die still blocked %0d cycles after its last sense",
+                         job.name(), replica, job.sense_cycle[1-replica] - dead_last_sense));
+    sb.hit("dead die blocked");
+    sb.settle(job, pass, replica, OUT_BLOCKED);
   endfunction
 
   function void drive_credit();

@@ -1,6 +1,7 @@
 module ks_tb_harness #(
   parameter string TEST = "single",
   parameter bit LARGE = 0,
+  parameter string PREFIX = "",
   parameter longint unsigned SEED = 1,
   parameter longint unsigned MAX_CYCLES = 3_000_000
 );
@@ -168,7 +169,7 @@ module ks_tb_harness #(
   initial begin
     build_t build;
     ks_env env;
-    ks_tests tests;
+    ks_load_tests tests;
     static longint unsigned seed = SEED;
     static string test_name = TEST;
     void'($value$plusargs("tb_seed=%d", seed));
@@ -179,7 +180,7 @@ module ks_tb_harness #(
     build.ports = PORTS;
     build.slots = LARGE ? 16 : 4;
     build.credits = 32;
-    env = new(bus, build, $sformatf("tb_top_%s", test_name), seed, MAX_CYCLES);
+    env = new(bus, build, $sformatf("tb_top_%s%s", PREFIX, test_name), seed, MAX_CYCLES);
     tests = new(env);
     tests.run(test_name);
   end

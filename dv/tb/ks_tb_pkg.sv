@@ -253,5 +253,6 @@ package ks_tb_pkg;
   `include "ks_scoreboard.svh"
   `include "ks_env.svh"
   `include "ks_tests.svh"
+  `include "ks_tests_load.svh"
 
 endpackage

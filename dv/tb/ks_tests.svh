@@ -34,9 +34,17 @@ class ks_tests;
       "stall_resume": stall_resume();
       "code_swap": code_swap();
       "large_smoke": large_smoke();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_more(name, found);
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
     env.finish();
+  endtask
+
+  virtual task run_more(string name, output bit found);
+    found = 0;
   endtask
 
   function int free_tag();
