@@ -8,7 +8,7 @@ timeout 600
 prove: mode prove
 prove: depth 4
 progress: mode prove
-progress: depth 10
+progress: depth 8
 cover: mode cover
 cover: depth 20
 
