@@ -12,7 +12,6 @@ Features not built
 Weaknesses
 ----------
 
-- The slot allocator's free list always takes back the lowest-numbered returnable slot, so a released slot can wait without limit while lower slots are granted and released within a few cycles each. The sequencer holds a slot for at least its transfers, so this needs flash failures within a few cycles of a grant. The return-bound proof assumes slots are held at least NUM_SLOTS - 3 cycles. A round-robin or FIFO return would bound it.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 
 Verification gaps
@@ -21,7 +20,7 @@ Verification gaps
 - The top-level run at full rate with sense skew and slot occupancy (design review finding 11), and the top-level run of a dead die under full load with the throughput of other jobs measured (finding 6), have not been written. Finding 6 is covered by the sequencer's unit test only.
 - The large build runs one short smoke test at the top level. The end-to-end tests run the small build with its one core.
 - Line and branch coverage (``make coverage``) does not run in CI yet, although its last run passed (99.9% of lines, 99.5% of branches). Condition, toggle and state-machine coverage are not measured.
-- ``make formal`` does not run in CI yet. It passes in one to four minutes.
+- ``make formal`` does not run in CI yet. Its last run passed in 7 min 24 s on a shared machine, and two runs at higher load failed because the slot and sequencer folders ran past their 600 s limit (section "Formal proofs" of the design document).
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - Each Verilator build takes 1 to 5 minutes, which dominates ``make test``.

@@ -16,7 +16,7 @@ ks_<unit>_bind.sv, bind.f  binds the property module into the unit for the simul
 
 The proofs read the RTL with SYNTHESIS and FORMAL defined, so the RTL's own assertions are left out and each property is stated as an immediate assertion. Without FORMAL the same module states every property as a concurrent assertion and every input assumption as a concurrent assumption, and the bind file places it inside the unit. The simulator and Verilator run the unit testbenches with it as the tests tb_front_end_props, tb_sense_path_props, tb_sense_path_small_props and tb_seq_props, where an assumption checks the rest of the design and the testbench. The helpers are lemmas about FIFO pointers, skid registers and tables that let the induction close. They are proved with the properties but have no simulator form, because they name RTL internals.
 
-Reset is free after the first cycle, so every proof also covers a reset in mid-traffic. A task that fails, stays undecided, runs past its 600 s limit or stops with an error fails ``make formal``, and so does a cover that is not reached. The target runs the three folders in parallel, in one minute on 8 idle cores and in up to four on a loaded machine.
+Reset is free after the first cycle, so every proof also covers a reset in mid-traffic. A task that fails, stays undecided, runs past its 600 s limit or stops with an error fails ``make formal``, and so does a cover that is not reached. The target runs the three folders in parallel. Within a folder the tasks share one job slot and run in turn, and the 600 s limit counts from the start of the folder, so the limit applies to the folder's tasks together.
 
 Tag table
 ---------
@@ -71,10 +71,11 @@ a_return_released   a slot returns to the free list only after its release, and 
 a_slots_conserved   free, owned and returning slots add up to NUM_SLOTS
 a_grant_wait        a waiting request is granted within 1 cycle while a slot is free (3
                     cycles when the request queue is held in RAM, simulation only)
-a_return_bound      a released slot is back on the free list within NUM_SLOTS + 2 (6) cycles
+a_return_bound      a released slot is back on the free list within NUM_SLOTS + 2 (6) cycles,
+                    however long or short other slots are held
 =================== =========================================================================
 
-a_return_bound holds only while every slot is kept at least NUM_SLOTS - 3 cycles after its grant, and is not checked after a quicker release until no slot is waiting to return. The free list takes back the lowest-numbered returnable slot, so with quicker releases three lower slots can take turns returning every cycle and hold a fourth back without limit. A cover trace of the allocator showed slot 3 held back 6 cycles, with slots 0, 1 and 2 each granted, released in the grant cycle and returned in turn. The sequencer frees a slot only after both of its transfers have settled or its load has ended, so the case needs transfers that fail within a few cycles of the grant. It is kept as a case for the allocator's design rather than counted as a failure.
+The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or one cycle later if a write granted in the release cycle is still reaching its macro. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once.
 
 ================ ============================================================================
 assumption       statement
@@ -136,17 +137,29 @@ tag table      a_release_bound                           full proof by induction
 slot allocator a_grant_free to a_grant_wait (8)          full proof by induction,     pass
                                                          depth 4
 slot allocator a_return_bound                            full proof by induction,     pass
-                                                         depth 10
+                                                         depth 8
 sequencer      a_pass_bound to a_dispatch_once (7)       full proof by induction,     pass
                                                          depth 4
 ============== ========================================= ============================ ======
+
+The last run of ``make formal`` passed in 7 min 24 s on 8 cores shared with other jobs (load average about 56). Each task ended this long after its folder started:
+
+=========== ======== ======== ========
+folder      prove    progress cover
+=========== ======== ======== ========
+tag         27 s     54 s     108 s
+slot        79 s     330 s    442 s
+seq         426 s             384 s
+=========== ======== ======== ========
+
+Two earlier runs at load averages of about 50 and 65 failed, with the slot and sequencer folders past their limit while the tag folder passed (the first with the slot progress task at depth 10). No run on an idle machine has been made since the slot allocator's return order changed.
 
 Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
 
 Planted faults
 --------------
 
-Each property was seen to fail on a planted fault. A fault was applied to a copy of the RTL outside the source tree and the proof run once as a bounded check from reset, with the helpers turned into covers so that the reported failure is a real trace from reset. The sequencer's a_one_completion run had the other properties turned into covers, because a_completion_passes fails on the same trace. The sequencer runs went to a depth of 22 (30 for a_slot_request_once, whose duplicate request leaves at cycle 22). A bounded run to 45 cycles did not finish in its 600 s, so the a_dispatch_once fault was seen to stop the induction from closing (the helper h_tokens fails first) and to fail the property in the simulator on tb_seq with the property module bound in.
+Each property was seen to fail on a planted fault. A fault was applied to a copy of the RTL outside the source tree and the proof run once as a bounded check from reset, with the helpers turned into covers so that the reported failure is a real trace from reset. The sequencer's a_one_completion run had the other properties turned into covers, because a_completion_passes fails on the same trace. The sequencer runs went to a depth of 22 (30 for a_slot_request_once, whose duplicate request leaves at cycle 22). A bounded run to 45 cycles did not finish in its 600 s, so the a_dispatch_once fault was seen to stop the induction from closing (the helper h_tokens fails first) and to fail the property in the simulator on tb_seq with the property module bound in. The two a_return_bound faults were run on the round-robin allocator with the first-beat, write, close and read inputs held idle, which the return order does not need, so that the bounded check stays short.
 
 ==================== ================== =================================================================
 property             file               fault
@@ -168,7 +181,9 @@ a_write_holder       ks_slot_alloc.sv   port compare removed from the write chec
 a_return_released    ks_slot_alloc.sv   return no longer waits for writes in flight
 a_slots_conserved    ks_slot_alloc.sv   free count not lowered for allocations at list position 0
 a_grant_wait         ks_slot_alloc.sv   allocation only with two or more free slots
-a_return_bound       ks_slot_alloc.sv   no return in a cycle with an allocation
+a_return_bound       ks_slot_alloc.sv   lowest-numbered returnable slot taken back first (return pick
+                                        never advanced), fails at step 13 with slot 3 held back
+a_return_bound       ks_slot_alloc.sv   no return in a cycle with an allocation, fails at step 12
 a_pass_bound         ks_seq_engine.sv   another pass allowed after the last
 a_one_completion     ks_seq_engine.sv   completion tag with its low bit flipped
 a_completion_passes  ks_seq_engine.sv   completion pass count one too high

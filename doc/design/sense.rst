@@ -61,7 +61,7 @@ transfer state per replica: open, receiving (with the port), done or closed
 
 A replica starts open when its bit in the request's open field is set and closed otherwise. A first-beat check passes only for an allocated slot within NUM_SLOTS, the current generation, an open transfer and a valid code binding. The check then sets the transfer to receiving on that port. If two ports start the same transfer id in one cycle, the lower port passes. A write passes only while the transfer is receiving on the writing port with the same generation. A close sets the replica closed, and a free or load end clears the owner and closes both replicas. A close or release in the same cycle as a check overrides the check's update.
 
-A released slot waits as pending until no write to it is between its grant and its macro, and the lowest such slot returns to the free list each cycle. SLOTS_FREE reads the length of the free list.
+A released slot waits as pending until no write to it is between its grant and its macro. One such slot returns to the free list each cycle, picked round robin starting after the slot returned last, so a pending slot waits behind each other slot at most once however quickly the others are granted and released. The return bound that follows is stated in the section "Formal proofs". SLOTS_FREE reads the length of the free list.
 
 Soft buffer
 -----------
