@@ -3,7 +3,8 @@ MODEL_SOURCES := $(filter-out dv/model/ks_gen_code.c,$(wildcard dv/model/*.c))
 MODEL_HEADERS := $(wildcard dv/model/*.h)
 MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra -fPIC -Idv/model
 
-FER_FRAMES ?= 3000
+FER_FRAMES ?= 1200
+FER_CROSSING_FRAMES ?= 3000
 FER_JOBS ?= $(shell nproc)
 
 .PHONY: fer fer-quick default-code
@@ -20,10 +21,11 @@ $(MODEL_BUILD)/ks_gen_code: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/model/ks_gen_co
 default-code: $(MODEL_BUILD)/ks_gen_code
 	$(MODEL_BUILD)/ks_gen_code dv/cases/default_code.img
 
-# frame-error targets, outside CI (about half an hour on 8 cores)
+# frame-error targets, outside CI (about 40 minutes on 3 processes of a loaded machine)
 fer: $(MODEL_BUILD)/libksfer.so
-	$(PYTHON) dv/fer/fer.py --lib $< --frames $(FER_FRAMES) --jobs $(FER_JOBS) \
-	  --out $(MODEL_BUILD)/fer
+	$(PYTHON) dv/fer/fer.py --lib $< --frames $(FER_FRAMES) --crossing-frames $(FER_CROSSING_FRAMES) \
+	  --jobs $(FER_JOBS) --out $(MODEL_BUILD)/fer
 
 fer-quick: $(MODEL_BUILD)/libksfer.so
-	$(PYTHON) dv/fer/fer.py --lib $< --frames 300 --jobs $(FER_JOBS) --out $(MODEL_BUILD)/fer-quick
+	$(PYTHON) dv/fer/fer.py --lib $< --frames 300 --crossing-frames 300 --misdirected-frames 300 --jobs $(FER_JOBS) \
+	  --out $(MODEL_BUILD)/fer-quick

@@ -31,14 +31,16 @@ STROBE_DELTA = 350
 LLR_TABLE = (12, 0, 3, -3, 3, -3, 0, -12)
 BUDGET = 20
 TARGET_FER = 1e-2
+CROSSING_ERRORS = 5
 SEED_BASE = 0x4B530000
 
-# Eb/N0 grids in milli-dB, wide enough to bracket FER 1e-2
+# Eb/N0 grids in milli-dB around FER 1e-2, placed from a coarse run of 400 to 600 frames a point
 GRIDS = {
-    "fixed1": range(3800, 4401, 100),
-    "float1": range(3700, 4201, 100),
-    "fixed2": range(1200, 1801, 100),
-    "float2": range(1100, 1601, 100),
+    "fixed1": range(3975, 4051, 25),
+    "float1": range(3875, 3951, 25),
+    "fixed2": range(1325, 1401, 25),
+    "float2": range(1275, 1351, 25),
+    "misdirected": range(3800, 4001, 100),
 }
 
 model = None
@@ -160,17 +162,26 @@ class Runner:
         self.pool = pool
         self.jobs = jobs
 
-    def measure(self, kind, points, frames):
-        """FER at each point over frames 0 .. frames - 1 of the fixed seed sequence."""
-        block = max(1, frames // (self.jobs * 4))
+    def measure(self, kind, points, frames, start=0):
+        """FER at each point over frames start .. frames - 1 of the fixed seed sequence."""
+        block = max(1, (frames - start) // (self.jobs * 4))
         tasks = [(kind, snr, first, min(block, frames - first))
-                 for snr in points for first in range(0, frames, block)]
+                 for snr in points for first in range(start, frames, block)]
         totals = {snr: [0, 0, 0] for snr in points}
         for _, snr, errors, count, iterations in self.pool.imap_unordered(run_block, tasks):
             totals[snr][0] += errors
             totals[snr][1] += count
             totals[snr][2] += iterations
         return {snr: tuple(value) for snr, value in totals.items()}
+
+
+def bracket(results, target=TARGET_FER):
+    """The two neighbouring grid points whose FER lies on either side of the target."""
+    points = sorted(results)
+    for low, high in zip(points, points[1:]):
+        if results[low][0] / results[low][1] >= target > results[high][0] / results[high][1]:
+            return low, high
+    return None
 
 
 def crossing(results, target=TARGET_FER):
@@ -220,17 +231,22 @@ def fer_table(kind, results, log):
     log(f"  {kind}: Eb/N0 dB, frames, frame errors, FER, mean iterations")
     for snr in sorted(results):
         errors, count, iterations = results[snr]
-        log(f"    {snr / 1000:5.2f} {count:6d} {errors:6d} {errors / count:9.2e} {iterations / count:6.2f}")
+        log(f"    {snr / 1000:6.3f} {count:6d} {errors:6d} {errors / count:9.2e} {iterations / count:6.2f}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lib", default="build/model/libksfer.so")
-    parser.add_argument("--frames", type=int, default=3000, help="frames per fine grid point")
+    parser.add_argument("--frames", type=int, default=1200, help="frames a grid point")
     parser.add_argument("--jobs", type=int, default=multiprocessing.cpu_count())
     parser.add_argument("--out", default="build/model/fer")
     parser.add_argument("--table", help="eight comma-separated LLR entries for die class 0")
     parser.add_argument("--thresholds", help="weight thresholds 1, 2 and 3, comma-separated")
+    parser.add_argument("--crossing-frames", type=int, default=3000,
+                        help="frames at the upper point around FER 1e-2 when it saw too few errors")
+    parser.add_argument("--misdirected-frames", type=int, default=1000)
+    parser.add_argument("--grid", action="append", default=[],
+                        help="KIND=START:STOP:STEP in dB, replacing the default grid of one experiment")
     parser.add_argument("--only", help="comma-separated experiments of fixed1, float1, fixed2, float2, "
                         "misdirected")
     args = parser.parse_args()
@@ -244,6 +260,10 @@ def main():
         report.write(line + "\n")
 
     table = tuple(int(v) for v in args.table.split(",")) if args.table else LLR_TABLE
+    for option in args.grid:
+        kind, span = option.split("=")
+        start, stop, step = (round(float(v) * 1000) for v in span.split(":"))
+        GRIDS[kind] = range(start, stop + 1, step)
     thresholds = tuple(int(v) for v in args.thresholds.split(",")) if args.thresholds else None
     experiments = (args.only.split(",") if args.only
                    else ["fixed1", "float1", "fixed2", "float2", "misdirected"])
@@ -254,18 +274,27 @@ def main():
         f"weight thresholds {thresholds or 'at their reset values'}")
     log(f"floating point: layered sum-product in the same schedule, exact pattern LLRs, "
         f"budget {BUDGET} iterations, stop on a zero syndrome")
-    log(f"frames: {args.frames} per fine point, frame seeds from {SEED_BASE:#x} up, "
+    log(f"frames: {args.frames} a point, {args.crossing_frames} at the point just below FER 1e-2 when it saw "
+        f"fewer than {CROSSING_ERRORS} errors, misdirected comparison {args.misdirected_frames} a point, "
+        f"frame seeds from {SEED_BASE:#x} up, "
         "the same frames and replica reads in every experiment")
 
     with multiprocessing.Pool(args.jobs, initializer=init_worker, initargs=(args.lib, table, thresholds)) as pool:
         runner = Runner(pool, args.jobs)
         crossings = {kind: None for kind in ("fixed1", "float1", "fixed2", "float2")}
+        notes = {}
         for kind in [k for k in experiments if k in crossings]:
             results = runner.measure(kind, list(GRIDS[kind]), args.frames)
+            pair = bracket(results)
+            if pair and results[pair[1]][0] < CROSSING_ERRORS and args.crossing_frames > args.frames:
+                upper = pair[1]
+                more = runner.measure(kind, [upper], args.crossing_frames, start=args.frames)
+                results[upper] = tuple(a + b for a, b in zip(results[upper], more[upper]))
             value, note = crossing(results)
             fer_table(kind, results, log)
             crossings[kind] = value
-            shown = f"{value:.2f}" if value is not None else "none"
+            notes[kind] = note
+            shown = f"{value:.3f}" if value is not None else "none"
             log(f"  {kind}: FER 1e-2 at {shown} dB {note}".rstrip())
 
         if "misdirected" not in experiments:
@@ -273,16 +302,16 @@ def main():
             return
 
         # good replica alone against good plus misdirected, on the grid of the single replica
-        points = list(GRIDS["fixed1"])
-        good = runner.measure("good", points, args.frames)
-        mixed = runner.measure("mixed", points, args.frames)
+        points = list(GRIDS["misdirected"])
+        good = runner.measure("good", points, args.misdirected_frames)
+        mixed = runner.measure("mixed", points, args.misdirected_frames)
         worst = 0.0
         log("  good alone against good plus misdirected: Eb/N0 dB, frames, corrected alone, corrected mixed")
         for snr in points:
             rate_good = 1 - good[snr][0] / good[snr][1]
             rate_mixed = 1 - mixed[snr][0] / mixed[snr][1]
             worst = max(worst, abs(rate_good - rate_mixed))
-            log(f"    {snr / 1000:5.2f} {good[snr][1]:6d} {rate_good:8.4f} {rate_mixed:8.4f}")
+            log(f"    {snr / 1000:6.3f} {good[snr][1]:6d} {rate_good:8.4f} {rate_mixed:8.4f}")
 
         log("  syndrome weight and zero count per replica: kind, Eb/N0 dB, weight mean and deviation, "
             "zero count mean and deviation, |A - B| mean and 99th percentile")
@@ -295,6 +324,9 @@ def main():
 
     log("")
     log("summary (target in brackets)")
+    for kind, note in notes.items():
+        if note:
+            log(f"  {kind}: crossing not between two points with frame errors {note}")
     if crossings["fixed1"] and crossings["float1"]:
         log(f"  fixed point against sum-product, one replica: "
             f"{crossings['fixed1'] - crossings['float1']:+.2f} dB (0.25 dB at most)")
