@@ -7,7 +7,7 @@ FER_FRAMES ?= 1200
 FER_CROSSING_FRAMES ?= 3000
 FER_JOBS ?= $(shell nproc)
 
-.PHONY: fer fer-quick default-code
+.PHONY: fer fer-quick fer-floor default-code
 
 $(MODEL_BUILD)/libksfer.so: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/fer/ks_fer.c
 	@mkdir -p $(MODEL_BUILD)
@@ -29,3 +29,12 @@ fer: $(MODEL_BUILD)/libksfer.so
 fer-quick: $(MODEL_BUILD)/libksfer.so
 	$(PYTHON) dv/fer/fer.py --lib $< --frames 300 --crossing-frames 300 --misdirected-frames 300 --jobs $(FER_JOBS) \
 	  --out $(MODEL_BUILD)/fer-quick
+
+# two-replica floor study, outside CI
+FLOOR_POINTS ?= 1.5,1.6,1.7
+FLOOR_FRAMES ?= 2500
+FLOOR_SWEEP ?=
+
+fer-floor: $(MODEL_BUILD)/libksfer.so
+	$(PYTHON) dv/fer/floor.py --lib $< --points $(FLOOR_POINTS) --frames $(FLOOR_FRAMES) \
+	  --sweep "$(FLOOR_SWEEP)" --jobs $(FER_JOBS) --out $(MODEL_BUILD)/floor

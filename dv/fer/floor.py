@@ -21,6 +21,8 @@ POSTERIOR_LIMIT = 127
 VARIANTS = [
     ("reference", None, MERGE_LIMIT, MESSAGE_LIMIT, POSTERIOR_LIMIT, fer.BUDGET),
     ("weights 1", (3, 3), MERGE_LIMIT, MESSAGE_LIMIT, POSTERIOR_LIMIT, fer.BUDGET),
+    ("weights 3/4", (2, 2), MERGE_LIMIT, MESSAGE_LIMIT, POSTERIOR_LIMIT, fer.BUDGET),
+    ("merge 21", None, 21, MESSAGE_LIMIT, POSTERIOR_LIMIT, fer.BUDGET),
     ("merge 127", None, 127, MESSAGE_LIMIT, POSTERIOR_LIMIT, fer.BUDGET),
     ("messages 63", None, MERGE_LIMIT, 63, POSTERIOR_LIMIT, fer.BUDGET),
     ("messages 63, posteriors 255", None, MERGE_LIMIT, 63, 255, fer.BUDGET),
@@ -39,7 +41,7 @@ def init_worker(lib_path):
     fer.model.ks_fer_decode_variant.argtypes = [ctypes.c_int] * 8 + [ctypes.POINTER(ctypes.c_int)]
     fer.model.ks_fer_variant_wrong.argtypes = [ctypes.c_int, ctypes.POINTER(ctypes.c_int), ctypes.c_int]
     checks = np.concatenate([index.T for index in fer.decoder.layers])
-    column_degree = np.bincount(checks.ravel() // fer.decoder.z, minlength=fer.decoder.nb)
+    column_degree = np.bincount(checks.ravel() // fer.decoder.z, minlength=fer.decoder.nb) // fer.decoder.z
 
 
 def new_frame(snr_mdb, seed):
@@ -61,14 +63,20 @@ def decode(handle, weights, merge, message, posterior, budget):
 
 
 def trapping_set(handle):
-    """Wrong bits, odd-degree checks among them, and their column degrees."""
+    """Wrong bits, odd-degree checks, checks that join two of them, column degrees and LLR sums of the reads."""
     room = 4096
     wrong = (ctypes.c_int * room)()
     count = fer.model.ks_fer_variant_wrong(handle, wrong, room)
     bits = np.array(wrong[:min(count, room)])
-    odd = int(np.count_nonzero(np.isin(checks, bits).sum(axis=1) % 2)) if count else 0
-    degrees = sorted(int(column_degree[b // fer.decoder.z]) for b in bits) if count <= 16 else []
-    return count, odd, degrees
+    touched = np.isin(checks, bits).sum(axis=1)
+    odd = int(np.count_nonzero(touched % 2))
+    pairs = int(np.count_nonzero(touched == 2))
+    degrees = [int(column_degree[b // fer.decoder.z]) for b in bits] if count <= 16 else []
+    table = np.array(fer.LLR_TABLE)
+    n = fer.decoder.n
+    reads = table[fer.frame_patterns(handle, 0, n)[bits]] + table[fer.frame_patterns(handle, 1, n)[bits]]
+    signed = np.where(fer.codeword_of(handle, n)[bits] == 1, -reads, reads)
+    return count, odd, pairs, degrees, [int(v) for v in signed] if count <= 16 else []
 
 
 def scan_block(task):
@@ -165,16 +173,19 @@ def main():
         for snr in points:
             errors = sum(1 for f in failing if f[0] == snr)
             split = ", ".join(f"{a}/{b}: {n}" for (a, b), n in sorted(tally[snr].items(), reverse=True))
-            log(f"  {snr / 1000:.2f} dB: {errors} frame errors in {args.frames}, weight codes {split}")
+            log(f"  {snr / 1000:.3f} dB: {errors} frame errors in {args.frames}, weight codes {split}")
 
         log("failing frames: Eb/N0 dB, frame index, syndrome weights, weight codes")
-        log("  then per run: wrong bits, iterations, converged; (wrong bits, odd checks) and their column degrees")
+        log("  then per run: wrong bits, iterations, converged, and for two runs (wrong bits, odd checks), "
+        "the checks joining two wrong bits, the column degrees of the wrong bits and the sum of their two read "
+        "LLRs toward the transmitted bit")
         still = {}
         for failure, rows in pool.imap(study_frame, failing):
             snr, index, syndromes, weights = failure
-            log(f"  {snr / 1000:.2f} {index:6d} {syndromes[0]:5d} {syndromes[1]:5d} {weights[0]}/{weights[1]}")
+            log(f"  {snr / 1000:.3f} {index:6d} {syndromes[0]:5d} {syndromes[1]:5d} {weights[0]}/{weights[1]}")
             for name, errors, iterations, converged, shape in rows:
-                detail = f" ({shape[0]}, {shape[1]}) degrees {shape[2]}" if shape else ""
+                detail = (f" ({shape[0]}, {shape[1]}), {shape[2]} joining checks, degrees {shape[3]}, "
+                          f"reads {shape[4]}" if shape else "")
                 log(f"      {name:30s} {errors:5d} {iterations:4d} {converged}{detail}")
                 still[name] = still.get(name, 0) + bool(errors or not converged)
         log(f"failing frames that still fail, of {len(failing)}")
@@ -192,7 +203,7 @@ def main():
             log("every frame under a changed rule: run, Eb/N0 dB, frame errors")
             for variant in sweeps:
                 for snr in points:
-                    log(f"  {variant[0]:30s} {snr / 1000:.2f} {totals[(variant[0], snr)]:5d} in {args.frames}")
+                    log(f"  {variant[0]:30s} {snr / 1000:.3f} {totals[(variant[0], snr)]:5d} in {args.frames}")
 
     log(f"run time {time.time() - started:.0f} s on {args.jobs} processes")
     report.close()

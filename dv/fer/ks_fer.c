@@ -176,3 +176,5 @@ int ks_fer_variant_wrong(int handle, int *out, int room) {
     }
   return count;
 }
+
+int ks_fer_variant_posterior(int bit) { return bit >= 0 && bit < KS_MAX_N ? variant_posterior[bit] : 0; }
