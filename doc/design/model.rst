@@ -97,27 +97,78 @@ Plane, codeword and decoded words are 32 bits, word i holding bits 32i to 32i + 
 Frame-error rates
 -----------------
 
-make fer measures the frame-error targets on the C model with the AWGN channel above, the default code and a budget of 20 iterations. It runs outside CI. The floating-point reference is a layered sum-product decoder in NumPy (float64, same schedule, same budget), which stops on a zero syndrome and takes the exact LLR of each pattern at the Eb/N0 of the run. Both decoders see the same frames and the same replica reads, drawn from frame seeds 0x4B530000 upward, 3,000 frames at each grid point of 0.1 dB. The crossing of FER 1e-2 is interpolated on log FER between the two grid points that bracket it. A frame is in error unless the decoder stopped converged on the transmitted codeword. The good-plus-misdirected comparison runs the whole job model (classification with the reset thresholds, merge, decode and CRC) with replica B misdirected, against the same job with replica B timed out.
+make fer measures the frame-error targets on the C model with the AWGN channel above, the default code and a budget of 20 iterations. It runs outside CI. The floating-point reference is a layered sum-product decoder in NumPy (float64, same schedule, same budget), which stops on a zero syndrome and takes the exact LLR of each pattern at the Eb/N0 of the run. Both decoders see the same frames and the same replica reads, drawn from frame seeds 0x4B530000 upward. A frame is in error unless the decoder stopped converged on the transmitted codeword. The fixed-point decoder uses the reset LLR table and weight thresholds of the section "Default register values".
 
-The run of 3,000 frames a point took 46 minutes on 8 processes of a shared, heavily loaded machine. The fixed-point decoder used the LLR table 12, 0, 3, -3, 3, -3, 0, -12 and the weight thresholds 160, 256 and 320, which are now the reset values of the interface specification. The table below gives that run. The same frames were also run with the earlier reset thresholds 96, 160 and 256, which gave 1.46 dB for two equal replicas (a loss of 0.13 dB and a gain of 2.55 dB) and the same single-replica and misdirected results.
+Each curve is run on four points 0.025 dB apart around its crossing, with 1,200 frames a point. When the point just below FER 1e-2 sees fewer than 5 frame errors, its frames are raised to 3,000 (FER_CROSSING_FRAMES), so that the crossing lies between two points that both have errors. It is interpolated on log FER between them, and the summary of the run says so when a crossing is not bracketed that way. The good-plus-misdirected comparison runs the whole job model (classification, merge, decode and CRC) with replica B misdirected, against the same job with replica B timed out, on 1,000 frames at 3.8, 3.9 and 4.0 dB. The grids were placed from coarse runs of 400 to 600 frames a point. The last run took 34 minutes on 3 processes of a heavily loaded machine (make fer FER_JOBS=3).
 
 ================================================== ============ ============== ============ ==============
 measurement at FER 1e-2                            fixed point  sum-product    difference   target
 ================================================== ============ ============== ============ ==============
-one replica, Eb/N0                                 4.01 dB      3.93 dB        0.08 dB      0.25 dB at most
-two equal replicas, Eb/N0 of each                  1.38 dB      1.33 dB        0.05 dB      0.25 dB at most
-gain of two equal replicas over one                2.63 dB      2.60 dB                     2.5 dB at least
+one replica, Eb/N0                                 4.015 dB     3.942 dB       0.07 dB      0.25 dB at most
+two equal replicas, Eb/N0 of each                  1.373 dB     1.311 dB       0.06 dB      0.25 dB at most
+gain of two equal replicas over one                2.64 dB      2.63 dB                     2.5 dB at least
 good plus misdirected against good alone           0.00 %                                   1 % at most
 ================================================== ============ ============== ============ ==============
 
-The sum-product decoder with two replicas had no frame error at 1.4 dB, so its crossing is extended from the slope between 1.2 and 1.3 dB and lies between 1.30 and 1.40 dB in any case. The correction rates of the good replica alone and with a misdirected partner were equal at every point from 3.8 to 4.4 dB (17.4 % to 100 %), because the misdirected replica always lay more than WEIGHT_THRESHOLD3 above the good one and got weight 0.
+The points that bracket each crossing are these:
 
-Below FER 1e-2 the fixed-point curve for two replicas flattens near 2e-3 (6, 5 and 3 errors in 3,000 frames at 1.6, 1.7 and 1.8 dB). With the earlier thresholds, two of the five failures at 1.7 dB came from a weight of 1/2 given to one of two equal replicas whose syndrome weights differed by more than 160, and three stopped with one or two wrong bits even with 60 iterations.
+============================ ======================== ========================
+curve                        point above FER 1e-2     point below FER 1e-2
+============================ ======================== ========================
+fixed point, one replica     4.000 dB, 22 in 1,200    4.025 dB, 8 in 1,200
+sum-product, one replica     3.925 dB, 18 in 1,200    3.950 dB, 10 in 1,200
+fixed point, two replicas    1.350 dB, 37 in 1,200    1.375 dB, 11 in 1,200
+sum-product, two replicas    1.300 dB, 25 in 1,200    1.325 dB, 5 in 1,200
+============================ ======================== ========================
+
+No point needed the extra frames. The two-replica sum-product crossing rests on the fewest errors, and the 95 % Poisson limits of its 5 errors at 1.325 dB alone move it between 1.307 and 1.324 dB, which leaves the difference well inside its target. The correction rates of the good replica alone and with a misdirected partner were equal at every point (16.3 %, 69.4 % and 98.4 %). In the same run a misdirected replica had a mean syndrome weight of 2,048 against 1,464 for a good one at 4.01 dB, far more than WEIGHT_THRESHOLD3 apart.
+
+Two-replica floor
+~~~~~~~~~~~~~~~~~
+
+Below FER 1e-2 the two-replica fixed-point curve flattens near 1e-3. make fer-floor finds the failing frames among the same seeds, decodes each again with one rule changed at a time and runs the sum-product decoder on it. The changed decoder lives in the harness, and on every failing frame and every 50th frame its reference run is checked against the model's own decoder, with which it must agree bit for bit.
+
+At 1.5, 1.6 and 1.7 dB (2,500 frames each) 3, 3 and 2 frames failed, and they were the same three frames (19, 1401 and 2257) at every point. Each one ended unconverged after 20 iterations with one or two wrong bits, all in parity columns of degree 2. Frame 19 left one bit with both of its checks unsatisfied. Frames 1401 and 2257 left two neighbouring parity bits, joined by one check, with their two outer checks unsatisfied. Both replicas had read every one of these bits as a strong wrong value, so its merged LLR was 24 against the transmitted bit. The eight failures were decoded again as follows:
+
+=========================================================== ==================
+run on the failing frames                                   failures left of 8
+=========================================================== ==================
+weights forced to 1                                         8
+weights forced to 3/4 on both replicas                      0
+merge saturating at 127 instead of 63                       8
+merge saturating at 21                                      3
+message minima clipped at 63 instead of 31                  0
+message minima at 63 and posteriors at 255                  0
+60 iterations                                               8
+200 iterations                                              8
+sum-product, 20 iterations                                  0
+=========================================================== ==================
+
+The runs separate the suspected causes:
+
+* Weights are not the cause. Every failing frame had weight codes 3/3, and only 1 to 4 frames in 2,500 got a weight of 3/4 at these points.
+* Merge saturation is not reached. The largest merged value is 24, far below 63.
+* Small cycles of the code are not involved. The wrong bits lie in the parity part only and form no cycle among themselves, and the sum-product decoder corrects every one of these frames.
+* The decoder does not stop early. It ends unconverged, and after 60 and 200 iterations as many bits, in sets of the same shape, are still wrong, so a longer budget does not help.
+* The cause is the range of the check messages. A check message is at most 22 ((31 >> 1) + (31 >> 2)), less than the 24 of a bit that both replicas read strongly. A degree-2 bit with such a value flips only when both of its checks send nearly full messages, and the check that it shares with a weak parity neighbour does not. One replica gives at most 12, which one full message overturns, so the single-replica curve does not show the effect.
+
+A fix within the specified widths was looked for on every frame of a second run (make fer-floor FLOOR_POINTS=1.35,1.375,1.5,1.6 FLOOR_FRAMES=2000 with a sweep of three rules):
+
+============================================ ========== =========== ========= =========
+frame errors in 2,000                        1.35 dB    1.375 dB    1.5 dB    1.6 dB
+============================================ ========== =========== ========= =========
+current rules                                61         21          2         2
+weights of 3/4 for two replicas of weight 1  338        152         0         0
+merge saturating at 21                       67         24          1         1
+message minima clipped at 63                 59         19          0         0
+============================================ ========== =========== ========= =========
+
+Weights of 3/4, with which the entries 12 and 3 become 9 and 2, remove the floor but move the crossing up by about 0.06 dB (extrapolated from 1.35 and 1.375 dB). A merge limit of 21 removes only part of the floor. Wider messages remove it at no cost near the crossing, but 7-bit messages exceed the specification's 6 bits. No rule change is therefore made, and the floor is listed among the known issues.
 
 Default register values
 -----------------------
 
-The model's channel gives these statistics on the default code. A page of random data has a syndrome weight of 2,048 with a standard deviation of 32, and a scrambled page has a zero count of 18,432 with a deviation of about 95. Where one replica alone reaches FER 1e-2 its syndrome weight is about 1,465, and where two equal replicas reach it each has about 2,025. Two equal replicas differ by 36 on average, and by more than 122 in 1 % of frames.
+The model's channel gives these statistics on the default code. A page of random data has a syndrome weight of 2,048 with a standard deviation of 32, and a scrambled page has a zero count of 18,432 with a deviation of about 95. Where one replica alone reaches FER 1e-2 its syndrome weight is about 1,465, and where two equal replicas reach it each has about 2,025. Two equal replicas differ by 36 on average, and by more than 121 in 1 % of frames.
 
 The harness takes other weight thresholds and LLR tables on its command line (fer.py --thresholds and --table). The thresholds 160, 256 and 320 beat the earlier 96, 160 and 256 because fewer frames lose a quarter or a half of one replica to a chance difference in syndrome weight, while a misdirected replica still lies above the third threshold. With a third threshold of 384 the two-replica result was the same, but at 3.8 dB, where the good replica alone corrects 17 % of frames, the misdirected one fell within 384 of it often enough to cost 3 corrections in 3,000 (0.10 %).
 
@@ -132,4 +183,4 @@ WEIGHT_THRESHOLD3  320                                a misdirected replica besi
 LLR table          12, 0, 3, -3, 3, -3, 0, -12        see below
 ================== ================================== =========================================================
 
-The ratio of the strong to the weak entry follows the exact pattern LLRs, which have a ratio close to 4 at both operating points. The scale was chosen by running the fixed-point decoder on 800 frames at 4.1 and 4.2 dB for one replica and at 1.4 and 1.5 dB for two, over strong entries from 10 to 20 and weak entries from 2 to 5. A larger scale helps a single replica but hurts two merged replicas, whose sum then exceeds what a check message (at most 23) can overturn. Entries 12 and 3 were best for two replicas and lost nothing for one. Patterns 1 and 6 cannot occur and take 0. An earlier reset table (40, -4, 4, -12, 12, -12, 4, -40) gave pattern 2, which is a weak 0 for every bit whose key bit is 1, a third of the weight of pattern 4, and with it the fixed-point decoder failed 48 % of single-replica frames at 4.0 dB, 23 % at 4.4 dB and 99 % of two-replica frames at 1.8 dB (1,000 frames a point).
+The ratio of the strong to the weak entry follows the exact pattern LLRs, which have a ratio close to 4 at both operating points. The scale was chosen by running the fixed-point decoder on 800 frames at 4.1 and 4.2 dB for one replica and at 1.4 and 1.5 dB for two, over strong entries from 10 to 20 and weak entries from 2 to 5. A larger scale helps a single replica but hurts two merged replicas, whose sum then exceeds what a check message (at most 22) can overturn. Entries 12 and 3 were best for two replicas and lost nothing for one. Patterns 1 and 6 cannot occur and take 0. An earlier reset table (40, -4, 4, -12, 12, -12, 4, -40) gave pattern 2, which is a weak 0 for every bit whose key bit is 1, a third of the weight of pattern 4, and with it the fixed-point decoder failed 48 % of single-replica frames at 4.0 dB, 23 % at 4.4 dB and 99 % of two-replica frames at 1.8 dB (1,000 frames a point).

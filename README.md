@@ -59,9 +59,9 @@ Every figure names the make target that measured it. Targets are the requirement
 | --- | --- | --- | --- |
 | decoder core, cycles per codeword at 8 iterations on the default code, back to back | 4,662 | at most 5,200 | `make test-one TB=tb_dec_core` |
 | large build, codewords a second at 600 MHz (4 cores, from the figure above) | about 515,000 | about 460,000 | derived from `tb_dec_core`, not measured at the top level |
-| fixed point against floating-point sum-product at FER 1e-2, one replica | 0.08 dB | at most 0.25 dB | `make fer` |
-| fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.05 dB | at most 0.25 dB | `make fer` |
-| gain of two equal-quality replicas over one at FER 1e-2 | 2.63 dB | at least 2.5 dB | `make fer` |
+| fixed point against floating-point sum-product at FER 1e-2, one replica | 0.07 dB | at most 0.25 dB | `make fer` |
+| fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.06 dB | at most 0.25 dB | `make fer` |
+| gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
 | correction rate, good plus misdirected replica against the good one alone | 0.00 % difference | within 1 % | `make fer` |
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
@@ -69,7 +69,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | +5 ps | 0 or more at 600 MHz | `make synth` (outside CI) |
 | mutants killed or proved equivalent | 30 of 30 (3 by proof) | 30, at most 2 waived | `make mutants` |
 
-The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 3,000 frames a point on fixed seeds, and `make fer` takes about half an hour on 8 cores, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
+The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
 
 ## Layout
 
