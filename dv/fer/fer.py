@@ -301,7 +301,7 @@ def main():
             report.close()
             return
 
-        # good replica alone against good plus misdirected, on the grid of the single replica
+        # good replica alone against good plus misdirected
         points = list(GRIDS["misdirected"])
         good = runner.measure("good", points, args.misdirected_frames)
         mixed = runner.measure("mixed", points, args.misdirected_frames)

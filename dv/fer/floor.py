@@ -177,8 +177,8 @@ def main():
 
         log("failing frames: Eb/N0 dB, frame index, syndrome weights, weight codes")
         log("  then per run: wrong bits, iterations, converged, and for two runs (wrong bits, odd checks), "
-        "the checks joining two wrong bits, the column degrees of the wrong bits and the sum of their two read "
-        "LLRs toward the transmitted bit")
+            "the checks joining two wrong bits, the column degrees of the wrong bits and the sum of their two read "
+            "LLRs toward the transmitted bit")
         still = {}
         for failure, rows in pool.imap(study_frame, failing):
             snr, index, syndromes, weights = failure
