@@ -163,7 +163,19 @@ merge saturating at 21                       67         24          1         1
 message minima clipped at 63                 59         19          0         0
 ============================================ ========== =========== ========= =========
 
-Weights of 3/4, with which the entries 12 and 3 become 9 and 2, remove the floor but move the crossing up by about 0.06 dB (extrapolated from 1.35 and 1.375 dB). A merge limit of 21 removes only part of the floor. Wider messages remove it at no cost near the crossing, but 7-bit messages exceed the specification's 6 bits. No rule change is therefore made, and the floor is listed among the known issues.
+Weights of 3/4, with which the entries 12 and 3 become 9 and 2, remove the floor but move the crossing up by about 0.06 dB (extrapolated from 1.35 and 1.375 dB). A merge limit of 21 removes only part of the floor. Wider messages remove it at no cost near the crossing, but 7-bit messages exceed the specification's 6 bits.
+
+A smaller strong entry of the reset table, which is a register value and not a rule, was run with fer.py --table on the same frames:
+
+==================== ================================ ============================================
+strong, weak entry   two replicas, FER 1e-2           frame errors in 2,500 at 1.5, 1.6 and 1.7 dB
+==================== ================================ ============================================
+12, 3 (reset)        1.373 dB                         3, 3, 2
+11, 3                1.387 dB                         6, 3, 2
+10, 3                1.400 dB (FER 1.00e-2 there)     2, 1, 1
+==================== ================================ ============================================
+
+With 11 the single-replica crossing was 4.025 dB against 4.015 dB. Neither table removes the floor, and both cost a little near the crossing, so no rule or reset value is changed and the floor is listed among the known issues.
 
 Default register values
 -----------------------
