@@ -61,6 +61,12 @@ test-one:
 	@test -n "$(TB)" || { echo "usage: make test-one TB=<test name>"; exit 2; }
 	@$(RUN_TESTS) $(addprefix --only ,$(TB))
 
+# long load runs with hundreds of jobs, about an hour on 2 cores
+.PHONY: load
+
+load:
+	@$(RUN_TESTS) --list dv/tests_load.list
+
 # reruns the equivalence proofs of the surviving mutants, about 40 minutes on 8 cores
 mutant-proofs:
 	@$(PYTHON) dv/mutants/equiv/prove.py --jobs $(JOBS) $(notdir $(wildcard dv/mutants/equiv/M*))

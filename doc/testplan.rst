@@ -1,7 +1,7 @@
 Top-level test plan
 ===================
 
-The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. The main device under test is the small build (ks_small), because a single core is enough for the end-to-end paths and keeps the runs short. One smoke test elaborates the large build (ks_large) with four ports and 128 tags.
+The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. The end-to-end tests are written for the small build (ks_small), because a single core is enough for their paths and keeps the runs short, and most of them also run on the large build (ks_large) with four cores, four ports, 16 slots and 128 tags. The load tests measure the throughput of both builds at the top level.
 
 Testbench
 ---------
@@ -38,7 +38,7 @@ The harness asserts that every ready and valid output and o_irq are low while i_
 Tests
 -----
 
-The tests of the small build share one top module (tb_top_small) and are chosen by the plusarg +test=NAME, so they share one build. Each runs on seed 1 and ends with one PASS or FAIL line naming tb_top_ followed by the test name. Tests other than the first use a test code of the model (Z of 128, Mb of 4, Nb of 12, 72 beats a packet) and an SNR of 9 dB, unless the test says otherwise.
+The tests of the small build share one top module (tb_top_small) and are chosen by the plusarg +test=NAME, so they share one build. The tests of the large build share the top module tb_top_large in the same way, and their names carry the prefix large_. Each runs on seed 1 and ends with one PASS or FAIL line naming tb_top_ followed by the test name. Tests other than the first use a test code of the model (Z of 128, Mb of 4, Nb of 12, 72 beats a packet) and an SNR of 9 dB, unless the test says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -101,10 +101,71 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_smoke
      - The large build, six jobs with tags above 100.
      - none
+   * - large_many
+     - The test many on the large build.
+     - data burst cut at 4 KiB, completion ring wrap, flash credits exhausted, die shared by jobs in flight, status 0
+   * - large_timeout
+     - The test timeout on the large build.
+     - outcomes timeout and blocked
+   * - large_dup_short
+     - The test dup_short on the large build.
+     - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
+   * - large_code_swap
+     - The test code_swap on the large build.
+     - status 0
+   * - large_erased
+     - The test erased on the large build.
+     - status 2, excluded 1, outcome blocked
+   * - large_misdirected
+     - The test misdirected on the large build.
+     - excluded 1, excluded 2
+   * - large_reset
+     - The test reset on the large build.
+     - job dropped by reset
+   * - large_tags_full
+     - A completion ring of 8 entries that firmware leaves full, 128 jobs on every tag, and then a job on each tag freed by the 7 completions in the ring, so that all 128 tags are busy while the ring is full. A descriptor for a busy tag follows. JOBS_ACCEPTED, CQ_TAIL and STATUS are read in that state, then firmware frees the ring and every job must complete.
+     - all tags in flight with the completion ring full, reject cause 2, completion ring wrap
+   * - load
+     - The small build under load, as described in the section "Load tests".
+     - load frame ran the whole budget
+   * - large_load
+     - The large build under load at a budget of 8 iterations, every decode running the whole budget.
+     - load frame ran the whole budget
+   * - large_load_snr
+     - The large build under load at an SNR drawn from 1.8 to 3.0 dB for each job, with early stop.
+     - status 0
+   * - large_load_skew
+     - As large_load, with every B sense answered 6 to 10 packet times after its request, while A senses take 200 to 1,000 cycles.
+     - load frame ran the whole budget
+   * - large_load_dead_die
+     - As large_load, with a TIMEOUT of 40,000 and die 3 of channel 5 never answering a sense. One job in eight has a replica on that die, decoded from the other replica at 5 dB.
+     - sense to the dead die, dead die blocked, outcomes timeout and blocked
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.
+
+Load tests
+~~~~~~~~~~
+
+A load test runs the default code with one pass and a budget of 8 iterations. Its firmware keeps a fixed number of jobs in flight (32 on the large build, 10 on the small one, 64 and 16 with skewed senses, 48 and 16 with a dead die) until the last job is submitted. Before a job is submitted, the model decodes its frame with the flash back end's seeds, and the frame is drawn again until the decode runs all 8 iterations without converging (SNR 0.5 dB). The throughput is taken between completion 4 x NUM_CORES and completion 4 x NUM_CORES + M, while the firmware still keeps the jobs in flight. M is 40 (48 with a dead die) in ``make test`` and 100 x NUM_CORES in ``make load``. A test fails when the mean number of cycles between completions in that window exceeds 5,200 / NUM_CORES, the requirements' core budget at 8 iterations. Slot occupancy is 16 (or 4) minus SLOTS_FREE, read every 256 cycles, and its mean and peak over the window are reported. Every completion and data byte is still compared with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - interface
+     - timing in the load tests
+   * - host memory
+     - address and data ready 75% of cycles, read data gaps 10%, read latency and write response latency 20 to 150 cycles
+   * - flash request port
+     - ready 80% of cycles, credits returned 1 to 300 cycles after the request
+   * - senses
+     - answered 200 to 1,000 cycles after the request
+   * - streams
+     - a packet starts 20 to 200 cycles after its transfer request on the port with the fewest packets queued, 10% of beats delayed by a cycle
+
+With a dead die the testbench expects the replica on that die to time out when a sense is issued to it, and to be blocked when the pass transfers the other replica without having sensed it. A blocked replica is an error before the first expiry and when the other sense is issued more than 5.5 timeouts after the last sense to the dead die, which leaves a quarter of a timeout for that sense to wait for a credit.
 
 Not covered yet
 ---------------
 
-Calibration, a completion write error with HALT_CLEAR bit 1, ring base and size writes while enabled, a dead die under full load with the throughput of other jobs measured, and the measured throughput targets are not exercised by these tests.
+Calibration, a completion write error with HALT_CLEAR bit 1, and ring base and size writes while enabled are not exercised by these tests. The tests crc_fail, reject, cq_full, die_contention, random_init, late_response, flash_errors, host_errors and stall_resume run on the small build only.

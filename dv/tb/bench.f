@@ -3,7 +3,6 @@ dv/tb/ks_tb_if.sv
 dv/tb/ks_tb_pkg.sv
 dv/tb/ks_tb_harness.sv
 dv/tb/tests/tb_top_small.sv
-dv/tb/tests/tb_top_large_smoke.sv
 dv/tb/tests/tb_top_large.sv
 dv/model/ks_code.c
 dv/model/ks_decoder.c

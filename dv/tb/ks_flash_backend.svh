@@ -54,6 +54,7 @@ class ks_flash_backend;
   int die_sense_delay[int];
   int skew_min[2];
   int skew_max[2];
+  bit balance_ports;
   bit paused;
 
   // a die that never answers a sense
@@ -410,7 +411,7 @@ class ks_flash_backend;
     packet.request_cycle = cycle;
     packet.settle = 1;
     packet.outcome = OUT_DELIVERED;
-    packet.port = rng.below(build.ports);
+    packet.port = balance_ports ? shortest_port() : rng.below(build.ports);
     packet.due = cycle + rng.range(transfer_delay_min, transfer_delay_max);
     fill_beats(packet, job, replica);
     length = packet.beats.size();
@@ -475,6 +476,16 @@ class ks_flash_backend;
       dropped_expected++;
       sb.hit("duplicated transfer");
     end
+  endfunction
+
+  // the port with the fewest packets queued or streaming, ties broken at random
+  function int shortest_port();
+    int queued[4];
+    int best = rng.below(build.ports);
+    for (int p = 0; p < build.ports; p++) queued[p] = active[p] != null;
+    foreach (waiting[i]) queued[waiting[i].port]++;
+    for (int p = 0; p < build.ports; p++) if (queued[p] < queued[best]) best = p;
+    return best;
   endfunction
 
   // The pass skipped the dead die, so it must have been blocked when the other sense went out.

@@ -8,7 +8,6 @@ class ks_load_tests extends ks_tests;
   int warmup;
   int measured;
   int in_flight;
-  int timeout_cycles;
 
   // results
   longint unsigned window_start;
@@ -24,15 +23,16 @@ class ks_load_tests extends ks_tests;
   virtual task run_more(string name, output bit found);
     found = 1;
     case (name)
-      "load": load("full", 48);
-      "load_snr": load("snr", 48);
-      "load_skew": load("skew", 48);
-      "load_dead_die": load("dead", 64);
-      "load_long": load("full", 400);
-      "load_snr_long": load("snr", 400);
-      "load_skew_long": load("skew", 400);
-      "load_dead_die_long": load("dead", 400);
+      "load": load("full", 40);
+      "load_snr": load("snr", 40);
+      "load_skew": load("skew", 40);
+      "load_dead_die": load("dead", 48);
+      "load_long": load("full", 100 * env.build.cores);
+      "load_snr_long": load("snr", 100 * env.build.cores);
+      "load_skew_long": load("skew", 100 * env.build.cores);
+      "load_dead_die_long": load("dead", 100 * env.build.cores);
       "tags_full": tags_full();
+      "smoke": large_smoke();
       default: found = 0;
     endcase
   endtask
@@ -55,6 +55,7 @@ class ks_load_tests extends ks_tests;
     flash.credit_delay_min = 1;
     flash.credit_delay_max = 300;
     flash.beat_gap_percent = 10;
+    flash.balance_ports = 1;
   endfunction
 
   function int free_tag_except(ks_job batch[$]);
@@ -118,6 +119,12 @@ class ks_load_tests extends ks_tests;
       return job;
     end
 
+    // a lone replica at the load SNR would be excluded, so the dead die's jobs are decoded from a clean one
+    if (lost >= 0) begin
+      job.snr_mdb = 5000;
+      return job;
+    end
+
     // below the two-replica threshold, so nearly every frame fails at the budget
     job.snr_mdb = 500;
     for (int attempt = 0; !whole_budget(job, lost); attempt++) begin
@@ -164,15 +171,16 @@ class ks_load_tests extends ks_tests;
     mode = kind;
     measured = count;
     warmup = 4 * env.build.cores;
-    in_flight = env.build.tags == 128 ? 48 : 16;
-    if (mode == "skew") in_flight = env.build.tags == 128 ? 96 : 28;
-    if (mode == "dead") in_flight = env.build.tags == 128 ? 64 : 24;
+    in_flight = env.build.tags == 128 ? 32 : 10;
+    if (mode == "skew") in_flight = env.build.tags == 128 ? 64 : 16;
+    if (mode == "dead") in_flight = env.build.tags == 128 ? 48 : 16;
     total = warmup + measured + in_flight;
 
     env.bring_up(1, 0);
     realistic_timing();
     if (mode == "dead") begin
-      fw.set_register(R_TIMEOUT, 20000);
+      // each port streams its packets one after another, so the timeout must cover a queue of them
+      fw.set_register(R_TIMEOUT, 40000);
       flash.dead_die = DEAD_DIE;
     end
 
