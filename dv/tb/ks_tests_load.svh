@@ -15,6 +15,8 @@ class ks_load_tests extends ks_tests;
   int slot_samples[$];
   longint unsigned slot_sample_cycles[$];
   bit sampling;
+  longint unsigned port_beats[4];
+  longint unsigned port_waits[4];
 
   function new(ks_env env_value);
     super.new(env_value);
@@ -149,6 +151,20 @@ class ks_load_tests extends ks_tests;
     end
   endtask
 
+  // stream beats and cycles with tready low under a valid beat, counted inside the window
+  task watch_ports();
+    bit counting;
+    while (sb.completions < warmup + measured) begin
+      @(posedge env.vif.clk);
+      counting = sb.completions >= warmup;
+      if (counting)
+        for (int p = 0; p < env.build.ports; p++) begin
+          if (env.vif.s_tvalid[p] && env.vif.s_tready[p]) port_beats[p]++;
+          if (env.vif.s_tvalid[p] && !env.vif.s_tready[p]) port_waits[p]++;
+        end
+    end
+  endtask
+
   // Jobs keep a fixed number in flight, and the throughput is taken between completion number
   // warmup and completion number warmup + measured, while the submission still keeps up.
   task load(string kind, int count);
@@ -193,6 +209,7 @@ class ks_load_tests extends ks_tests;
 
     fork
       sample_slots();
+      watch_ports();
     join_none
     while (submitted.size() < total) begin
       ks_job batch[$];
@@ -251,6 +268,10 @@ class ks_load_tests extends ks_tests;
              env.build.name, mode, real'(iterations_sum) / in_window,
              real'(occupancy_sum) / (window_samples > 0 ? window_samples : 1), occupancy_peak,
              env.build.slots, window_samples);
+    for (int p = 0; p < env.build.ports; p++)
+      $display("throughput %s %s: stream port %0d carried %0.3f beats a cycle, tready low under a valid beat in %0.1f%% of cycles",
+               env.build.name, mode, p, real'(port_beats[p]) / (window_end - window_start),
+               100.0 * port_waits[p] / (window_end - window_start));
     if (mode == "dead")
       $display("throughput %s dead: %0d jobs on other dies in the window, %0d codewords a second; %0d jobs on the dead die, %0d timed out, %0d blocked, %0d senses to it",
                env.build.name, other_in_window,
