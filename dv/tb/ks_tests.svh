@@ -134,7 +134,7 @@ class ks_tests;
         submitted++;
       end
       if (batch.size() > 0) fw.submit(batch);
-      repeat (env.rng.range(0, busy ? 600 : 100)) @(posedge env.vif.clk);
+      repeat (env.rng.range(0, busy ? 600 / env.build.cores : 100)) @(posedge env.vif.clk);
       while (sb.active.num() >= env.build.tags - 4) @(posedge env.vif.clk);
     end
     env.wait_done();
