@@ -18,8 +18,10 @@ Weaknesses
 Verification gaps
 -----------------
 
-- The top-level run at full rate with sense skew and slot occupancy (design review finding 11), and the top-level run of a dead die under full load with the throughput of other jobs measured (finding 6), have not been written. Finding 6 is covered by the sequencer's unit test only.
-- The large build runs one short smoke test at the top level. The end-to-end tests run the small build with its one core.
+- The tests crc_fail, reject, cq_full, die_contention, random_init, late_response, flash_errors, host_errors and stall_resume run on the small build only.
+- In the load tests the flash back end streams a port at no more than 0.9 beats a cycle, so the run at a realistic SNR is held to about 960 cycles a codeword by the streams and does not show what the block would take from faster channel controllers. No port held tready low under a valid beat in any load run.
+- Every slot stays held in the load tests, because the flash back end fills slots faster than the cores empty them and loaded slots wait for a core. The runs show that the cores do not wait for slots, but not how few slots the full rate needs.
+- The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue.
 - Line and branch coverage (``make coverage``) does not run in CI yet, although its last run passed (99.9% of lines, 99.5% of branches). Condition, toggle and state-machine coverage are not measured.
 - ``make formal`` does not run in CI yet. It passes in one to four minutes.
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.

@@ -170,7 +170,6 @@ class ks_load_tests extends ks_tests;
   task load(string kind, int count);
     ks_job submitted[$];
     longint unsigned finish_cycles[$];
-    longint unsigned other_cycles[$];
     int total;
     int iterations_sum = 0;
     int in_window = 0;
@@ -230,7 +229,6 @@ class ks_load_tests extends ks_tests;
     foreach (submitted[i]) begin
       ks_job job = submitted[i];
       finish_cycles.push_back(job.complete_cycle);
-      if (!on_dead_die(job)) other_cycles.push_back(job.complete_cycle);
       if (!job.completed) continue;
       if (ks_job_field(job.model, KS_JF_STATUS) == ST_UNCORRECTABLE && mode != "snr" && !on_dead_die(job))
         sb.hit("load frame ran the whole budget");
