@@ -61,7 +61,7 @@ test-one:
 	@test -n "$(TB)" || { echo "usage: make test-one TB=<test name>"; exit 2; }
 	@$(RUN_TESTS) $(addprefix --only ,$(TB))
 
-# long load runs with hundreds of jobs, about an hour on 2 cores
+# long load runs with hundreds of jobs each, outside CI
 .PHONY: load
 
 load:

@@ -44,7 +44,7 @@ Findings
      - A request to a dead die at the head of an issue-order timeout queue blocks expiry of every later request.
      - high
      - Each outstanding request has its own age counter, aged by a common tick, and expires between 1 and 1.25 timeouts after issue.
-     - tb_seq run_dead_die (other jobs complete while a die never answers); the top-level run with throughput measured has not been written
+     - tb_seq run_dead_die (other jobs complete while a die never answers), tb_top_large_load_dead_die and ``make load`` (tb_top_large_load_dead_die_long): with one die that never answers and one job in eight on it, the block completes 555,743 codewords a second (484,886 for jobs on other dies) against 514,799 without the dead die. The cores stay busy, and the dead die's jobs take a share of them for their decodes of the other replica. Of the 56 jobs on the dead die, 3 timed out and 53 found it blocked, each as the model gives
    * - 7
      - A late response from a timed-out request matches the same tag's next job.
      - high
@@ -69,7 +69,7 @@ Findings
      - Slots held from the first sense to the writeback result starve the cores.
      - high
      - A slot is taken after both senses settle and released at the end of its load.
-     - no test yet: the full-rate top-level run with sense skew and slot occupancy has not been written
+     - tb_top_large_load_skew and ``make load`` (tb_top_large_load_skew_long): with every B sense 6 to 10 packet times after A, the large build completes 514,799 codewords a second (target 461,538), the cores' own rate, with 16.00 of 16 slots held on average and 16 at peak
    * - 12
      - Loads hold all six banks for 144 cycles and block every ingest port.
      - medium

@@ -49,7 +49,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make lint test elab mutants
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 30 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 30 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -58,7 +58,11 @@ Every figure names the make target that measured it. Targets are the requirement
 | figure | measured | target | target that measured it |
 | --- | --- | --- | --- |
 | decoder core, cycles per codeword at 8 iterations on the default code, back to back | 4,662 | at most 5,200 | `make test-one TB=tb_dec_core` |
-| large build, codewords a second at 600 MHz (4 cores, from the figure above) | about 515,000 | about 460,000 | derived from `tb_dec_core`, not measured at the top level |
+| large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,799 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
+| small build, the same run over 100 completions | 128,700 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
+| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.64 iterations), over 400 completions | 625,181 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
+| large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,799, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
+| large build with one dead die and one job in eight on it, over 400 completions | 555,743, of which 484,886 for jobs on other dies | at least 461,538 | `make load` (tb_top_large_load_dead_die_long) |
 | fixed point against floating-point sum-product at FER 1e-2, one replica | 0.08 dB | at most 0.25 dB | `make fer` |
 | fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.05 dB | at most 0.25 dB | `make fer` |
 | gain of two equal-quality replicas over one at FER 1e-2 | 2.63 dB | at least 2.5 dB | `make fer` |
