@@ -163,7 +163,7 @@ A load test runs the default code with one pass and a budget of 8 iterations. It
    * - streams
      - a packet starts 20 to 200 cycles after its transfer request on the port with the fewest packets queued, 10% of beats delayed by a cycle
 
-With a dead die the testbench expects the replica on that die to time out when a sense is issued to it, and to be blocked when the pass transfers the other replica without having sensed it. A blocked replica is an error before the first expiry and when the other sense is issued more than 5.5 timeouts after the last sense to the dead die, which leaves a quarter of a timeout for that sense to wait for a credit.
+With a dead die the testbench expects the replica on that die to time out when a sense is issued to it, and to be blocked when the pass transfers the other replica without having sensed it. A blocked replica is an error while no sense has gone to the dead die, and when the other sense is issued more than 5.5 timeouts after the last sense to the dead die, which leaves a quarter of a timeout for that sense to wait for a credit.
 
 Not covered yet
 ---------------
