@@ -12,7 +12,6 @@ Features not built
 Weaknesses
 ----------
 
-- The slot allocator's free list always takes back the lowest-numbered returnable slot, so a released slot can wait without limit while lower slots are granted and released within a few cycles each. The sequencer holds a slot for at least its transfers, so this needs flash failures within a few cycles of a grant. The return-bound proof assumes slots are held at least NUM_SLOTS - 3 cycles. A round-robin or FIFO return would bound it.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 
 Verification gaps
@@ -23,7 +22,7 @@ Verification gaps
 - Every slot stays held in the load tests, because the flash back end fills slots faster than the cores empty them and loaded slots wait for a core. The runs show that the cores do not wait for slots, but not how few slots the full rate needs.
 - The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue.
 - Line and branch coverage (``make coverage``) does not run in CI yet, although its last run passed (99.9% of lines, 99.5% of branches). Condition, toggle and state-machine coverage are not measured.
-- ``make formal`` does not run in CI yet. It passes in one to four minutes.
+- ``make formal`` does not run in CI yet. Its last run passed in 7 min 24 s on a shared machine, and two runs at higher load failed because the slot and sequencer folders ran past their 600 s limit (section "Formal proofs" of the design document).
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - Each Verilator build takes 1 to 5 minutes, which dominates ``make test``.
