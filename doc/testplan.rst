@@ -38,7 +38,7 @@ The harness asserts that every ready and valid output and o_irq are low while i_
 Tests
 -----
 
-The tests of the small build share one top module (tb_top_small) and are chosen by the plusarg +test=NAME, so they share one build. The tests of the large build share the top module tb_top_large in the same way, and their names carry the prefix large_. Each runs on seed 1 and ends with one PASS or FAIL line naming tb_top_ followed by the test name. Tests other than the first use a test code of the model (Z of 128, Mb of 4, Nb of 12, 72 beats a packet) and an SNR of 9 dB, unless the test says otherwise.
+The tests of the small build share one top module (tb_top_small) and are chosen by the plusarg +test=NAME, so they share one build. The tests of the large build share the top module tb_top_large in the same way, and their names carry the prefix ``large_``. Each runs on seed 1 and ends with one PASS or FAIL line naming ``tb_top_`` followed by the test name. Tests other than the first use a test code of the model (Z of 128, Mb of 4, Nb of 12, 72 beats a packet) and an SNR of 9 dB, unless the test says otherwise.
 
 .. list-table::
    :header-rows: 1
