@@ -26,7 +26,7 @@ Verification gaps
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - Each Verilator build takes 1 to 5 minutes, which dominates ``make test``.
-- The load tests and the tests of the large build add about 1,070 seconds of simulator time to ``make test``, the longest run being tb_top_large_load_dead_die at 221 seconds, and their Verilator runs take longer (tb_top_large_load 444 seconds, tb_top_large_load_snr 287 seconds). They share the Verilator build of tb_top_large with tb_top_large_smoke, so they add no build. That build took 46 minutes and the build of tb_top_small 15 minutes on the shared machine, with its load average near 48 on 8 cores.
+- The load tests and the tests of the large build add about 1,070 seconds of simulator time to ``make test``, the longest run being tb_top_large_load_dead_die at 221 seconds, and about 1,390 seconds of Verilator time, the longest run being tb_top_large_load at 444 seconds. All of them passed under Verilator. They share the Verilator build of tb_top_large with tb_top_large_smoke, so they add no build. That build took 46 minutes and the build of tb_top_small 15 minutes on the shared machine, with its load average near 48 on 8 cores.
 - The Verilator runs of the new tests were made from builds that predate the round-robin return of slots to the free list. The simulator runs were repeated on the merged RTL and passed. The long runs of ``make load`` have run under the simulator only, before that merge.
 
 Implementation
