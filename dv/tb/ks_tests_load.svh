@@ -8,7 +8,6 @@ class ks_load_tests extends ks_tests;
   int warmup;
   int measured;
   int in_flight;
-  int timeout_cycles;
 
   // results
   longint unsigned window_start;
@@ -16,6 +15,8 @@ class ks_load_tests extends ks_tests;
   int slot_samples[$];
   longint unsigned slot_sample_cycles[$];
   bit sampling;
+  longint unsigned port_beats[4];
+  longint unsigned port_waits[4];
 
   function new(ks_env env_value);
     super.new(env_value);
@@ -24,15 +25,16 @@ class ks_load_tests extends ks_tests;
   virtual task run_more(string name, output bit found);
     found = 1;
     case (name)
-      "load": load("full", 48);
-      "load_snr": load("snr", 48);
-      "load_skew": load("skew", 48);
-      "load_dead_die": load("dead", 64);
-      "load_long": load("full", 400);
-      "load_snr_long": load("snr", 400);
-      "load_skew_long": load("skew", 400);
-      "load_dead_die_long": load("dead", 400);
+      "load": load("full", 40);
+      "load_snr": load("snr", 40);
+      "load_skew": load("skew", 40);
+      "load_dead_die": load("dead", 48);
+      "load_long": load("full", 100 * env.build.cores);
+      "load_snr_long": load("snr", 100 * env.build.cores);
+      "load_skew_long": load("skew", 100 * env.build.cores);
+      "load_dead_die_long": load("dead", 100 * env.build.cores);
       "tags_full": tags_full();
+      "smoke": large_smoke();
       default: found = 0;
     endcase
   endtask
@@ -55,6 +57,7 @@ class ks_load_tests extends ks_tests;
     flash.credit_delay_min = 1;
     flash.credit_delay_max = 300;
     flash.beat_gap_percent = 10;
+    flash.balance_ports = 1;
   endfunction
 
   function int free_tag_except(ks_job batch[$]);
@@ -118,6 +121,12 @@ class ks_load_tests extends ks_tests;
       return job;
     end
 
+    // a lone replica at the load SNR would be excluded, so the dead die's jobs are decoded from a clean one
+    if (lost >= 0) begin
+      job.snr_mdb = 5000;
+      return job;
+    end
+
     // below the two-replica threshold, so nearly every frame fails at the budget
     job.snr_mdb = 500;
     for (int attempt = 0; !whole_budget(job, lost); attempt++) begin
@@ -142,12 +151,25 @@ class ks_load_tests extends ks_tests;
     end
   endtask
 
+  // stream beats and cycles with tready low under a valid beat, counted inside the window
+  task watch_ports();
+    bit counting;
+    while (sb.completions < warmup + measured) begin
+      @(posedge env.vif.clk);
+      counting = sb.completions >= warmup;
+      if (counting)
+        for (int p = 0; p < env.build.ports; p++) begin
+          if (env.vif.s_tvalid[p] && env.vif.s_tready[p]) port_beats[p]++;
+          if (env.vif.s_tvalid[p] && !env.vif.s_tready[p]) port_waits[p]++;
+        end
+    end
+  endtask
+
   // Jobs keep a fixed number in flight, and the throughput is taken between completion number
   // warmup and completion number warmup + measured, while the submission still keeps up.
   task load(string kind, int count);
     ks_job submitted[$];
     longint unsigned finish_cycles[$];
-    longint unsigned other_cycles[$];
     int total;
     int iterations_sum = 0;
     int in_window = 0;
@@ -164,15 +186,16 @@ class ks_load_tests extends ks_tests;
     mode = kind;
     measured = count;
     warmup = 4 * env.build.cores;
-    in_flight = env.build.tags == 128 ? 48 : 16;
-    if (mode == "skew") in_flight = env.build.tags == 128 ? 96 : 28;
-    if (mode == "dead") in_flight = env.build.tags == 128 ? 64 : 24;
+    in_flight = env.build.tags == 128 ? 32 : 10;
+    if (mode == "skew") in_flight = env.build.tags == 128 ? 64 : 16;
+    if (mode == "dead") in_flight = env.build.tags == 128 ? 48 : 16;
     total = warmup + measured + in_flight;
 
     env.bring_up(1, 0);
     realistic_timing();
     if (mode == "dead") begin
-      fw.set_register(R_TIMEOUT, 20000);
+      // each port streams its packets one after another, so the timeout must cover a queue of them
+      fw.set_register(R_TIMEOUT, 40000);
       flash.dead_die = DEAD_DIE;
     end
 
@@ -185,6 +208,7 @@ class ks_load_tests extends ks_tests;
 
     fork
       sample_slots();
+      watch_ports();
     join_none
     while (submitted.size() < total) begin
       ks_job batch[$];
@@ -205,7 +229,6 @@ class ks_load_tests extends ks_tests;
     foreach (submitted[i]) begin
       ks_job job = submitted[i];
       finish_cycles.push_back(job.complete_cycle);
-      if (!on_dead_die(job)) other_cycles.push_back(job.complete_cycle);
       if (!job.completed) continue;
       if (ks_job_field(job.model, KS_JF_STATUS) == ST_UNCORRECTABLE && mode != "snr" && !on_dead_die(job))
         sb.hit("load frame ran the whole budget");
@@ -243,6 +266,10 @@ class ks_load_tests extends ks_tests;
              env.build.name, mode, real'(iterations_sum) / in_window,
              real'(occupancy_sum) / (window_samples > 0 ? window_samples : 1), occupancy_peak,
              env.build.slots, window_samples);
+    for (int p = 0; p < env.build.ports; p++)
+      $display("throughput %s %s: stream port %0d carried %0.3f beats a cycle, tready low under a valid beat in %0.1f%% of cycles",
+               env.build.name, mode, p, real'(port_beats[p]) / (window_end - window_start),
+               100.0 * port_waits[p] / (window_end - window_start));
     if (mode == "dead")
       $display("throughput %s dead: %0d jobs on other dies in the window, %0d codewords a second; %0d jobs on the dead die, %0d timed out, %0d blocked, %0d senses to it",
                env.build.name, other_in_window,

@@ -49,7 +49,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make lint test elab mutants
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 34 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 34 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -60,7 +60,11 @@ Every figure names the make target that measured it. Targets are the requirement
 | decoder core, cycles per codeword at 8 iterations on the default code, back to back | 4,662 | at most 5,200 | `make test-one TB=tb_dec_core` |
 | decoder core, cycles per codeword at 8 iterations on the adverse-order test codes, back to back, without and with the bypass | 1,215 and 1,060 (overlapping layers), 2,471 and 1,836 (column degree 16), 551 and 476 (Mb of 2), 2,535 and 2,380 (row degrees 4 and 64) | fewer with the bypass | `make test-one TB=tb_dec_core` |
 | setup slack of ks_dec_core at the slow corner, synthesis estimate, with and without the bypass | +4 ps and +12 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_core` (outside CI) |
-| large build, codewords a second at 600 MHz (4 cores, from the figure above) | about 515,000 | about 460,000 | derived from `tb_dec_core`, not measured at the top level |
+| large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,799 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
+| small build, the same run over 100 completions | 128,700 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
+| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.64 iterations), over 400 completions | 625,181 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
+| large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,799, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
+| large build with one dead die and one job in eight on it, over 400 completions | 555,743, of which 484,886 for jobs on other dies | at least 461,538 | `make load` (tb_top_large_load_dead_die_long) |
 | fixed point against floating-point sum-product at FER 1e-2, one replica | 0.07 dB | at most 0.25 dB | `make fer` |
 | fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.06 dB | at most 0.25 dB | `make fer` |
 | gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
@@ -71,7 +75,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | +5 ps | 0 or more at 600 MHz | `make synth` (outside CI) |
 | mutants killed or proved equivalent | 34 of 34 (3 by proof) | 34, at most 2 waived | `make mutants` |
 
-The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
+The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
 
 ## Layout
 
