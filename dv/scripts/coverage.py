@@ -4,14 +4,18 @@
 import argparse
 import collections
 import concurrent.futures
-import hashlib
+import json
+import os
 import re
+import shutil
 import subprocess
 import sys
 import time
+from argparse import Namespace
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import flist  # noqa: E402
 import run_tests  # noqa: E402
 
 RTL_DIR = "rtl/"
@@ -20,54 +24,72 @@ BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 COVER_LINE = re.compile(r"^\s*cover (.+): (\d+)\s*$")
 
 
-def build(key, args, root, threads):
-    files, top = key
-    digest = hashlib.sha1(files.encode()).hexdigest()[:8]
-    work = Path(args.out).resolve() / "verilator" / f"{top}-{digest}"
-    work.mkdir(parents=True, exist_ok=True)
-    log = work / "build.log"
+def build(key, tests, args, root):
+    """Build through the test runner, so that the builds of the test run are reused."""
+    test = next(t for t in tests if (t["files"], t["top"]) == key)
+    work, binary = run_tests.verilator_work(args.tests_out, test)
+    log = Path(args.out).resolve() / "builds" / f"{work.name}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text("")
-    binary = f"{work}/V{top}"
     start = time.monotonic()
-    if not (root / files).is_file():
-        return key, f"missing file list {files}", binary, 0.0
-    command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-               "--x-initial", "unique", "-j", str(threads), "--output-split", "5000",
-               "--top-module", top,
-               "-f", files, "-Mdir", str(work), "-o", binary]
-    status = run_tests.execute(command, log, root, args.build_timeout)
+    if not (root / test["files"]).is_file():
+        return key, f"missing file list {test['files']}", binary, 0.0
+    status, binary = run_tests.verilator_build(test, Namespace(out=args.tests_out), root, log,
+                                               args.build_timeout)
     verdict = None if status == 0 else f"build exit {status}, log {log}"
     return key, verdict, binary, time.monotonic() - start
 
 
-def run_one(test, binary, args):
+def reusable(test, binary, digest, args):
+    """The run of the test target, if it ran this very binary with the same command."""
+    work = Path(args.tests_out).resolve() / test["name"] / "verilator"
+    record = work / "run.json"
+    if not record.is_file():
+        return None
+    try:
+        noted = json.loads(record.read_text())
+    except ValueError:
+        return None
+    commands = [[str(word) for word in c] for c in
+                run_tests.verilator_commands(test, binary, work / "coverage.dat")]
+    if noted.get("binary") != digest or noted.get("commands") != commands:
+        return None
+    if noted.get("verdict") is None and not (work / "coverage.dat").is_file():
+        return None
+    return noted.get("verdict"), work / "coverage.dat", work.parent / "verilator.log"
+
+
+def run_one(test, binary, digest, args):
     root = Path(args.root).resolve()
     work = Path(args.out).resolve() / "tests" / test["name"]
     work.mkdir(parents=True, exist_ok=True)
     log = work / "verilator.log"
-    log.write_text("")
     data = work / "coverage.dat"
     data.unlink(missing_ok=True)
+    (work / "reused").unlink(missing_ok=True)
     start = time.monotonic()
-    verdict = None
 
-    command = run_tests.verilator_commands(test, binary)[0]
-    command.append(f"+verilator+coverage+file+{data}")
-    status = run_tests.execute(command, log, root, test["timeout"] or args.timeout)
+    earlier = reusable(test, binary, digest, args)
+    if earlier:
+        verdict, earlier_data, earlier_log = earlier
+        shutil.copyfile(earlier_log, log)
+        if earlier_data.is_file():
+            shutil.copyfile(earlier_data, data)
+        (work / "reused").write_text(f"{earlier_log}\n")
+        return test, verdict, time.monotonic() - start, data, read_covers(log), True
+
+    log.write_text("")
+    verdict = None
+    command = run_tests.verilator_commands(test, binary, data)[0]
+    status = run_tests.execute([str(word) for word in command], log, root,
+                               test["timeout"] or args.timeout)
     if status != 0:
         verdict = f"exit {status}"
-
-    lines = log.read_text(errors="replace").splitlines()
     if verdict is None:
-        name = test["name"] if test["plus"] else test["top"]
-        if any(line.startswith("FAIL") for line in lines):
-            verdict = "reported FAIL"
-        elif f"PASS {name}" not in (line.strip() for line in lines):
-            verdict = "no PASS line"
+        verdict = run_tests.verdict_of(log, test)
     if verdict is None and not data.is_file():
         verdict = "no coverage data"
-    return test, verdict, time.monotonic() - start, data, read_covers(log)
+    return test, verdict, time.monotonic() - start, data, read_covers(log), False
 
 
 def read_covers(log):
@@ -80,17 +102,27 @@ def read_covers(log):
     return covers
 
 
+def unparsed_covers(log):
+    lines = log.read_text(errors="replace").splitlines() if log.is_file() else []
+    return [line.strip() for line in lines
+            if line.strip().startswith("cover ") and not COVER_LINE.match(line)]
+
+
 def parse_points(path):
     points = collections.Counter()
-    for raw in Path(path).read_text(errors="replace").splitlines():
-        if not raw.startswith("C '"):
+    unparsed = []
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if raw.startswith("#") or not raw.strip():
             continue
         key, _, count = raw[3:].rpartition("' ")
         fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
-        identity = (fields.get("f", ""), int(fields.get("l", 0)), int(fields.get("n", 0)),
+        if not raw.startswith("C '") or not count.strip().isdigit() or not {"f", "l"} <= set(fields):
+            unparsed.append(f"{path}:{number}")
+            continue
+        identity = (fields["f"], int(fields["l"]), int(fields.get("n", 0)),
                     fields.get("o", ""), fields.get("S", ""))
         points[identity] += int(count)
-    return points
+    return points, unparsed
 
 
 def span_lines(span):
@@ -205,32 +237,88 @@ def holes(files, limit):
     return sorted(found, key=lambda h: (-h[0], h[1], h[2]))[:limit]
 
 
-def plan_cover_points(path):
-    required = {}
-    rows = re.findall(r"^\s*\* - (\S+)\n\s+- .*?\n\s+- (.*?)\n", Path(path).read_text(), re.M)
-    for test, cell in rows:
-        if test == "test":
+def list_tables(text):
+    """Rows of every list-table of a reStructuredText file, each row a list of cell texts."""
+    tables = []
+    rows = None
+    for raw in text.splitlines() + [""]:
+        if raw.strip().startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
             continue
-        points = []
-        for item in (i.strip() for i in cell.split(",")):
-            need = 1
-            if item.endswith("(twice)"):
-                item, need = item[:-len("(twice)")].strip(), 2
-            causes = re.match(r"^(status \d+) and causes (\d+) to (\d+)$", item)
-            outcomes = re.match(r"^outcomes? (.+)$", item)
-            if item == "none":
-                continue
-            if causes:
-                points.append((causes.group(1), need))
-                points += [(f"reject cause {c}", need)
-                           for c in range(int(causes.group(2)), int(causes.group(3)) + 1)]
-            elif outcomes:
-                points += [("replica outcome OUT_" + o.strip().upper().replace(" ", "_"), need)
-                           for o in outcomes.group(1).split(" and ")]
-            else:
-                points.append((item, need))
-        required[f"tb_top_{test}"] = points
+        if rows is None:
+            continue
+        item = re.match(r"^\s*(\*)?\s*- ?(.*)$", raw)
+        if item and raw.lstrip().startswith(("* -", "- ")):
+            if item.group(1):
+                rows.append([])
+            if rows:
+                rows[-1].append(item.group(2).strip())
+        elif raw.strip() and raw.startswith("      ") and rows and rows[-1]:
+            rows[-1][-1] = (rows[-1][-1] + " " + raw.strip()).strip()
+        elif raw.strip() and not raw.startswith(" "):
+            rows = None
+    return tables
+
+
+def expand_points(cell):
+    points = []
+    for item in (i.strip() for i in cell.split(",")):
+        need = 1
+        if item.endswith("(twice)"):
+            item, need = item[:-len("(twice)")].strip(), 2
+        causes = re.match(r"^(status \d+) and causes (\d+) to (\d+)$", item)
+        outcomes = re.match(r"^outcomes? (.+)$", item)
+        if not item or item == "none":
+            continue
+        if causes:
+            points.append((causes.group(1), need))
+            points += [(f"reject cause {c}", need)
+                       for c in range(int(causes.group(2)), int(causes.group(3)) + 1)]
+        elif outcomes:
+            points += [("replica outcome OUT_" + o.strip().upper().replace(" ", "_"), need)
+                       for o in outcomes.group(1).split(" and ")]
+        else:
+            points.append((item, need))
+    return points
+
+
+def plan_cover_points(path):
+    """Cover points of every table of the test plan that has a cover points column."""
+    required = {}
+    for rows in list_tables(Path(path).read_text()):
+        if not rows:
+            continue
+        header = [cell.lower() for cell in rows[0]]
+        column = next((i for i, cell in enumerate(header) if "cover point" in cell), None)
+        if column is None or header[0] != "test":
+            continue
+        for row in rows[1:]:
+            if len(row) != len(header):
+                raise SystemExit(f"{path}: row {row[:1]} has {len(row)} cells, "
+                                 f"expected {len(header)}")
+            required[row[0]] = expand_points(row[column])
     return required
+
+
+def plan_test(name, tests):
+    """The test of the test list that runs the test plan's test NAME."""
+    for test in tests:
+        if test["name"] in (name, f"tb_top_{name}"):
+            return test["name"]
+    for test in tests:
+        if f"+test={name}" in test["plus"]:
+            return test["name"]
+    return None
+
+
+def built_sources(tests, root):
+    sources = set()
+    for test in tests:
+        if (root / test["files"]).is_file():
+            entries = flist.flatten(test["files"], {test["files"]})
+            sources.update(e for e in entries if not e.startswith(("-", "+")))
+    return sources
 
 
 def main():
@@ -241,7 +329,9 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--only", action="append", help="run only this test")
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--tests-out", default="build/shared/tests",
+                        help="output folder of the test run, whose builds and runs are reused")
+    parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--testplan", default="doc/testplan.rst")
@@ -252,7 +342,9 @@ def main():
                         help="use the coverage data of the last run")
     args = parser.parse_args()
 
-    root = Path(args.root)
+    os.chdir(args.root)
+    args.root = "."
+    root = Path(".")
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     tests = run_tests.parse_tests(root / args.list)
@@ -268,35 +360,38 @@ def main():
             work = out / "tests" / test["name"]
             state = (work / "verdict").read_text().strip() if (work / "verdict").is_file() else "not run"
             results.append((test, None if state == "pass" else state, 0.0,
-                            work / "coverage.dat", read_covers(work / "verilator.log")))
+                            work / "coverage.dat", read_covers(work / "verilator.log"), True))
     else:
-        # the top-level builds take longest, so they start first with more threads
         keys = sorted({(t["files"], t["top"]) for t in tests},
                       key=lambda k: (not k[0].startswith("dv/tb/"), k))
-        threads = {k: args.jobs if k[0].startswith("dv/tb/") else 2 for k in keys}
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builds, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runs:
-            futures = [builds.submit(build, k, args, root, threads[k]) for k in keys]
+            futures = [builds.submit(build, k, tests, args, root) for k in keys]
             started = []
             for future in concurrent.futures.as_completed(futures):
                 key, verdict, binary, seconds = future.result()
                 print(f"{'built' if verdict is None else 'FAIL'} {key[1]} from {key[0]} "
                       f"{seconds:.0f}s{'' if verdict is None else ' ' + verdict}", flush=True)
+                digest = run_tests.file_digest(binary) if verdict is None else None
                 for test in (t for t in tests if (t["files"], t["top"]) == key):
                     if verdict is None:
-                        started.append(runs.submit(run_one, test, binary, args))
+                        started.append(runs.submit(run_one, test, binary, digest, args))
                     else:
                         work = out / "tests" / test["name"]
                         work.mkdir(parents=True, exist_ok=True)
                         (work / "coverage.dat").unlink(missing_ok=True)
-                        results.append((test, verdict, 0.0, work / "coverage.dat", {}))
+                        results.append((test, verdict, 0.0, work / "coverage.dat", {}, False))
             for future in concurrent.futures.as_completed(started):
-                test, verdict, seconds, data, _ = future.result()
+                test, verdict, seconds, data, _, reused = future.result()
                 results.append(future.result())
+                how = "from the test run" if reused else f"{seconds:.1f}s"
                 print(f"{'PASS' if verdict is None else 'FAIL ' + verdict} {test['name']} "
-                      f"{seconds:.1f}s", flush=True)
-        for test, verdict, _, data, _ in results:
+                      f"{how}", flush=True)
+        for test, verdict, _, data, _, _ in results:
             (data.parent / "verdict").write_text((verdict or "pass") + "\n")
+        reused = sum(1 for r in results if r[5])
+        print(f"{reused} of {len(results)} runs taken from the test run, "
+              f"{len(results) - reused} run here")
 
     # merge the data of the passing tests only
     passing = [r for r in results if r[1] is None]
@@ -312,10 +407,14 @@ def main():
         print(merge.stdout + merge.stderr)
         print("FAIL coverage: merging the coverage data failed")
         sys.exit(1)
-    subprocess.run(["verilator_coverage", "--write-info", str(out / "merged.info"), str(merged)],
-                   capture_output=True)
+    info = subprocess.run(["verilator_coverage", "--write-info", str(out / "merged.info"),
+                           str(merged)], capture_output=True, text=True)
+    if info.returncode != 0 or not (out / "merged.info").is_file():
+        print(info.stdout + info.stderr)
+        print("FAIL coverage: writing the lcov report failed")
+        sys.exit(1)
 
-    points = parse_points(merged)
+    points, unparsed = parse_points(merged)
     exclusions = parse_exclusions(root, args.exclusions)
     regions = assertion_regions(root, sorted({p[0] for p in points if in_scope(p[0])}))
     files, excluded = measure(points, exclusions + regions)
@@ -343,8 +442,11 @@ def main():
     branch_total = percent(total[2], total[3])
     print(f"{'total':<16}{total[0]:>6}/{total[1]:<6}{line_total:5.1f}%"
           f"{total[2]:>6}/{total[3]:<6}{branch_total:5.1f}%")
-    silent = sorted(str(p.relative_to(root)) for p in (root / RTL_DIR).rglob("*.sv")
-                    if in_scope(str(p.relative_to(root))) and str(p.relative_to(root)) not in rows)
+    sources = built_sources(tests, root)
+    in_rtl = sorted(str(p.relative_to(root)) for p in (root / RTL_DIR).rglob("*.sv")
+                    if in_scope(str(p.relative_to(root))))
+    unbuilt = [path for path in in_rtl if path not in sources]
+    silent = [path for path in in_rtl if path not in rows and path in sources]
     print(f"per file: {out / 'files.txt'}, lcov: {out / 'merged.info'}")
     print(f"{len(silent)} RTL files hold no coverage point: {' '.join(Path(p).name for p in silent)}")
     print(f"{len(exclusions)} listed exclusions and {sum(1 for r in regions if r['used'])} "
@@ -357,20 +459,24 @@ def main():
     # cover points of the test plan
     counts = collections.Counter()
     failing_counts = collections.Counter()
-    for test, verdict, _, _, covers in results:
+    for test, verdict, _, _, covers, _ in results:
         (counts if verdict is None else failing_counts).update(covers)
     required = plan_cover_points(root / args.testplan)
     by_name = {r[0]["name"]: r for r in results}
+    every_test = run_tests.parse_tests(root / args.list)
     print("\ncover points of the test plan not reached:")
     missed = 0
-    for test_name, points in required.items():
+    for plan_name, points in required.items():
+        test_name = plan_test(plan_name, every_test)
         result = by_name.get(test_name)
         for point, need in points:
-            seen = result[4].get(point, 0) if result else 0
+            # a failing test reaches nothing
+            seen = result[4].get(point, 0) if result and result[1] is None else 0
             if seen < need:
                 missed += 1
-                where = "not run" if not result else ("passed" if result[1] is None else "failed")
-                print(f"  {test_name} ({where}): {point} {seen} of {need}, "
+                where = ("not in the test list" if not test_name else "not run" if not result
+                         else "passed" if result[1] is None else "failed")
+                print(f"  {test_name or plan_name} ({where}): {point} {seen} of {need}, "
                       f"{counts[point]} in all passing tests")
     if not missed:
         print("  none")
@@ -395,6 +501,16 @@ def main():
         print(f"FAIL exclusion {rule['where']} {rule['file']}:{rule['first']}-{rule['last']} "
               f"{problem}")
         problems.append(f"exclusion {rule['where']} is stale")
+    if unparsed:
+        print(f"FAIL unparsed coverage data at {', '.join(unparsed[:5])}")
+        problems.append(f"{len(unparsed)} unparsed lines of coverage data")
+    for test, verdict, _, data, *_ in results:
+        for line in unparsed_covers(data.parent / "verilator.log"):
+            print(f"FAIL {test['name']}: unparsed cover line: {line}")
+            problems.append(f"unparsed cover line in {test['name']}")
+    for path in unbuilt:
+        print(f"FAIL {path} is built by no test, so it is not measured")
+        problems.append(f"{path} not measured")
     if line_total < args.min_lines:
         problems.append(f"lines below {args.min_lines:.0f}%")
     if branch_total < args.min_branches:

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import shlex
 import subprocess
@@ -77,25 +78,32 @@ def sim_commands(test, args, work):
     return [command + test["plus"]]
 
 
-# tests with the same file list and top share one build, made by the first that needs it
+# Tests with the same file list and top share one build, made by the first that needs it. The
+# build carries line coverage, so the coverage target can take the data of these runs. Its
+# command must stay the same from run to run: Verilator then skips a build whose sources are
+# unchanged, and the coverage target relies on that to reuse the builds of the test run.
 shared_builds = {}
 shared_builds_lock = threading.Lock()
+
+
+def verilator_work(out, test):
+    digest = hashlib.sha1(test["files"].encode()).hexdigest()[:8]
+    work = Path(out).resolve() / "verilator" / f"{test['top']}-{digest}"
+    return work, f"{work}/V{test['top']}"
 
 
 def verilator_build(test, args, root, log, timeout):
     key = (test["files"], test["top"])
     with shared_builds_lock:
         entry = shared_builds.setdefault(key, {"lock": threading.Lock(), "status": None})
-    digest = hashlib.sha1(test["files"].encode()).hexdigest()[:8]
-    work = Path(args.out).resolve() / "verilator" / f"{test['top']}-{digest}"
-    binary = f"{work}/V{test['top']}"
+    work, binary = verilator_work(args.out, test)
     with entry["lock"]:
         if entry["status"] is None:
             work.mkdir(parents=True, exist_ok=True)
-            build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-                     "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
-                     "--top-module", test["top"], "-f", test["files"], "-Mdir", str(work),
-                     "-o", binary]
+            build = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+                     "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                     "--x-initial", "unique", "-j", "2", "--top-module", test["top"],
+                     "-f", test["files"], "-Mdir", str(work), "-o", binary]
             entry["status"] = execute(build, log, root, timeout)
             entry["log"] = log
         elif entry["log"] != log:
@@ -105,11 +113,36 @@ def verilator_build(test, args, root, log, timeout):
     return entry["status"], binary
 
 
-def verilator_commands(test, binary):
-    run = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100"]
+def verilator_commands(test, binary, coverage):
+    run = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100",
+           f"+verilator+coverage+file+{coverage}"]
     if test["module"]:
         run.append("+verilator+rand+reset+2")
     return [run + test["plus"]]
+
+
+def file_digest(path):
+    digest = hashlib.sha1()
+    with open(path, "rb") as data:
+        for block in iter(lambda: data.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
+def record_run(record, binary, commands, verdict):
+    """Note what a Verilator run executed and how it ended, for the coverage target."""
+    record.write_text(json.dumps({"binary": file_digest(binary), "commands": commands,
+                                  "verdict": verdict}) + "\n")
+
+
+def verdict_of(log, test):
+    lines = log.read_text(errors="replace").splitlines()
+    if any(line.startswith("FAIL") for line in lines):
+        return "reported FAIL"
+    if f"PASS {test['name'] if test['plus'] else test['top']}" not in (
+            line.strip() for line in lines):
+        return "no PASS line"
+    return None
 
 
 def run_one(test, simulator, args):
@@ -118,8 +151,12 @@ def run_one(test, simulator, args):
     work.mkdir(parents=True, exist_ok=True)
     log = work.parent / f"{simulator}.log"
     log.write_text("")
+    record = work / "run.json"
+    record.unlink(missing_ok=True)
     start = time.monotonic()
     verdict = None
+    binary = None
+    commands = []
     if not (root / test["files"]).is_file():
         verdict = f"missing file list {test['files']}"
     else:
@@ -127,8 +164,9 @@ def run_one(test, simulator, args):
         if simulator == "sim":
             commands = sim_commands(test, args, str(work))
         else:
+            (work / "coverage.dat").unlink(missing_ok=True)
             status, binary = verilator_build(test, args, root, log, timeout)
-            commands = verilator_commands(test, binary) if status == 0 else []
+            commands = verilator_commands(test, binary, work / "coverage.dat") if status == 0 else []
             if status != 0:
                 verdict = f"build exit {status}"
         for command in commands:
@@ -137,12 +175,9 @@ def run_one(test, simulator, args):
                 verdict = f"exit {status}"
                 break
         if verdict is None:
-            lines = log.read_text(errors="replace").splitlines()
-            if any(line.startswith("FAIL") for line in lines):
-                verdict = "reported FAIL"
-            elif f"PASS {test['name'] if test['plus'] else test['top']}" not in (
-                    line.strip() for line in lines):
-                verdict = "no PASS line"
+            verdict = verdict_of(log, test)
+    if binary and commands:
+        record_run(record, binary, [[str(word) for word in c] for c in commands], verdict)
     return test, simulator, verdict, time.monotonic() - start, log
 
 
@@ -169,6 +204,16 @@ def main():
         tests = [t for t in tests if t["name"] in args.only]
     simulators = [s for s in args.simulators.split(",") if s]
     jobs = [(t, s) for t in tests for s in simulators]
+
+    # Each Verilator build starts before the runs, the top-level ones first, because they take
+    # longest. Other tests of a build wait for it in their worker.
+    builders = {}
+    if "verilator" in simulators:
+        for test in tests:
+            builders.setdefault((test["files"], test["top"]), (test, "verilator"))
+    first = sorted(builders.values(), key=lambda job: not job[0]["files"].startswith("dv/tb/"))
+    named = {(job[0]["name"], job[1]) for job in first}
+    jobs = first + [job for job in jobs if (job[0]["name"], job[1]) not in named]
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
