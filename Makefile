@@ -100,8 +100,8 @@ synth-unit:
 	  $(SYNTH_OUT)/$(UNIT)/summary.txt \
 	  && echo "PASS synth $(UNIT)" || { echo "FAIL synth $(UNIT): negative setup slack"; exit 1; }
 
-# proofs at small sizes, one folder each; a task that fails, stays undecided, times out or errors
-# fails the target
+# Proofs at small sizes, one folder each. The proof runs share the make job slots, so sby is
+# started as a recursive command (+) and takes its task slots from the same job server.
 FORMAL_OUT := build/formal
 FORMAL_NAMES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby))))
 
@@ -109,16 +109,18 @@ FORMAL_NAMES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby))))
 
 formal:
 	@test -n "$(FORMAL_NAMES)" || { echo "FAIL formal: no proofs found"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j $(words $(FORMAL_NAMES)) \
-	  $(addprefix formal-,$(FORMAL_NAMES))
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_NAMES))
 
 $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
-	@(cd dv/formal/$* && sby -f --prefix $(CURDIR)/$(FORMAL_OUT)/$* $*.sby) \
-	  > $(FORMAL_OUT)/$*.log 2>&1 \
-	  && echo "PASS formal $*" \
-	  || { grep -E 'DONE|failed assertion|unreached|ERROR' $(FORMAL_OUT)/$*.log; \
-	       echo "FAIL formal $*"; exit 1; }
+	@rm -rf $(FORMAL_OUT)/$* $(FORMAL_OUT)/$*_*
+	+@(cd dv/formal/$* && sby -f --prefix $(CURDIR)/$(FORMAL_OUT)/$* $*.sby) \
+	  > $(FORMAL_OUT)/$*.log 2>&1; \
+	status=$$?; \
+	$(PYTHON) dv/scripts/formal_check.py --out $(FORMAL_OUT) $* || status=1; \
+	if [ $$status -eq 0 ]; then echo "PASS formal $*"; else \
+	  grep -E 'DONE|failed assertion|unreached|ERROR|timeout' $(FORMAL_OUT)/$*.log; \
+	  echo "FAIL formal $*"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
