@@ -1,3 +1,4 @@
++incdir+dv/unit/ingest
 -f rtl/common/common.f
 -f rtl/ingest/ingest.f
 dv/model/ks_util.c

@@ -126,51 +126,7 @@ module tb_code_table;
     return 0;
   endfunction
 
-  // register access as the front end makes it: held until ack, dropped after it
-  task automatic csr(input bit write, input int address, input int unsigned wdata,
-                     output int unsigned rdata, output bit error);
-    @(negedge clk);
-    csr_req = '{valid: 1'b1, write: write, addr: CSR_ADDR_W'(address), wdata: wdata};
-    forever begin
-      @(posedge clk);
-      if (csr_rsp.ack) break;
-    end
-    rdata = csr_rsp.rdata;
-    error = csr_rsp.error;
-    @(negedge clk);
-    csr_req = '0;
-  endtask
-
-  task automatic write_reg(input int address, input int unsigned value, input bit expect_error,
-                           input string what);
-    int unsigned rdata;
-    bit error;
-    csr(1'b1, address, value, rdata, error);
-    if (error != expect_error) begin
-      $error("%s: write of %h to %h answered error %0d, expected %0d", what, value, address, error,
-             expect_error);
-      errors++;
-    end
-  endtask
-
-  task automatic read_reg(input int address, output int unsigned value, input bit expect_error,
-                          input string what);
-    bit error;
-    csr(1'b0, address, 0, value, error);
-    if (error != expect_error) begin
-      $error("%s: read of %h answered error %0d, expected %0d", what, address, error, expect_error);
-      errors++;
-    end
-  endtask
-
-  task automatic expect_reg(input int address, input int unsigned expected, input string what);
-    int unsigned value;
-    read_reg(address, value, 1'b0, what);
-    if (value !== expected) begin
-      $error("%s: register %h reads %h, expected %h", what, address, value, expected);
-      errors++;
-    end
-  endtask
+  `include "csr_tasks.svh"
 
   task automatic select(input int code, input int version);
     write_reg(CODE_SELECT, (version << 4) | code, 1'b0, "select");

@@ -270,41 +270,7 @@ module tb_sense_path #(
     end
   end
 
-  // register access
-  task automatic csr(input bit write, input int address, input int unsigned wdata,
-                     output int unsigned rdata, output bit error);
-    @(negedge clk);
-    csr_req = '{valid: 1'b1, write: write, addr: CSR_ADDR_W'(address), wdata: wdata};
-    forever begin
-      @(posedge clk);
-      if (csr_rsp.ack) break;
-    end
-    rdata = csr_rsp.rdata;
-    error = csr_rsp.error;
-    @(negedge clk);
-    csr_req = '0;
-  endtask
-
-  task automatic write_reg(input int address, input int unsigned value);
-    int unsigned rdata;
-    bit error;
-    csr(1'b1, address, value, rdata, error);
-    if (error) begin
-      $error("write of %h to %h refused", value, address);
-      errors++;
-    end
-  endtask
-
-  task automatic expect_reg(input int address, input int unsigned expected, input string what);
-    int unsigned value;
-    bit error;
-    csr(1'b0, address, 0, value, error);
-    if (error || value !== expected) begin
-      $error("%s: register %h reads %0d (error %0d), expected %0d", what, address, value, error,
-             expected);
-      errors++;
-    end
-  endtask
+  `include "csr_tasks.svh"
 
   task automatic load_code(input int code);
     int count;
