@@ -70,11 +70,11 @@ mutants:
 	  --sim-cmd='$(SIM_CMD)' --sim-build-only='$(SIM_BUILD_ONLY)' \
 	  --sim-random-init='$(SIM_RANDOM_INIT)'
 
-# line and branch coverage of the RTL under Verilator, and the cover points of the test plan
+# line and branch coverage from the test target's Verilator runs, and the test plan's cover points
 .PHONY: coverage
 
 coverage:
-	@$(PYTHON) dv/scripts/coverage.py --out build/coverage --jobs $(JOBS)
+	@$(PYTHON) dv/scripts/coverage.py --out build/coverage --tests-out $(BUILD)/tests --jobs $(JOBS)
 
 # synthesis at the slow corner, outside CI; a unit is built alone with its default parameters
 SYNTH_OUT := build/syn
