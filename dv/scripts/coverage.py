@@ -332,7 +332,7 @@ def main():
     parser.add_argument("--tests-out", default="build/shared/tests",
                         help="output folder of the test run, whose builds and runs are reused")
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--testplan", default="doc/testplan.rst")
     parser.add_argument("--min-lines", type=float, default=90.0)

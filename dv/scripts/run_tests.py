@@ -100,9 +100,11 @@ def verilator_build(test, args, root, log, timeout):
     with entry["lock"]:
         if entry["status"] is None:
             work.mkdir(parents=True, exist_ok=True)
+            # the top-level builds take every core (-j 0), as they take longest
+            threads = "0" if test["files"].startswith("dv/tb/") else "2"
             build = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                     "--x-initial", "unique", "-j", "2", "--top-module", test["top"],
+                     "--x-initial", "unique", "-j", threads, "--top-module", test["top"],
                      "-f", test["files"], "-Mdir", str(work), "-o", binary]
             entry["status"] = execute(build, log, root, timeout)
             entry["log"] = log
@@ -165,7 +167,7 @@ def run_one(test, simulator, args):
             commands = sim_commands(test, args, str(work))
         else:
             (work / "coverage.dat").unlink(missing_ok=True)
-            status, binary = verilator_build(test, args, root, log, timeout)
+            status, binary = verilator_build(test, args, root, log, args.build_timeout)
             commands = verilator_commands(test, binary, work / "coverage.dat") if status == 0 else []
             if status != 0:
                 verdict = f"build exit {status}"
@@ -191,6 +193,8 @@ def main():
     parser.add_argument("--only", action="append", help="run only this test")
     parser.add_argument("--simulators", default=",".join(SIMULATORS))
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--build-timeout", type=int, default=3600,
+                        help="limit of a Verilator build, which the timeout of a test does not cover")
     parser.add_argument("--sim-cmd", required=True)
     parser.add_argument("--sim-random-init", default="")
     args = parser.parse_args()
