@@ -1,7 +1,31 @@
 Code coverage
 =============
 
-Line and branch coverage of the RTL is measured with Verilator (5.052), because the simulator of the regression counts neither. ``make coverage`` builds every test of ``dv/tests.list`` with Verilator's line coverage, runs it on its own seed, merges the data of the tests that pass and reports each RTL file and each unit. Tests that share a file list and a top module share one build. The target fails if the total is below 90% of lines or 90% of branches, if a cover point of the test plan is not reached, if a test fails that is not listed as a known failure, or if an exclusion no longer matches the source. The data of a failing test is never merged.
+Line and branch coverage of the RTL is measured with Verilator (5.052), because the simulator of the regression counts neither. Every Verilator build of ``make test`` is made with line coverage, and every Verilator run writes its coverage data into the test's own folder. ``make coverage`` merges the data of the tests that pass, reports each RTL file and each unit, and checks the cover points of the test plan. It runs in CI after ``make test``.
+
+Reuse of the test run
+---------------------
+
+``make coverage`` asks the test runner for each build again, with the same command. Verilator skips a build whose command and source files are unchanged, so after ``make test`` this costs a second or two a build, and a changed source is rebuilt. The test runner records, for each Verilator run, the SHA-1 of the binary, the command line and the verdict. The data of a run is taken only when the binary and the command line are the same as the coverage target's own; otherwise the target runs the test itself. The run of a failing test is reused with its verdict, and its data is never merged. The target prints how many runs it took from the test run.
+
+Pass criteria
+-------------
+
+``make coverage`` fails unless every one of these holds:
+
+- at least 90% of the lines and 90% of the branches in scope are hit,
+- every cover point of the test plan is reached by its own test, as often as the plan requires, in a run that passed,
+- every test passes, or is listed as a known failure,
+- every RTL file in scope is compiled by at least one test,
+- every exclusion matches its source line and removes at least one coverage point,
+- every line of the merged coverage data and every ``cover`` line of the test logs is parsed, and the lcov report is written.
+
+Scope
+-----
+
+Every .sv file below rtl/ is in scope, with two exceptions. The simulation models of the memory macros (rtl/common/macros) stand in for hard macros and are never synthesized from this RTL, so they are left out. Code between ```ifndef SYNTHESIS`` and its ```endif`` (assertions and the logic that only feeds them) is left out, because synthesis never reads it. Testbenches and the C model are not counted. A new RTL file or a new test of ``dv/tests.list`` is measured without a change to the script.
+
+Points are merged by source position over every instance and every build, so a line is hit if any instance reached it in any passing test. Code in a generate branch that no build elaborates has no coverage point and does not appear in the figures. Tests with a random start state can reach the default arm of a state machine before reset, and such a hit counts.
 
 What is counted
 ---------------
@@ -16,17 +40,37 @@ A branch is one arm of a decision. The following arms are counted:
 
 Verilator gives no point to an arm whose only statement reports an error ($error, $fatal). Condition and expression coverage (``--coverage-expr``), toggle coverage and state machine coverage are not measured.
 
-Every .sv file below rtl/ is in scope, with two exceptions. The simulation models of the memory macros (rtl/common/macros) stand in for hard macros and are never synthesized from this RTL, so they are left out. Code between ```ifndef SYNTHESIS`` and its ```endif`` (assertions and the logic that only feeds them) is left out, because synthesis never reads it. Testbenches and the C model are not counted. Points are merged by source position over every instance and every build, so a line is hit if any instance reached it in any passing test. Code in a generate branch that no build elaborates has no coverage point and does not appear in the figures. Tests with a random start state can reach the default arm of a state machine before reset, and such a hit counts.
-
 Exclusions
 ----------
 
-The exclusion list (``dv/coverage/exclusions.txt``) holds only code that no input sequence can reach once reset has been applied. Each entry gives the file, the line range, the text expected on its first line and the reason. An entry whose text does not match its line, or whose range holds no coverage point, fails the target, so an entry cannot drift onto other code after an edit. The list has seven entries, all default arms of case statements over state registers that only ever hold named values. Together with seven assertion-only regions they remove 28 coverage points.
+The exclusion list (``dv/coverage/exclusions.txt``) holds only code that no input sequence can reach once reset has been applied. Each entry gives the file, the line range, the text expected on its first line and the reason. An entry without a reason is refused. The list has seven entries, all default arms of case statements over state registers that only ever hold named values.
+
+Cover points
+------------
+
+The top-level testbench prints one line (``cover NAME: N``) for every cover point that it reached. The script reads every list-table of the test plan whose first column is ``test`` and which has a column of required cover points, so a new test row or a new table of the plan is collected without a change to the script. The row of test NAME is checked against the test of ``dv/tests.list`` named NAME or tb_top_NAME, or else the one run with +test=NAME. A row with no such test fails the target. The cells are expanded as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cell
+     - cover points
+   * - ``status 4 and causes 1 to 8``
+     - status 4 and reject cause 1 to reject cause 8
+   * - ``outcomes short and long``
+     - replica outcome OUT_SHORT and replica outcome OUT_LONG
+   * - ``completion ring wrap (twice)``
+     - completion ring wrap, reached at least twice
+   * - ``none``
+     - no cover point
+
+Any other item is the name of one cover point. The current plan expands to 36 distinct points over 47 test entries.
 
 Results
 -------
 
-The figures below were measured by ``make coverage`` on commit 0c8a319, where every test of the test list passed under Verilator.
+The figures below were measured by ``make coverage`` on commit 0c8a319, where every test of the test list passed under Verilator. That run built and ran every test on its own, before the coverage target took the runs of ``make test``. Of the RTL, only ks_sense_path.sv has changed since, where the soft-buffer read strobes are held low in reset.
 
 .. list-table::
    :header-rows: 1
@@ -86,14 +130,8 @@ The code that no test reached is listed below.
    * - ks_writeback.sv, line 211
      - A converged frame whose data read must wait for the DMA of the previous frame.
 
-Cover points
-------------
-
-The top-level testbench prints one line (``cover NAME: N``) for every cover point that it reached. The coverage script expands the cover points column of the test plan into 36 distinct points over 47 test entries, and checks that each test reached its own points as often as the plan requires. In the measured run every point was reached by its own test, and none has a count of 0.
-
 What was not run
 ----------------
 
-- Calibration is not built, so it has no RTL to measure. The items that the test plan lists as not covered yet are not exercised.
 - The runs under the simulator (four-state, as in ``make test``) do not contribute to the figures.
-- The target is not yet part of CI. The measured run took 11 minutes on 8 cores shared with other jobs, most of it in the C++ compile of the two top-level builds.
+- Calibration has no RTL yet, and the items that the test plan lists as not covered yet are not exercised.
