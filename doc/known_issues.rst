@@ -25,6 +25,7 @@ Verification gaps
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - Each Verilator build takes 1 to 5 minutes, which dominates ``make test``.
+- The top-level Verilator builds have a limit of 3,600 s, which a machine loaded by other work can exceed (in ``make test`` the C++ compile of tb_top_small has run for over an hour there), and every top-level test then fails under Verilator. A build that hits the limit leaves its compiler processes running, because the test runner ends only the Verilator process.
 
 Implementation
 --------------
