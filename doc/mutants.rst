@@ -273,3 +273,22 @@ M018, M020 and M021 cannot be seen at the ports of the modules that their tests 
    * - M021
      - The extra popcount instance in ks_ingest_syndrome drives an element outside its array, so its output reaches nothing.
      - The sat strategy proves 6,563 partitions in about 4 minutes.
+
+``make mutant-proofs JOBS=2`` was rerun on the current RTL, with two jobs on a machine shared with other work, and proved all three again with every partition. It took 2 hours 13 minutes in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - id
+     - partitions proved
+     - time with two jobs
+   * - M018
+     - 1,799 of 1,799
+     - 63 minutes
+   * - M020
+     - 2,147 of 2,147
+     - 56 minutes
+   * - M021
+     - 6,563 of 6,563
+     - 14 minutes
