@@ -70,7 +70,7 @@ Any other item is the name of one cover point. The current plan expands to 36 di
 Results
 -------
 
-The figures below were measured by ``make coverage`` on commit 0c8a319, where every test of the test list passed under Verilator. That run built and ran every test on its own, before the coverage target took the runs of ``make test``. Of the RTL, only ks_sense_path.sv has changed since, where the soft-buffer read strobes are held low in reset.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on commit e21c481, and the target passed. It took the runs of 23 tests from ``make test``. The 18 top-level tests had failed there under Verilator because their build ran past its time limit on a machine loaded by other work, so the coverage target finished the build and ran them itself, and all 18 passed. Every cover point of the test plan was reached.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +107,7 @@ The figures below were measured by ``make coverage`` on commit 0c8a319, where ev
      - 2,452 of 2,455 (99.9%)
      - 1,275 of 1,282 (99.5%)
 
-Sixteen files hold no coverage point, because they contain only packages, instances, generate loops and continuous assignments without ?:.
+Sixteen files hold no coverage point, because they contain only packages, instances, generate loops and continuous assignments without ?:. Seven exclusions and seven assertion-only regions remove 28 coverage points.
 
 The code that no test reached is listed below.
 

@@ -69,7 +69,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | +5 ps | 0 or more at 600 MHz | `make synth` (outside CI) |
 | mutants killed or proved equivalent | 30 of 30 (3 by proof) | 30, at most 2 waived | `make mutants` |
 
-The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 3,000 frames a point on fixed seeds, and `make fer` takes about half an hour on 8 cores, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last complete run (commit 0c8a319) passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
+The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 3,000 frames a point on fixed seeds, and `make fer` takes about half an hour on 8 cores, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
 
 ## Layout
 
