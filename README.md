@@ -46,10 +46,10 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 ## Build and test
 
 ```
-make lint test elab mutants
+make -k lint test elab mutants coverage formal
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 34 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. `make coverage` measures line and branch coverage of the RTL and the cover points of the test plan from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)), and `make formal` runs the proofs of the tag table, the slot allocator and the sequencer's pass bound. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores. Other targets, outside CI: `make test-one TB=<name>`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -75,7 +75,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | +5 ps | 0 or more at 600 MHz | `make synth` (outside CI) |
 | mutants killed or proved equivalent | 34 of 34 (3 by proof) | 34, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
+The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
 
 ## Layout
 
