@@ -15,3 +15,23 @@ SYNTH_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 # $(1) top, $(2) flat design file list, $(3) constraints, $(4) output folder, $(5) ASAP7 platform
 SYNTH_THREADS ?= 4
 SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS)
+
+# Layout runs the stock OpenROAD-flow-scripts flow with laypnr as its OpenROAD.
+# $(1) unit, $(2) flow goals and variables
+PNR_VERSION := laypnr -version
+PNR_EXE := /usr/local/bin/laypnr
+PNR_CORES ?= 3
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
+	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(2)
+
+# $(1) top, $(2) flat design file list, $(3) routed netlist, $(4) stages folder of synthesis,
+# $(5) output folder, $(6) ASAP7 platform, $(7) macro model files
+EQUIV_VERSION := eqcheck --version
+EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)
+
+# A netlist runs with the platform's cell models and without their specify blocks.
+# $(1) file list, $(2) top, $(3) seed, $(4) work folder
+NETSIM_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+	$(ASAP7_DIR)/verilog/stdcell/empty.v
+NETSIM_CMD = poppy sim --cache $(4) -nospecify -f $(1) --top $(2) --seed $(3)
