@@ -24,6 +24,9 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
                          $(LIB_DIR)/fakeregfile_32x46.lib
 export MACRO_PLACE_HALO = 2 2
 
+# own straps over each macro, clear of its pin edge
+export PDN_TCL = $(CURDIR)/syn/pdn.tcl
+
 # the macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -1,0 +1,68 @@
+#!/usr/bin/env python3
+"""Pass or fail one routed unit on the reports of the layout and its sign-off timing."""
+
+import re
+import sys
+from pathlib import Path
+
+# figure, rule and limit; every figure must be in the sign-off report
+LIMITS = (
+    ("setup_wc", "min", 0.0),
+    ("hold_bc", "min", 0.0),
+    ("nets_routed", "min", 1),
+    ("nets_unrouted", "max", 0),
+    ("wiring_faults", "max", 0),
+    ("drc_violations", "max", 0),
+    ("router_drc_violations", "max", 0),
+    ("ports", "min", 1),
+    ("port_delay_findings", "max", 0),
+)
+SHOWN = ("setup_bc", "hold_wc")
+
+
+def read_signoff(path):
+    figures = {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[-1].strip() != "end":
+        raise ValueError(f"{path} is cut short")
+    for line in lines[:-1]:
+        words = line.split()
+        if len(words) != 2:
+            raise ValueError(f"{path}: cannot read '{line}'")
+        figures[words[0]] = float(words[1])
+    return figures
+
+
+def main():
+    if len(sys.argv) != 3:
+        raise SystemExit("usage: pnr_check.py REPORTS_DIR UNIT")
+    reports = Path(sys.argv[1])
+    unit = sys.argv[2]
+    try:
+        figures = read_signoff(reports / "signoff.rpt")
+        router = (reports / "5_route_drc.rpt").read_text()
+    except (OSError, ValueError) as error:
+        print(f"FAIL pnr {unit}: {error}")
+        return 1
+    figures["router_drc_violations"] = len(re.findall(r"^\s*violation type", router, re.M))
+
+    failures = []
+    for name, rule, limit in LIMITS:
+        if name not in figures:
+            failures.append(f"{name} missing")
+            continue
+        value = figures[name]
+        if (rule == "min" and value < limit) or (rule == "max" and value > limit):
+            failures.append(f"{name} {value:g}")
+    for name in [limit[0] for limit in LIMITS] + list(SHOWN):
+        if name in figures:
+            print(f"{unit} {name} {figures[name]:g}")
+    if failures:
+        print(f"FAIL pnr {unit}: " + ", ".join(failures))
+        return 1
+    print(f"PASS pnr {unit}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,51 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set reports $::env(REPORTS_DIR)
+set report [open $reports/signoff.rpt w]
+
+# slack by corner
+foreach {name corner limit} {setup_wc WC max hold_bc BC min setup_bc BC max hold_wc WC min} {
+  puts $report "$name [format %.1f [worst_slack -$limit -corner $corner]]"
+}
+report_checks -path_delay max -corner WC -group_path_count 5 -digits 1 > $reports/signoff_setup.rpt
+report_checks -path_delay min -corner BC -group_path_count 5 -digits 1 > $reports/signoff_hold.rpt
+
+# nets with two or more pins and no wire
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $report "nets_routed $routed"
+puts $report "nets_unrouted $unrouted"
+puts $report "wiring_faults [check_wiring]"
+
+# design rules of the final layout, checked again apart from the router
+drt::check_drc -output_file $reports/signoff_drc.rpt
+set channel [open $reports/signoff_drc.rpt]
+puts $report "drc_violations [regexp -all -line {^\s*violation type} [read $channel]]"
+close $channel
+
+# every port but the clock needs a minimum and a maximum delay
+check_setup -verbose -no_input_delay -no_output_delay > $reports/signoff_ports.rpt
+set channel [open $reports/signoff_ports.rpt]
+set missing [llength [regexp -all -inline -line {^\s*\S.*$} [read $channel]]]
+close $channel
+puts $report "ports [llength [get_ports *]]"
+puts $report "port_delay_findings $missing"
+
+puts $report "end"
+close $report
