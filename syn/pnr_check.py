@@ -17,7 +17,7 @@ LIMITS = (
     ("ports", "min", 1),
     ("port_delay_findings", "max", 0),
 )
-SHOWN = ("setup_bc", "hold_wc")
+SHOWN = ("setup_bc", "hold_wc", "cells", "macros", "die_um2", "cell_um2")
 
 
 def read_signoff(path):

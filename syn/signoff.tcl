@@ -13,10 +13,34 @@ foreach {name corner limit} {setup_wc WC max hold_bc BC min setup_bc BC max hold
 report_checks -path_delay max -corner WC -group_path_count 5 -digits 1 > $reports/signoff_setup.rpt
 report_checks -path_delay min -corner BC -group_path_count 5 -digits 1 > $reports/signoff_hold.rpt
 
+# size
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set cell_area 0.0
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP ENDCAP}} {
+    continue
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight]}]
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+}
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy]}]
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report "die_um2 [format %.0f [expr {$die_area / $micron / $micron}]]"
+puts $report "cell_um2 [format %.0f [expr {$cell_area / $micron / $micron}]]"
+
 # nets with two or more pins and no wire
 set routed 0
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
