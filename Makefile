@@ -122,3 +122,73 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# layout of each unit from its synthesized netlist, outside CI; units run one after another
+PNR_OUT := build/pnr
+PNR_RESULTS = $(PNR_OUT)/results/asap7/$(1)/base
+PNR_REPORTS = $(PNR_OUT)/reports/asap7/$(1)/base
+PNR_UNITS ?= ks_front_end ks_code_table ks_host_master ks_soft_buffer ks_ingest ks_seq ks_mapper
+EQUIV_OUT := build/equiv
+
+.PHONY: pnr pnr-unit pnr-check equiv equiv-unit
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>"; exit 2; }
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT)
+	@mkdir -p $(PNR_OUT)/$(UNIT)
+	@rm -rf $(call PNR_RESULTS,$(UNIT)) $(call PNR_REPORTS,$(UNIT))
+	@$(call PNR_FLOW,$(UNIT),finish) > $(PNR_OUT)/$(UNIT)/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_OUT)/$(UNIT)/flow.log; echo "FAIL pnr $(UNIT): flow"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
+
+# sign-off timing at both corners and the checks of the routed unit
+pnr-check:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-check UNIT=<module>"; exit 2; }
+	@$(call PNR_FLOW,$(UNIT),run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl) \
+	  > $(PNR_OUT)/$(UNIT)/signoff.log 2>&1 \
+	  || { tail -n 20 $(PNR_OUT)/$(UNIT)/signoff.log; echo "FAIL pnr $(UNIT): sign-off"; exit 1; }
+	@$(PYTHON) syn/pnr_check.py $(call PNR_REPORTS,$(UNIT)) $(UNIT)
+
+# equivalence of each routed unit with its RTL
+equiv:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+equiv-unit:
+	@test -n "$(UNIT)" || { echo "usage: make equiv-unit UNIT=<module>"; exit 2; }
+	@$(call EQUIV_RUN,$(UNIT),$(SYNTH_OUT)/$(UNIT)/design.f,$(call PNR_RESULTS,$(UNIT))/6_final.v,$(SYNTH_OUT)/$(UNIT)/stages,$(EQUIV_OUT)/$(UNIT),$(ASAP7_DIR),$(call macro_models,$(FILES_ks_large))) \
+	  && echo "PASS equiv $(UNIT)" || { echo "FAIL equiv $(UNIT)"; exit 1; }
+
+# the synthesized netlist of ks_small from unknown register values, in one top-level test
+NETSIM_OUT := build/netsim
+NETSIM_NETLIST := $(SYNTH_OUT)/ks_small/ks_small.v
+
+.PHONY: netsim
+
+# a netlist that misses the clock is still simulated
+$(NETSIM_NETLIST): $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
+	@$(MAKE) --no-print-directory synth-unit UNIT=ks_small \
+	  || grep -q '^slack_estimate' $(SYNTH_OUT)/ks_small/summary.txt \
+	  || { echo "FAIL netsim: no netlist"; exit 1; }
+
+netsim: $(NETSIM_NETLIST)
+	@mkdir -p $(NETSIM_OUT)
+	@{ echo $(NETSIM_NETLIST); \
+	   for file in $(NETSIM_CELLS) $(call macro_models,$(FILES_ks_small)); do echo $$file; done; \
+	   echo dv/gate/ks_gate_known.sv; \
+	   echo dv/gate/ks_gate_bind.sv; \
+	   echo -f dv/tb/bench.f; } > $(NETSIM_OUT)/files.f
+	@$(call NETSIM_CMD,$(NETSIM_OUT)/files.f,tb_top_small,1,$(NETSIM_OUT)/work) +test=single \
+	  > $(NETSIM_OUT)/tb_top_single.log 2>&1 \
+	  && echo "PASS netsim tb_top_single" \
+	  || { tail -n 20 $(NETSIM_OUT)/tb_top_single.log; echo "FAIL netsim tb_top_single"; exit 1; }

@@ -1,0 +1,1 @@
+bind ks_small ks_gate_known known (.*);
