@@ -31,3 +31,6 @@ export PDN_TCL = $(CURDIR)/syn/pdn.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
+
+# ks_host_master has more ports than every second track of its edge can take
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

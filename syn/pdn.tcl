@@ -13,12 +13,35 @@ add_pdn_connect -grid {core} -layers {M1 M2}
 add_pdn_connect -grid {core} -layers {M2 M5}
 add_pdn_connect -grid {core} -layers {M5 M6}
 
-# The macros have every signal pin on M4 at one edge, between the ends of their M4 supply bars.
-# A core strap on M5 that lands near that edge drops vias onto the bars beside the pins and
-# blocks pin access, so each macro gets straps of its own and the halo keeps the core straps
-# off it. The offset and pitch leave at least 1.2 um to either edge of every macro in use.
-define_pdn_grid -name {macros} -voltage_domains {CORE} -macro -default -halo {2.0 2.0 2.0 2.0}
-add_pdn_stripe -grid {macros} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} \
-  -offset {1.4}
-add_pdn_connect -grid {macros} -layers {M4 M5}
-add_pdn_connect -grid {macros} -layers {M5 M6}
+# The macros have every signal pin on M4 along one edge, and M5 is free above them. Where an M5
+# track lies over that edge the router drops vias onto the pins from above, and the stacked
+# accesses short and crowd the supply bars beside the pins. Each macro therefore gets its own M5
+# straps, with the first pair laid over its pin edge so that the pins are reached on M4 from the
+# side, and the halo keeps the core straps off it. The pin edge is on the left in R0 and MX and
+# on the right in MY and R180.
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set macro_widths {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    dict set macro_widths [$master getName] [expr {double([$master getWidth]) / $micron}]
+  }
+}
+
+# Straps are centred on their offset. The strap on the pin edge is a ground strap on either
+# side, as the lowest pin lies beside the end of a ground bar.
+set strap_pitch 5.4
+dict for {macro width} $macro_widths {
+  set right_offset [expr {fmod($width - 0.192, $strap_pitch)}]
+  foreach {side orients offset first} \
+    [list left {R0 MX} 0.0 GROUND right {MY R180} $right_offset POWER] {
+    set grid ${macro}_$side
+    define_pdn_grid -name $grid -voltage_domains {CORE} -macro -cells "^${macro}\$" \
+      -orient $orients -halo {2.0 2.0 2.0 2.0}
+    add_pdn_stripe -grid $grid -layer {M5} -width {0.12} -spacing {0.072} -pitch $strap_pitch \
+      -offset $offset -starts_with $first
+    add_pdn_connect -grid $grid -layers {M4 M5}
+    add_pdn_connect -grid $grid -layers {M5 M6}
+  }
+}
