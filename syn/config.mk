@@ -24,8 +24,13 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
                          $(LIB_DIR)/fakeregfile_32x46.lib
 export MACRO_PLACE_HALO = 2 2
 
-# own straps over each macro, clear of its pin edge
+# own straps over each macro, one on its pin edge
 export PDN_TCL = $(CURDIR)/syn/pdn.tcl
+
+# the soft buffer's 96 equal macros are set in a grid
+ifeq ($(DESIGN_NAME),ks_soft_buffer)
+export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
+endif
 
 # the macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
