@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner, for the RTL as committed when this section was written. Cells include the macros. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -49,12 +49,15 @@ ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_ma
 ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_dispatcher``
 ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_dec_core``
 ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
-ks_large        1,222,394 1,290   5                 ``make synth``
+ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
+ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
+ks_large        1,222,140 1,290   -13               ``make synth``
+ks_small        477,192   330     9                 ``make synth-unit UNIT=ks_small``
 =============== ========= ======= ================= ===============================
 
 The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 805 fakeregfile_128x64 and 380 fakeregfile_32x46, most of them in the four decoder cores.
 
-The latest path of each unit is listed below. Inside ks_large the decoder core, built once, has 18 ps of slack on its reset-gated done valid (i_rst_n to o_done_valid), timed against the budget that the writeback leaves at the core port.
+The latest path of each unit is listed below. In the last run of ks_large the estimate missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. An earlier run gave +5 ps, and the latest path moves between the flash port, the syndrome weight count and the decoder cores from run to run.
 
 =============== ============================================================= ============================================
 unit            latest path                                                   logic
@@ -68,7 +71,10 @@ ks_mapper       i_rst_n to o_csr_rsp                                          re
 ks_dispatcher   g_cores[3].g_buffers[0].state_r to o_start                    buffer state to the start payload
 ks_dec_core     u_qfifo read data register to u_write.p4_r                    write phase of the layer pipeline
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
-ks_large        core stage_edge_r to u_read.old_message_r                     old check message of the layer read
+ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
+ks_soft_buffer  i_cal_rd_valid to o_wr_grant                                  calibration read against the write grants
+ks_large        u_seq.flash_port.pending_r to owners read data                expired die picked for the owner table read
+ks_small        i_rst_n to u_seq.flash_port.sequence_counts read data         reset gate on the sequence count table
 =============== ============================================================= ============================================
 
 Timing measures in the RTL
@@ -90,30 +96,91 @@ Every valid and ready output keeps its reset gate, so no port takes a transfer w
 Layout
 ------
 
-ks_dispatcher was taken from its synthesized netlist to a routed layout and GDS by the stock OpenROAD-flow-scripts flow, with ``syn/config.mk`` and ``syn/ks.sdc``, as ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk DESIGN_NAME=ks_dispatcher finish`` with the router of the document "Tools" given as OPENROAD_EXE. The slacks are timed on the extracted parasitics of the final layout.
+Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another. The flow runs on three threads (PNR_CORES). Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI.
 
-=========================== ===============================
-item                        result
-=========================== ===============================
-cell area, utilization      1631 um2, 45%
-router DRC violations       0
-antenna violations          0
-setup slack, slow corner    368.3 ps
-setup slack, fast corner    495.3 ps
-hold slack, slow corner     16.4 ps
-hold slack, fast corner     31.4 ps
-equivalence with the RTL    proved (registers not paired)
-=========================== ===============================
+The check of ``make pnr-check UNIT=<module>`` reads the final layout (``6_final.odb``) with its extracted parasitics (``6_final.spef``) at the slow corner (WC, SS cells) and the fast corner (BC, FF cells), and writes ``signoff.rpt`` beside the flow's reports. ``syn/pnr_check.py`` fails the unit on a missing report, a missing figure or any of the following.
 
-The routed netlist was proved equal to the RTL reference with the inner stages of synthesis as hints, with every register free to be matched by the checker.
+=============================== ===========================================================
+figure                          rule
+=============================== ===========================================================
+setup slack at WC               0 ps or more
+hold slack at BC                0 ps or more
+routed nets                     at least one
+nets without wires              none
+wiring faults (opens)           none
+router DRC violations           none, in the router's own report and in a second check of the final layout
+ports                           at least one
+ports without a delay           none; every port but i_clk needs a minimum and a maximum delay
+=============================== ===========================================================
 
-ks_front_end, which holds two fakeregfile_128x64 macros, was also taken through the flow. It met setup and hold after global routing, but the detailed router left 568 violations on M4 at the pins of one macro, where they sit between the macro edge and the supply wires. A macro halo of 10 um in place of 2 um left 314. A unit with macros needs a pin access fix in its floorplan or power grid before it can pass the layout checks.
+Macro pins and the power grid
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fakeram7 and fakeregfile macro has its signal pins on M4 along one short edge, 24 nm wide and between the ends of its M4 supply bars, and nothing on M5 above them. Where an M5 routing track happens to lie over that pin edge, the router reaches the pins with vias from M5, and the stacked accesses short one another and come too close to the supply bars. Whether a track lies there depends only on where the macro lands on the 48 nm M5 track pitch, so the same unit can route clean in one placement and fail in the next. This fits the earlier failure of the front end with the platform's grid (568 violations at the pins of one macro), which could not be rerun as it was.
+
+``syn/pdn.tcl`` gives every macro a grid of its own. One of its M5 ground straps is centred on the pin edge (on the left in R0 and MX, on the right in MY and R180), so no M5 track over the pins is free and every pin is reached on M4 from the side. Further straps follow at the core pitch of 5.4 um and take the macro's M4 supply bars up to M6. The halo of 2 um keeps the core straps off the macro. Each macro is placed by the flow's macro placer with a halo of 2 um.
+
+The front end was placed twice more with both macros set by hand on a free M5 track (R0 and MY), to test the grid against this case.
+
+=============================== ================================ ===========================================
+power grid                      router violations                note
+=============================== ================================ ===========================================
+platform grid                   1,302 after the first pass       631 after nine repair passes, at the pins of both macros, when the run was stopped
+``syn/pdn.tcl``                 871 after the first pass         0 after the third repair pass and in the final report
+=============================== ================================ ===========================================
+
+Both runs used the netlist of ``make synth-unit UNIT=ks_front_end`` and the settings of ``syn/config.mk`` with the macros set by MACRO_PLACEMENT_TCL, and were taken to the end of detailed routing. They are not a make target. Two earlier forms of the grid were tried with a macro set by hand over a free M5 track. Straps kept 1.2 um away from the pin edge left 301 violations, and a power strap, not a ground strap, on the pin edge of the MY macro left 3 at its lowest pin, which lies beside the end of a ground bar.
+
+Results
+~~~~~~~
+
+All units below were synthesized and laid out by ``make pnr-unit UNIT=<module>`` and checked by ``make pnr-check UNIT=<module>``. Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells.
+
+=============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
+unit            cells   macros die (um2) cells     setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
+                                         (um2)
+=============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
+ks_front_end    21,394  2      8,016     3,474     209.6    21.9     426.0    33.8     0, 0       312      ``make pnr-unit UNIT=ks_front_end``
+ks_code_table   5,650   9      78,588    31,164    154.7    10.0     667.6    60.5     0, 0       213      ``make pnr-unit UNIT=ks_code_table``
+ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       167      ``make pnr-unit UNIT=ks_host_master``
+ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       443      ``make pnr-unit UNIT=ks_ingest``
+ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30.6     0, 0       793      ``make pnr-unit UNIT=ks_mapper``
+=============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
+
+The flow time is the sum of the stages' own times, on three threads of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
+
+ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
+
+ks_dispatcher was laid out in an earlier round, from an earlier RTL, with the platform's power grid and without ``make pnr``. It routed without violations, met setup by 368.3 ps at the slow corner and 495.3 ps at the fast one and hold by 16.4 ps and 31.4 ps, and its routed netlist was proved equal to its RTL.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. The checker's exit code decides. Only exit 0 passes.
+
+=============== ================ ===================================
+unit            result           measured by
+=============== ================ ===================================
+ks_front_end    equal, 37 s      ``make equiv-unit UNIT=ks_front_end``
+ks_code_table   equal, 8 s       ``make equiv-unit UNIT=ks_code_table``
+ks_host_master  equal, 23 s      ``make equiv-unit UNIT=ks_host_master``
+ks_ingest       equal, 2.8 min   ``make equiv-unit UNIT=ks_ingest``
+ks_mapper       equal, 2.5 min   ``make equiv-unit UNIT=ks_mapper``
+=============== ================ ===================================
+
+The times are those of the checker alone, after the reference was written.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make netsim`` runs the top-level test tb_top_single on the synthesized netlist of ks_small (477,192 cells and 330 macros) with the platform's cell models, without their timing, and the macro models of the RTL. Every register and macro word starts unknown. The test's own checks run together with the testbench's assertion that no ready or valid output is high in reset, and with a check bound into the netlist (``dv/gate``) that every valid, ready and interrupt output is known on every cycle out of reset, and wlast on every write beat. The run passed with one job accepted and completed in 19,810 cycles, and the control outputs known on all 19,800 cycles out of reset. It took about 8 minutes on a loaded machine.
+
+A first run of the same check that took o_m_wlast as a control output failed, because wlast is unknown out of reset until the first write beat. AXI only needs it known while wvalid is high, as the check now requires.
 
 Not run
 -------
 
-- Place and route of every unit but ks_dispatcher and ks_front_end, and of ks_large.
-- Hold at the fast corner, other than for the layout of ks_dispatcher. Synthesis times setup at the slow corner only.
-- Equivalence of any netlist other than the routed ks_dispatcher.
-- Simulation of a synthesized netlist, and the check that it leaves reset with every control output known.
-- Power analysis.
+- Layout of ks_seq, ks_sense_path as a whole, ks_dec_core, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run. ks_seq was left out for lack of time.
+- A rerun of ks_dispatcher with the current flow settings. Its figures are from an earlier flow and an earlier RTL.
+- Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
+- Power and IR-drop analysis.

@@ -49,7 +49,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make lint test elab mutants
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 30 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 30 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make synth` and `make synth-unit UNIT=<module>`, `make pnr` and `make pnr-unit UNIT=<module>` (layout of a unit and its checks), `make equiv` and `make equiv-unit UNIT=<module>` (equivalence of a routed unit with its RTL) and `make netsim` (the synthesized ks_small in one top-level test). Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -66,18 +66,24 @@ Every figure names the make target that measured it. Targets are the requirement
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
-| setup slack of ks_large at the slow corner, synthesis estimate | +5 ps | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_large at the slow corner, synthesis estimate | -13 ps | 0 or more at 600 MHz | `make synth` (outside CI) |
+| routed ks_front_end: setup slack at WC, hold slack at BC, router violations | 209.6 ps, 21.9 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_front_end` (outside CI) |
+| routed ks_code_table: setup slack at WC, hold slack at BC, router violations | 154.7 ps, 10.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_code_table` (outside CI) |
+| routed ks_host_master: setup slack at WC, hold slack at BC, router violations | 363.0 ps, 21.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_host_master` (outside CI) |
+| routed ks_ingest: setup slack at WC, hold slack at BC, router violations | 253.1 ps, 32.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_ingest` (outside CI) |
+| routed ks_mapper: setup slack at WC, hold slack at BC, router violations | 323.2 ps, 27.3 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_mapper` (outside CI) |
+| ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,800 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 30 of 30 (3 by proof) | 30, at most 2 waived | `make mutants` |
 
-The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 3,000 frames a point on fixed seeds, and `make fer` takes about half an hour on 8 cores, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
+The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 3,000 frames a point on fixed seeds, and `make fer` takes about half an hour on 8 cores, so it runs outside CI. Five units were laid out whole by `make pnr-unit` (ks_front_end, ks_code_table, ks_host_master, ks_ingest and ks_mapper), each routed without violations, met setup at the slow corner and hold at the fast one, and was proved equal to its RTL by `make equiv-unit`. The soft buffer did not finish, and ks_seq, the decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and the top level were not laid out. The design document's section on implementation gives every figure of the layouts and says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
 | rtl/ | RTL, one folder per unit, with the build lists `ks_large.f` and `ks_small.f` |
-| dv/ | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/tb`), frame-error runs (`dv/fer`), proofs (`dv/formal`), mutants, test inputs (`dv/cases`) |
+| dv/ | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/tb`), netlist checks (`dv/gate`), frame-error runs (`dv/fer`), proofs (`dv/formal`), mutants, test inputs (`dv/cases`) |
 | doc/ | specification, design, review table, test plan, known issues |
-| syn/ | timing constraints and flow settings |
+| syn/ | timing constraints, flow settings, power grid, macro grid and the checks of a routed unit |
 | sw/ | register header |
-| tools/ | tool commands, versions and the synthesis script |
+| tools/ | tool commands, versions, the synthesis script and the equivalence job |
