@@ -16,7 +16,7 @@ add_pdn_connect -grid {core} -layers {M5 M6}
 # The macros have every signal pin on M4 along one edge, and M5 is free above them. Where an M5
 # track lies over that edge the router drops vias onto the pins from above, and the stacked
 # accesses short and crowd the supply bars beside the pins. Each macro therefore gets its own M5
-# straps, with the first pair laid over its pin edge so that the pins are reached on M4 from the
+# straps, with one of them laid over its pin edge so that the pins are reached on M4 from the
 # side, and the halo keeps the core straps off it. The pin edge is on the left in R0 and MX and
 # on the right in MY and R180.
 set block [ord::get_db_block]
