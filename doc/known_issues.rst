@@ -29,8 +29,8 @@ Verification gaps
 Implementation
 --------------
 
-- ks_soft_buffer has not been laid out. With the flow's macro placer its 96 macros took 19 minutes to place and the power grid failed on two rail segments between macros. With the macros set in a grid the power grid was built, but global placement had not converged after 26 minutes and the run was stopped. The best figure is its synthesis estimate (+48 ps).
-- ks_seq, the decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top have not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole. The dispatcher's layout is from an earlier RTL and flow.
+- ks_soft_buffer has not been laid out. With the flow's macro placer its 96 macros took 19 minutes to place and the power grid failed on two rail segments between macros. With the macros set in a grid the power grid was built, but global placement had not converged after 26 minutes and the run was stopped. The best figure is its synthesis estimate (+48 ps). It is left out of the units of ``make pnr``.
+- The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top have not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole. The dispatcher's layout is from an earlier RTL and flow.
 - The setup slack of ks_large at the slow corner is -13 ps in the latest synthesis estimate (+5 ps in an earlier run). The latest path runs from the pending mask of expired dies in the flash port of the sequencer, through the pick of the lowest pending die, to the read of the owner table. The estimate moves by tens of picoseconds between runs, and the syndrome weight count of the sense path (+1 ps) and the layer read of the decoder core (+3 ps) are next.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - Equivalence checking runs without the inner stages of synthesis as hints on units with macros, because the stages name the macros by their Liberty cells and the job compares them as black boxes. The proofs of the routed units passed without them in under three minutes each.

@@ -96,7 +96,7 @@ Every valid and ready output keeps its reset gate, so no port takes a transfer w
 Layout
 ------
 
-Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another. The flow runs on three threads (PNR_CORES). Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI.
+Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another, which are the six units of the table below. ks_soft_buffer is left out of that list, as it does not finish. The flow runs on three threads (PNR_CORES). Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI.
 
 The check of ``make pnr-check UNIT=<module>`` reads the final layout (``6_final.odb``) with its extracted parasitics (``6_final.spef``) at the slow corner (WC, SS cells) and the fast corner (BC, FF cells), and writes ``signoff.rpt`` beside the flow's reports. ``syn/pnr_check.py`` fails the unit on a missing report, a missing figure or any of the following.
 
@@ -145,6 +145,7 @@ ks_code_table   5,650   9      78,588    31,164    154.7    10.0     667.6    60
 ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       167      ``make pnr-unit UNIT=ks_host_master``
 ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       443      ``make pnr-unit UNIT=ks_ingest``
 ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30.6     0, 0       793      ``make pnr-unit UNIT=ks_mapper``
+ks_seq          108,228 13     43,572    18,545    128.7    13.8     383.7    41.0     0, 0       519      ``make pnr-unit UNIT=ks_seq``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
 The flow time is the sum of the stages' own times, on three threads of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
@@ -180,7 +181,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_seq, ks_sense_path as a whole, ks_dec_core, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run. ks_seq was left out for lack of time.
+- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run.
 - A rerun of ks_dispatcher with the current flow settings. Its figures are from an earlier flow and an earlier RTL.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
