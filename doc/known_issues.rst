@@ -33,7 +33,7 @@ Implementation
 - The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top have not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole. The dispatcher's layout is from an earlier RTL and flow.
 - The setup slack of ks_large at the slow corner is -13 ps in the latest synthesis estimate (+5 ps in an earlier run). The latest path runs from the pending mask of expired dies in the flash port of the sequencer, through the pick of the lowest pending die, to the read of the owner table. The estimate moves by tens of picoseconds between runs, and the syndrome weight count of the sense path (+1 ps) and the layer read of the decoder core (+3 ps) are next.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
-- Equivalence checking runs without the inner stages of synthesis as hints on units with macros, because the stages name the macros by their Liberty cells and the job compares them as black boxes. The proofs of the routed units passed without them in under three minutes each.
+- Equivalence checking runs without the inner stages of synthesis as hints on units with macros, because the stages name the macros by their Liberty cells and the job compares them as black boxes. The proofs of the routed front end and code table passed without them in under a minute, but that of ks_seq was still searching after 26 minutes and was stopped, so the routed ks_seq has not been proved equal to its RTL.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 
 Figures

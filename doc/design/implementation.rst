@@ -167,9 +167,10 @@ ks_code_table   equal, 8 s       ``make equiv-unit UNIT=ks_code_table``
 ks_host_master  equal, 23 s      ``make equiv-unit UNIT=ks_host_master``
 ks_ingest       equal, 2.8 min   ``make equiv-unit UNIT=ks_ingest``
 ks_mapper       equal, 2.5 min   ``make equiv-unit UNIT=ks_mapper``
+ks_seq          no answer        ``make equiv-unit UNIT=ks_seq``
 =============== ================ ===================================
 
-The times are those of the checker alone, after the reference was written.
+The times are those of the checker alone, after the reference was written. The check of ks_seq (108,228 cells and 13 macros, without hints since it has macros) was still searching after 26 minutes when it was stopped, so it has not passed.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
