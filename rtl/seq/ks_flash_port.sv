@@ -426,10 +426,14 @@ module ks_flash_port
   // expired requests are served one at a time into the timeout queue
   logic            serve_start;
   die_t            serve_pick;
+  logic            pick_valid_r;
+  die_t            pick_r;
   logic            timeout_room;
   logic [DIES-1:0] serve_candidates;
 
-  assign serve_candidates = pending_r;
+  // The pick is registered a cycle ahead so the owners read starts from a register. The die
+  // being served is masked, so a registered pick always names a die that is still pending.
+  assign serve_candidates = pending_r & ~serve_clear;
 
   always_comb begin
     serve_pick = '0;
@@ -438,7 +442,16 @@ module ks_flash_port
     end
   end
 
-  assign serve_start = serve_candidates != '0 && !serve_valid_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pick_valid_r <= 1'b0;
+    else pick_valid_r <= serve_candidates != '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_r <= serve_pick;
+  end
+
+  assign serve_start = pick_valid_r && !serve_valid_r;
 
   ks_ram_1r1w #(
       .WIDTH($bits(die_owner_t)),
@@ -449,7 +462,7 @@ module ks_flash_port
       .i_wr_addr(out_die_r),
       .i_wr_data({out_req_r.id.tag[TAG_W-1:0], out_req_r.id.replica, out_req_r.kind}),
       .i_rd_en  (serve_start),
-      .i_rd_addr(serve_pick),
+      .i_rd_addr(pick_r),
       .o_rd_data(serve_owner)
   );
 
@@ -459,7 +472,7 @@ module ks_flash_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (serve_start) serve_die_r <= serve_pick;
+    if (serve_start) serve_die_r <= pick_r;
   end
 
   always_comb begin
