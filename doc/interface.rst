@@ -165,7 +165,7 @@ bit  flag             set when
 4    ERASED_A         A was excluded as erased, or the job completed erased
 5    ERASED_B         likewise for B
 6    CRC_FAIL         a decode converged to a word whose CRC failed
-7    CALIBRATED       calibration counted the corrected frame
+7    CALIBRATED       the frame of the job's last decode was counted by calibration
 8    SENSE_FAIL_A     a sense of A returned FAIL or a transfer of A failed
 9    SENSE_FAIL_B     likewise for B
 10   GARBAGE_A        A was excluded by the garbage threshold or the difference rule
@@ -319,16 +319,25 @@ Region 0x4, calibration
 ====== =================== ====== ====== ============================================================
 offset name                access reset  fields
 ====== =================== ====== ====== ============================================================
-0x4000 CAL_CTRL            RW     0      0 ENABLE (claim frames), 1 DERIVE (write 1 to start a derivation)
-0x4004 CAL_MIN_COUNT       RW     4096   31:0 least total count for a class to be derived
+0x4000 CAL_CTRL            RW     0      0 ENABLE (claim frames); 1 DERIVE (write 1 to start a derivation, ignored while BUSY, reads 0); 2 CLEAR (write 1 to clear every count, CAL_FRAMES and the frames since the last derivation, reads 0)
+0x4004 CAL_MIN_COUNT       RW     4096   31:0 least total count of a class for it to be derived
 0x4008 CAL_SCALE           RW     6      7:0 scale of the derivation
-0x400C CAL_FRAME_THRESHOLD RW     0      15:0 derive after this many counted frames, 0 never
-0x4010 CAL_STATUS          RO     0      0 BUSY, 31:16 frames counted since the last derivation
+0x400C CAL_FRAME_THRESHOLD RW     0      15:0 a derivation starts by itself when the frames counted since the last derivation reach this value, 0 never
+0x4010 CAL_STATUS          RO     0      0 BUSY (a derivation waits for the shadow tables or runs); 1 CLAIMED (a frame is claimed and not yet counted or dropped); 31:16 frames counted since the last derivation started, saturating at 0xFFFF
 0x4014 CAL_COUNT_SELECT    RW     0      4:0 class, 7:5 pattern, 8 decoded bit
-0x4018 CAL_COUNT           RO     0      the selected count
+0x4018 CAL_COUNT           RO     0      the selected count, saturating at 0xFFFFFFFF
+0x401C CAL_FRAMES          RO     0      frames counted since reset or CLEAR, saturating at 0xFFFFFFFF
 ====== =================== ====== ====== ============================================================
 
-Calibration claims a frame at dispatch when it is enabled and idle. It counts a corrected frame, for each replica with a nonzero weight, pattern against decoded bit in the counts of that replica's die class, and flags the completion CALIBRATED. A derivation takes the shadow tables as calibration, writes the derived classes per the design document's section "Calibration derivation", requests a swap and raises the CALIBRATION interrupt. A derivation started while firmware holds the shadow tables waits until firmware gives them back.
+Every other offset of region 0x4 gets SLVERR, as in the other regions.
+
+While ENABLE is 1 and no frame is claimed, the next frame dispatched to a core is claimed. Clearing ENABLE stops new claims only. No frame, core or load waits for calibration, and throughput is the same with ENABLE set. The claimed frame keeps its soft-buffer slot until it is counted or dropped.
+
+A claimed frame is counted only if its decode converged and its CRC matched. For every information bit i (codeword bits 0 to (Nb - Mb) x Z - 1) and for each replica r whose weight code is nonzero, count(class_r, pattern_r(i), decoded bit i) is incremented. The pattern is {strobe 2, strobe 1, hard} after descrambling, which is the pattern the mapper looks up, class_r is the die class of replica r used for the merge of that pass, and the decoded bit is the bit written to the host. If both replicas have the same class, that class counts both. A frame's counts are added only when its CRC is known to be good. A claimed frame that does not converge or fails the CRC adds nothing, is not flagged, and frees calibration for the next claim. A counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation. Counts saturate and never wrap.
+
+A derivation starts on a write of DERIVE, or when the frames since the last derivation reach a nonzero CAL_FRAME_THRESHOLD, and starting it resets the frames since the last derivation to 0. It waits (BUSY) until firmware does not hold the shadow tables and no swap is pending, then takes them (LLR_STATUS bit 1). It computes the entries of every class whose total count (the sum of its 16 counts, saturating) is at least CAL_MIN_COUNT, by the design document's section "Calibration derivation", and writes each such class whole into the shadow tables. A class below CAL_MIN_COUNT is not written and keeps its entries. The derivation uses the counts, CAL_SCALE and CAL_MIN_COUNT as they are when it takes the tables, and it does not clear the counts. It then requests a swap, which gives the tables back, sets the CALIBRATION interrupt and ends BUSY. A derivation in which no class passes still requests the swap and raises the interrupt. The swap takes effect between two loads, as a firmware swap does.
+
+A frame whose CRC passes while a derivation holds the shadow tables is flagged at once, and its counts and CAL_FRAMES are updated when the derivation ends. After reset every count, CAL_FRAMES and the frames since the last derivation read 0, no frame is claimed and calibration does not hold the shadow tables.
 
 Region 0x5, sense path
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -393,6 +402,9 @@ descriptor check and a commit of its code       the descriptor binds to the vers
 write to a code version and jobs bound to it    refused with SLVERR while any job is bound or the version is current
 LLR shadow write and a swap                     writes need the lock, which the swap request gives back, so no write can meet a swap; a swap waits for the end of the running load
 firmware and calibration on the shadow tables   one holder at a time, LLR_LOCK says which
+firmware lock write and a calibration request   firmware gets the lock, calibration waits
+CLEAR and a count or a derivation in progress   order free for that frame or derivation
+CAL_SCALE or CAL_MIN_COUNT write in derivation  order free
 completion of a tag and a new descriptor for it the tag is free from the cycle its completion write is issued; a descriptor checked before that cycle is rejected as TAG_BUSY
 SQ_TAIL write and the fetch                     the fetch sees the new tail the cycle after the write
 CQ_HEAD write and a completion waiting for room the completion is written after the write, in order

@@ -122,14 +122,18 @@ A pass is corrected only if the decode stopped converged and the CRC matches. A 
 Calibration derivation
 ----------------------
 
-Calibration keeps, for each die class, pattern and decoded bit, a 32-bit saturating count. It counts the information bits of a frame only, because it reads in step with the writeback's data read. A derivation computes for each class whose total count is at least the minimum count register, and for each pattern p:
+Calibration keeps, for each die class, pattern and decoded bit, a 32-bit saturating count. It counts the information bits of a frame only, because it reads in step with the writeback's CRC read of the decoded data. A derivation visits the classes from 0 to 31. A class is derived when its total, the sum of its 16 counts saturated to 0xFFFFFFFF, is at least CAL_MIN_COUNT. For each pattern p of a derived class, with c0 = count(p, bit 0) and c1 = count(p, bit 1), the entry is:
 
 .. code-block:: text
 
-   n0 = count(p, bit 0) + 1,  n1 = count(p, bit 1) + 1    (33 bits, so a saturated count gives L = 256)
-   L(x) = 8e + f, where 2^e <= x < 2^(e+1) and f is the three bits that follow the leading one
-          (padded with zeros when e < 3)
-   D    = L(n0) - L(n1)                       (eighths of log2, leading-one approximation)
-   e_p  = sign(D) x ((|D| x scale + 8) >> 4), saturated to -63 to 63
+   c0 = 0 and c1 = 0:  entry = 0
+   c1 = 0, c0 > 0:     entry = +63
+   c0 = 0, c1 > 0:     entry = -63
+   otherwise:
+     n0 = c0 + 1,  n1 = c1 + 1    (33 bits, so a saturated count gives L = 256)
+     L(x) = 8e + f, where 2^e <= x < 2^(e+1) and f is the three bits that follow the leading one
+            (padded with zeros when e < 3)
+     D     = L(n0) - L(n1)        (eighths of log2, leading-one approximation)
+     entry = sign(D) x ((|D| x scale + 8) >> 4), saturated to -63 to 63
 
-scale is the calibration scale register. A class below the minimum count keeps its entries.
+scale is CAL_SCALE (8 bits). A class below CAL_MIN_COUNT is not written and keeps its entries.
