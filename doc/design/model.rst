@@ -72,8 +72,44 @@ A job is built from a frame, a pass count and the descriptor's iteration field. 
 * An erased job sets both ERASED flags.
 * The iterations field holds the iterations of the last decode of the job, from whichever pass ran it, and 0 when no pass decoded.
 * GARBAGE is flagged for a delivered, not erased replica that gets weight code 0.
-* Calibration counts the information bits only, because it reads in step with the data read of the writeback, and the CALIBRATED flag is not predicted. The testbench reads it from the completion and, when it is set, passes the frame to the counting function.
-* The derivation computes n + 1 with 33 bits, so a saturated count gives L = 256.
+* The CALIBRATED flag is not predicted. The testbench reads it from the completion and, when it is set, passes the frame of the job's last decode to the counting function.
+
+Calibration
+-----------
+
+The model keeps the 32 x 8 x 2 counts, the frames counted since the last clear and the frames counted since the last derivation, all as calibration defines them at its registers. ks_cal_count_frame adds one frame: for each replica with a nonzero weight code, every information bit (codeword bits 0 to (Nb - Mb) x Z - 1) adds one to the count of that replica's class, its descrambled pattern and the decoded bit. Both replicas of one class add to the same counts. Every count and CAL_FRAMES saturate at 0xFFFFFFFF and the frames since the last derivation at 0xFFFF. The function returns 1 when the frames since the last derivation reach a nonzero frame threshold (KS_REG_CAL_FRAME_THRESHOLD), and then restarts them at 0 as the start of a derivation does.
+
+ks_cal_derive takes the minimum count and the scale from KS_REG_CAL_MIN_COUNT and KS_REG_CAL_SCALE, derives every class whose total (the sum of its 16 counts, saturating) is at least the minimum, writes its entries into the model's tables and returns a mask of the derived classes. It leaves the counts as they are and restarts the frames since the last derivation. ks_cal_entry gives one entry from c0 = count(p, 0), c1 = count(p, 1) and the scale:
+
+=================== ============================================================================
+counts              entry
+=================== ============================================================================
+c0 = 0 and c1 = 0   0
+c1 = 0              +63
+c0 = 0              -63
+otherwise           sign(D) x ((\|D\| x scale + 8) >> 4), saturated to -63..63, with D = L(c0 + 1) - L(c1 + 1)
+=================== ============================================================================
+
+L(x) = 8e + f, where 2\ :sup:`e` <= x < 2\ :sup:`e+1` and f holds the three bits below the leading one, zero-padded when e < 3 (ks_cal_log2). The sum c + 1 has 33 bits, so a saturated count gives L = 256. A tie in the rounding goes away from zero, because the magnitude is rounded before the sign is applied. ks_cal_count_set writes one count directly, for self-tests of the derivation near saturation.
+
+The self-test (tb_ks_model) checks these hand-worked values:
+
+==================================== ========================================================
+case                                 result
+==================================== ========================================================
+L(1), L(2), L(3), L(5), L(9), L(100) 0, 8, 12, 18, 25, 52
+c0 = 5, c1 = 0 / c0 = 0, c1 = 5      +63 / -63, with any scale
+c0 = c1 = 0                          0
+c0 = 0xFFFFFFFF, c1 = 1, scale 1     D = 256 - 8, entry 16
+c0 = 0xFFFFFFFF, c1 = 0xFFFFFFFE     D = 1, entry 1 with scale 16
+c0 = 2, c1 = 1, scale 6 / 2 / 1      ties: 2, 1 and 0 (and -2, -1, 0 with the counts swapped)
+c0 = 3, c1 = 99, scale 6             D = 16 - 52, entry -14
+class total equal to the minimum     derived
+class total one below the minimum    kept
+class total saturated                derived with a minimum of 0xFFFFFFFF
+==================================== ========================================================
+
+It also counts a decoded frame and compares the counts with a bit-by-bit recount of the patterns and decoded words, checks that a replica of weight code 0 adds nothing, that two replicas of one class add twice, that counts stop at 0xFFFFFFFF and that the frame threshold is reached.
 
 Programming interface
 ---------------------
@@ -86,9 +122,9 @@ channel            ks_channel_set and ks_channel_get (strobe distance, TLC drift
 frames             ks_frame_new, ks_frame_new_data, ks_frame_locator, ks_frame_read, ks_frame_plane_word, ks_frame_set_plane_word, ks_frame_data_byte, ks_frame_codeword_word, ks_frame_pattern, ks_frame_zero_count, ks_frame_syndrome_weight, ks_frame_free
 LLR path           ks_llr_table_set and _get, ks_llr_table_default, ks_weighted, ks_merge, ks_frame_merge, ks_frame_llr, ks_frame_set_llr, ks_classify
 decoder            ks_decode, ks_dec_converged, ks_dec_layers, ks_dec_iterations, ks_dec_word, ks_dec_posterior, ks_dec_data_byte, ks_dec_crc_ok
-registers          ks_reg_set, ks_reg_get, ks_reg_defaults (reset values of the interface specification), ks_budget, ks_die_class_set
+registers          ks_reg_set, ks_reg_get, ks_reg_defaults (reset values of the interface specification, including CAL_MIN_COUNT, CAL_SCALE and CAL_FRAME_THRESHOLD), ks_budget, ks_die_class_set
 jobs               ks_job_new, ks_job_pass, ks_job_host_error, ks_job_field, ks_job_dma_byte, ks_job_free
-calibration        ks_cal_clear, ks_cal_count_frame, ks_cal_count, ks_cal_log2, ks_cal_entry, ks_cal_derive
+calibration        ks_cal_clear, ks_cal_count_frame, ks_cal_count, ks_cal_count_set, ks_cal_total, ks_cal_frames, ks_cal_frames_since, ks_cal_log2, ks_cal_entry, ks_cal_derive
 CRC                ks_crc32c_byte (one update step, start at 0xFFFFFFFF and invert at the end), ks_crc32c_string, ks_crc32c_frame
 ================== ================================================================================
 

@@ -6,7 +6,7 @@
 /* registers */
 
 /* reset values, in the order of the KS_REG_ selectors */
-static const int register_defaults[KS_REG_COUNT] = {368, 1900, 160, 256, 320, 32, 8, 4096, 6};
+static const int register_defaults[KS_REG_COUNT] = {368, 1900, 160, 256, 320, 32, 8, 4096, 6, 0};
 
 static int registers[KS_REG_COUNT];
 static int registers_ready = 0;
@@ -294,10 +294,16 @@ int ks_job_free(int handle) {
 
 /* calibration */
 
+#define CAL_SATURATED 0xFFFFFFFFu
+
 static uint32_t cal_counts[KS_DIE_CLASSES][8][2];
+static uint32_t cal_frames;
+static uint32_t cal_frames_since;
 
 int ks_cal_clear(void) {
   memset(cal_counts, 0, sizeof(cal_counts));
+  cal_frames = 0;
+  cal_frames_since = 0;
   return 0;
 }
 
@@ -307,19 +313,45 @@ unsigned int ks_cal_count(int die_class, int pattern, int bit) {
   return cal_counts[die_class][pattern][bit];
 }
 
+int ks_cal_count_set(int die_class, int pattern, int bit, unsigned int value) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES || pattern < 0 || pattern > 7 || bit < 0 || bit > 1)
+    return -1;
+  cal_counts[die_class][pattern][bit] = value;
+  return 0;
+}
+
+unsigned int ks_cal_frames(void) { return cal_frames; }
+
+unsigned int ks_cal_frames_since(void) { return cal_frames_since; }
+
+static void cal_increment(uint32_t *count) {
+  if (*count != CAL_SATURATED) (*count)++;
+}
+
 int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int class_b, int weight_b) {
+  registers_init();
   ks_code_t *code = ks_code_get(code_slot);
   ks_frame_t *frame = ks_frame_get(handle);
-  if (!code || !frame || !frame->decoded_valid) return -1;
+  if (!code || !code->valid || !frame || !frame->decoded_valid) return -1;
+  int information_bits = (code->nb - code->mb) * code->z;
+  if (information_bits > frame->n) return -1;
   int classes[2] = {class_a, class_b};
   int weights[2] = {weight_a, weight_b};
+  for (int r = 0; r < 2; r++)
+    if (weights[r] && (classes[r] < 0 || classes[r] >= KS_DIE_CLASSES)) return -1;
+
   for (int r = 0; r < 2; r++) {
     if (!weights[r]) continue;
-    if (classes[r] < 0 || classes[r] >= KS_DIE_CLASSES) return -1;
-    for (int bit = 0; bit < frame->k; bit++) {
-      uint32_t *counter = &cal_counts[classes[r]][ks_frame_pattern_of(frame, r, bit)][frame->decoded[bit]];
-      if (*counter != 0xFFFFFFFFu) (*counter)++;
-    }
+    for (int bit = 0; bit < information_bits; bit++)
+      cal_increment(&cal_counts[classes[r]][ks_frame_pattern_of(frame, r, bit)][frame->decoded[bit] & 1]);
+  }
+
+  cal_increment(&cal_frames);
+  if (cal_frames_since != 0xFFFFu) cal_frames_since++;
+  uint32_t threshold = (uint32_t)registers[KS_REG_CAL_FRAME_THRESHOLD] & 0xFFFFu;
+  if (threshold && cal_frames_since >= threshold) {
+    cal_frames_since = 0;
+    return 1;
   }
   return 0;
 }
@@ -327,34 +359,51 @@ int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int
 int ks_cal_log2(unsigned int x) {
   if (x == 0) return -1;
   int e = 31;
-  while (!((x >> e) & 1)) e--;
-  int f = e >= 3 ? (int)((x >> (e - 3)) & 7) : (int)((x << (3 - e)) & 7);
-  return 8 * e + f;
+  while (!((x >> e) & 1u)) e--;
+  unsigned below = e >= 3 ? (x >> (e - 3)) & 7u : (x << (3 - e)) & 7u;
+  return 8 * e + (int)below;
 }
 
-/* counts above 2^32 - 2 are passed in as 2^32 - 1 and read as the saturated count plus one */
-static int log2_plus_one(uint32_t count) {
-  if (count == 0xFFFFFFFFu) return 8 * 32;
-  return ks_cal_log2(count + 1);
+/* n + 1 of a saturated count is 2^32, one past what 32 bits hold */
+static int cal_log2_plus_one(uint32_t count) {
+  if (count == CAL_SATURATED) return 8 * 32;
+  return ks_cal_log2(count + 1u);
 }
 
 int ks_cal_entry(unsigned int count0, unsigned int count1, int scale) {
-  int d = log2_plus_one(count0) - log2_plus_one(count1);
-  int magnitude = ((d < 0 ? -d : d) * scale + 8) >> 4;
+  if (count0 == 0 && count1 == 0) return 0;
+  if (count1 == 0) return 63;
+  if (count0 == 0) return -63;
+
+  int difference = cal_log2_plus_one(count0) - cal_log2_plus_one(count1);
+  int magnitude = difference < 0 ? -difference : difference;
+  magnitude = (magnitude * (scale & 0xFF) + 8) >> 4;
   if (magnitude > 63) magnitude = 63;
-  return d < 0 ? -magnitude : magnitude;
+  return difference < 0 ? -magnitude : magnitude;
 }
 
-int ks_cal_derive(void) {
+unsigned int ks_cal_total(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return 0;
+  uint32_t total = 0;
+  for (int p = 0; p < 8; p++)
+    for (int b = 0; b < 2; b++) {
+      uint32_t sum = total + cal_counts[die_class][p][b];
+      total = sum < total ? CAL_SATURATED : sum;
+    }
+  return total;
+}
+
+unsigned int ks_cal_derive(void) {
   registers_init();
-  int updated = 0;
+  uint32_t minimum = (uint32_t)registers[KS_REG_CAL_MIN_COUNT];
+  int scale = registers[KS_REG_CAL_SCALE] & 0xFF;
+  uint32_t derived = 0;
+
+  cal_frames_since = 0;
   for (int c = 0; c < KS_DIE_CLASSES; c++) {
-    uint64_t total = 0;
-    for (int p = 0; p < 8; p++) total += (uint64_t)cal_counts[c][p][0] + cal_counts[c][p][1];
-    if (total < (uint64_t)(unsigned)registers[KS_REG_CAL_MIN_COUNT]) continue;
-    for (int p = 0; p < 8; p++)
-      ks_llr_table_set(c, p, ks_cal_entry(cal_counts[c][p][0], cal_counts[c][p][1], registers[KS_REG_CAL_SCALE]));
-    updated |= (int)(1u << c);
+    if (ks_cal_total(c) < minimum) continue;
+    for (int p = 0; p < 8; p++) ks_llr_table_set(c, p, ks_cal_entry(cal_counts[c][p][0], cal_counts[c][p][1], scale));
+    derived |= 1u << c;
   }
-  return updated;
+  return derived;
 }

@@ -145,7 +145,8 @@ int ks_frame_llr(int handle, int bit_index);
 #define KS_REG_ITER_DEFAULT 6
 #define KS_REG_CAL_MIN_COUNT 7
 #define KS_REG_CAL_SCALE 8
-#define KS_REG_COUNT 9
+#define KS_REG_CAL_FRAME_THRESHOLD 9
+#define KS_REG_COUNT 10
 
 int ks_reg_set(int which, int value);
 int ks_reg_get(int which);
@@ -252,14 +253,18 @@ int ks_job_field(int job, int which);
 int ks_job_dma_byte(int job, int index);
 int ks_job_free(int job);
 
-/* calibration */
+/* calibration, ks_cal_count_frame returns 1 when the frame reaches the frame threshold */
 int ks_cal_clear(void);
 int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int class_b,
                        int weight_b);
 unsigned int ks_cal_count(int die_class, int pattern, int bit);
+int ks_cal_count_set(int die_class, int pattern, int bit, unsigned int value);
+unsigned int ks_cal_frames(void);
+unsigned int ks_cal_frames_since(void);
+unsigned int ks_cal_total(int die_class);
 int ks_cal_log2(unsigned int x);
 int ks_cal_entry(unsigned int count0, unsigned int count1, int scale);
-int ks_cal_derive(void);
+unsigned int ks_cal_derive(void);
 
 /* prng */
 unsigned int ks_random(unsigned int seed, unsigned int index);

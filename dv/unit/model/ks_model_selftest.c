@@ -384,35 +384,138 @@ static void test_status(void) {
 
 /* calibration */
 
-static void test_calibration(void) {
-  CHECK(ks_cal_log2(1) == 0 && ks_cal_log2(2) == 8 && ks_cal_log2(3) == 12, "L of 1, 2, 3");
-  CHECK(ks_cal_log2(15) == 31 && ks_cal_log2(16) == 32 && ks_cal_log2(17) == 32 && ks_cal_log2(30) == 39,
-        "L of 15, 16, 17, 30");
-  CHECK(ks_cal_log2(0xFFFFFFFFu) == 8 * 31 + 7, "L of 2^32 - 1");
-  CHECK(ks_cal_entry(1023, 0, 16) == 63 && ks_cal_entry(1023, 0, 8) == 40, "entry of 1024 to 1");
-  CHECK(ks_cal_entry(0, 1023, 8) == -40 && ks_cal_entry(7, 7, 16) == 0, "negative and zero entries");
-  CHECK(ks_cal_entry(2, 0, 3) == 2, "(12 x 3 + 8) >> 4");
+static void test_cal_arithmetic(void) {
+  CHECK(ks_cal_log2(1) == 0 && ks_cal_log2(2) == 8 && ks_cal_log2(3) == 12 && ks_cal_log2(5) == 18,
+        "L of 1, 2, 3, 5");
+  CHECK(ks_cal_log2(9) == 25 && ks_cal_log2(15) == 31 && ks_cal_log2(16) == 32 && ks_cal_log2(100) == 52,
+        "L of 9, 15, 16, 100");
+  CHECK(ks_cal_log2(0xFFFFFFFFu) == 255, "L of 2^32 - 1");
+
+  /* zero counts */
+  CHECK(ks_cal_entry(5, 0, 6) == 63 && ks_cal_entry(0, 5, 6) == -63 && ks_cal_entry(0, 0, 6) == 0,
+        "zero-count entries");
+  CHECK(ks_cal_entry(0xFFFFFFFFu, 0, 0) == 63 && ks_cal_entry(0, 1, 0) == -63, "zero count ignores the scale");
+
+  /* saturated counts, n + 1 = 2^32 gives L = 256 */
+  CHECK(ks_cal_entry(0xFFFFFFFFu, 1, 1) == 16, "(248 x 1 + 8) >> 4 is %d", ks_cal_entry(0xFFFFFFFFu, 1, 1));
+  CHECK(ks_cal_entry(0xFFFFFFFFu, 0xFFFFFFFEu, 16) == 1 && ks_cal_entry(0xFFFFFFFEu, 0xFFFFFFFFu, 16) == -1,
+        "256 against 255");
+  CHECK(ks_cal_entry(0xFFFFFFFFu, 0xFFFFFFFFu, 255) == 0, "two saturated counts");
+  CHECK(ks_cal_entry(0xFFFFFFFFu, 1, 6) == 63 && ks_cal_entry(1, 0xFFFFFFFFu, 255) == -63,
+        "entries saturate to -63..63");
+
+  /* ties of (|D| x scale + 8) >> 4 round away from zero */
+  CHECK(ks_cal_entry(2, 1, 6) == 2 && ks_cal_entry(1, 2, 6) == -2, "D = 4, scale 6");
+  CHECK(ks_cal_entry(2, 1, 2) == 1 && ks_cal_entry(1, 2, 2) == -1, "D = 4, scale 2");
+  CHECK(ks_cal_entry(2, 1, 1) == 0 && ks_cal_entry(1, 2, 1) == 0, "D = 4, scale 1");
+
+  /* negative D, L(4) - L(100) = -36 */
+  CHECK(ks_cal_entry(3, 99, 6) == -14, "(36 x 6 + 8) >> 4 is %d", -ks_cal_entry(3, 99, 6));
+  CHECK(ks_cal_entry(99, 3, 6) == 14 && ks_cal_entry(3, 99, 0) == 0, "positive D and scale 0");
+}
+
+static void test_cal_derive(void) {
+  static const int class3[8] = {63, 0, 2, 0, 0, -1, 0, -63};
+  static const int class4[8] = {5, 4, 3, 2, 1, 0, -1, -2};
+  int agree;
+
+  ks_cal_clear();
+  ks_reg_set(KS_REG_CAL_MIN_COUNT, 40);
+  ks_reg_set(KS_REG_CAL_SCALE, 6);
+
+  /* class 3 at exactly the minimum, class 4 one below */
+  ks_cal_count_set(3, 0, 0, 20);
+  ks_cal_count_set(3, 7, 1, 10);
+  ks_cal_count_set(3, 2, 0, 2);
+  ks_cal_count_set(3, 2, 1, 1);
+  ks_cal_count_set(3, 5, 0, 3);
+  ks_cal_count_set(3, 5, 1, 4);
+  ks_cal_count_set(4, 0, 0, 39);
+  for (int p = 0; p < 8; p++) ks_llr_table_set(4, p, class4[p]);
+
+  /* class 9 total saturates */
+  ks_cal_count_set(9, 0, 0, 0xFFFFFFFFu);
+  ks_cal_count_set(9, 7, 1, 0xFFFFFFFFu);
+  CHECK(ks_cal_total(3) == 40 && ks_cal_total(4) == 39 && ks_cal_total(9) == 0xFFFFFFFFu, "class totals");
+
+  CHECK(ks_cal_derive() == ((1u << 3) | (1u << 9)), "derivation with minimum 40");
+  agree = 1;
+  for (int p = 0; p < 8; p++) agree &= ks_llr_table_get(3, p) == class3[p] && ks_llr_table_get(4, p) == class4[p];
+  CHECK(agree, "class 3 derived and class 4 kept");
+  CHECK(ks_llr_table_get(9, 0) == 63 && ks_llr_table_get(9, 7) == -63 && ks_llr_table_get(9, 3) == 0,
+        "saturated class");
+
+  /* a saturated total meets the largest minimum */
+  ks_llr_table_default(3);
+  ks_llr_table_default(9);
+  ks_reg_set(KS_REG_CAL_MIN_COUNT, (int)0xFFFFFFFFu);
+  CHECK(ks_cal_derive() == (1u << 9), "derivation with minimum 2^32 - 1");
+  CHECK(ks_llr_table_get(3, 0) == ks_llr_default_entry(0) && ks_llr_table_get(9, 0) == 63,
+        "class below the largest minimum kept");
+
+  CHECK(ks_cal_count(3, 0, 0) == 20, "counts changed by a derivation");
+  ks_reg_set(KS_REG_CAL_MIN_COUNT, 0);
+  for (int c = 0; c < 32; c++) ks_llr_table_default(c);
+  CHECK(ks_cal_derive() == 0xFFFFFFFFu && ks_llr_table_get(0, 0) == 0 && ks_llr_table_get(3, 7) == -63,
+        "minimum 0 derives every class, empty ones to 0");
+
+  ks_cal_clear();
+  for (int c = 0; c < 32; c++) ks_llr_table_default(c);
+  ks_reg_defaults();
+}
+
+static void test_cal_count(void) {
+  unsigned expected[8][2];
+  unsigned total = 0;
+  int agree;
 
   ks_code_load_default(0);
   ks_cal_clear();
   int frame = ks_frame_new(0, KS_CH_AWGN, 4500, 41);
   ks_frame_merge(frame, 0, 3, 0, 3);
   ks_decode(0, frame, 20);
-  ks_cal_count_frame(0, frame, 5, 3, 6, 0);
-  unsigned total = 0;
-  for (int p = 0; p < 8; p++) total += ks_cal_count(5, p, 0) + ks_cal_count(5, p, 1);
-  CHECK(total == 32768, "class 5 counted %u information bits", total);
-  CHECK(ks_cal_count(6, 0, 0) == 0, "weight-0 replica counted");
+  CHECK(ks_dec_converged(frame) && ks_dec_crc_ok(frame), "calibration frame does not decode");
+
+  /* replica A in class 5, B excluded */
+  CHECK(ks_cal_count_frame(0, frame, 5, 3, 6, 0) == 0, "count of one frame");
+  memset(expected, 0, sizeof(expected));
+  for (int i = 0; i < 32768; i++)
+    expected[ks_frame_pattern(frame, 0, i)][(ks_dec_word(frame, i / 32) >> (i % 32)) & 1]++;
+  agree = 1;
+  for (int p = 0; p < 8; p++)
+    for (int b = 0; b < 2; b++) {
+      agree &= ks_cal_count(5, p, b) == expected[p][b];
+      total += ks_cal_count(5, p, b);
+    }
+  CHECK(agree && total == 32768, "class 5 counts %u bits", total);
+  CHECK(ks_cal_total(6) == 0, "weight-0 replica counted");
   CHECK(ks_cal_count(5, 0, 0) > ks_cal_count(5, 0, 1) && ks_cal_count(5, 7, 1) > ks_cal_count(5, 7, 0),
         "strong patterns agree with the decoded bits");
-  ks_reg_set(KS_REG_CAL_MIN_COUNT, 32768);
-  ks_reg_set(KS_REG_CAL_SCALE, 16);
-  int before = ks_llr_table_get(6, 0);
-  CHECK(ks_cal_derive() == (1 << 5), "derivation updates class 5 only");
-  CHECK(ks_llr_table_get(5, 0) == ks_cal_entry(ks_cal_count(5, 0, 0), ks_cal_count(5, 0, 1), 16) &&
-            ks_llr_table_get(6, 0) == before,
-        "derived entries");
-  ks_llr_table_default(5);
+
+  /* both replicas in one class */
+  CHECK(ks_cal_count_frame(0, frame, 5, 1, 5, 2) == 0, "count of a second frame");
+  CHECK(ks_cal_total(5) == 3 * 32768, "two replicas of class 5 add %u", ks_cal_total(5) - 32768);
+  CHECK(ks_cal_frames() == 2 && ks_cal_frames_since() == 2, "frames counted");
+
+  /* counts saturate */
+  for (int p = 0; p < 8; p++)
+    for (int b = 0; b < 2; b++) ks_cal_count_set(7, p, b, 0xFFFFFFFEu);
+  ks_cal_count_frame(0, frame, 0, 0, 7, 3);
+  agree = 1;
+  for (int p = 0; p < 8; p++)
+    for (int b = 0; b < 2; b++) agree &= ks_cal_count(7, p, b) >= 0xFFFFFFFEu;
+  int hit = ks_frame_pattern(frame, 1, 0);
+  CHECK(agree && ks_cal_count(7, hit, ks_dec_word(frame, 0) & 1) == 0xFFFFFFFFu, "count wrapped");
+
+  /* frame threshold */
+  ks_cal_clear();
+  ks_reg_set(KS_REG_CAL_FRAME_THRESHOLD, 2);
+  CHECK(ks_cal_count_frame(0, frame, 1, 3, 2, 3) == 0 && ks_cal_count_frame(0, frame, 1, 3, 2, 3) == 1,
+        "second frame reaches the threshold");
+  CHECK(ks_cal_frames_since() == 0 && ks_cal_frames() == 2, "threshold restarts the frames since");
+  ks_cal_clear();
+  CHECK(ks_cal_frames() == 0 && ks_cal_total(1) == 0, "clear");
+
   ks_reg_defaults();
   ks_frame_free(frame);
 }
@@ -427,6 +530,8 @@ int ks_model_selftest(void) {
   test_merge();
   test_decoder();
   test_status();
-  test_calibration();
+  test_cal_arithmetic();
+  test_cal_derive();
+  test_cal_count();
   return errors;
 }
