@@ -5,4 +5,5 @@
 -f rtl/mapper/mapper.f
 -f rtl/dec/dec.f
 -f rtl/wb/wb.f
+-f rtl/calib/calib.f
 -f rtl/top/top.f

@@ -327,6 +327,7 @@ package ks_pkg;
     logic  crc_ok;
     logic  host_error;
     iter_t iterations;
+    logic  calibrated;
   } pass_result_t;
 
   // internal register bus

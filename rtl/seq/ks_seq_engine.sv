@@ -530,6 +530,7 @@ module ks_seq_engine
       end
       EVENT_RESULT: begin
         next.iterations = s3_r.event_data.result.iterations;
+        next.flags[FLAG_CALIBRATED] = s3_r.event_data.result.calibrated;
         if (s3_r.event_data.result.host_error) begin
           finish = 1'b1;
           status = STATUS_HOST_ERROR;

@@ -18,7 +18,8 @@ module ks_csr_absent
 
   always_comb begin
     case (region)
-      REGION_FRONT, REGION_CODE, REGION_MAPPER, REGION_SEQ, REGION_DATAPATH: absent = 1'b0;
+      REGION_FRONT, REGION_CODE, REGION_MAPPER, REGION_SEQ, REGION_CALIB, REGION_DATAPATH:
+      absent = 1'b0;
       default: absent = 1'b1;
     endcase
   end

@@ -95,6 +95,7 @@ module ks_top
   csr_rsp_t csr_rsp_mapper;
   csr_rsp_t csr_rsp_seq;
   csr_rsp_t csr_rsp_sense;
+  csr_rsp_t csr_rsp_cal;
   csr_rsp_t csr_rsp_none;
   csr_rsp_t csr_rsp;
   config_t  config_regs;
@@ -219,11 +220,35 @@ module ks_top
   core_t                  release_core;
   logic                   release_buffer;
 
-  // calibration is not built, so its ports stay idle
-  logic             cal_lock_grant_unused;
-  logic             cal_rd_ready_unused;
-  logic             cal_rd_data_valid_unused;
-  logic [LANES-1:0] cal_rd_data_unused [REPLICAS][PLANES];
+  // calibration
+  logic             cal_hold_valid;
+  slot_t            cal_hold_slot;
+  logic             cal_release_valid;
+  logic             alloc_release_valid;
+  slot_t            alloc_release_slot;
+  logic             cal_start;
+  tag_t             cal_tag;
+  slot_t            cal_slot;
+  logic             cal_z256;
+  logic             cal_column_valid;
+  column_t          cal_column;
+  logic [LANES-1:0] cal_data;
+  logic             cal_crc_valid;
+  logic             cal_crc_good;
+  logic             cal_claimed;
+  logic             cal_rd_valid;
+  logic             cal_rd_ready;
+  slot_t            cal_rd_slot;
+  column_t          cal_rd_column;
+  logic             cal_rd_data_valid;
+  logic [LANES-1:0] cal_rd_data [REPLICAS][PLANES];
+  logic             cal_lock_req;
+  logic             cal_lock_grant;
+  logic             cal_wr_valid;
+  class_t           cal_wr_class;
+  ks_mapper_pkg::llr_table_t cal_wr_table;
+  logic             cal_swap_valid;
+  logic             cal_irq;
 
   // pass results
   logic         result_valid;
@@ -288,7 +313,7 @@ module ks_top
     .o_code_release_code   (code_release_code),
     .o_code_release_version(code_release_version),
     .i_recipe_valid        (recipe_valid),
-    .i_event_irq           ({3'b000, code_commit_irq}),
+    .i_event_irq           ({2'b00, cal_irq, code_commit_irq}),
     .o_irq                 (o_irq)
   );
 
@@ -465,8 +490,8 @@ module ks_top
     .i_load_rd_column    (load_rd_column),
     .o_load_rd_data_valid(load_rd_data_valid),
     .o_load_rd_data      (load_rd_data),
-    .i_load_end_valid    (load_end_valid),
-    .i_load_end_slot     (load_end_slot),
+    .i_load_end_valid    (alloc_release_valid),
+    .i_load_end_slot     (alloc_release_slot),
     .o_cv_en             (cv_en),
     .o_cv_code           (cv_code),
     .o_cv_version        (cv_version),
@@ -474,12 +499,12 @@ module ks_top
     .i_cv_valid          (cv_valid),
     .i_cv_entry          (cv_entry),
     .i_params            (code_params),
-    .i_cal_rd_valid      (1'b0),
-    .o_cal_rd_ready      (cal_rd_ready_unused),
-    .i_cal_rd_slot       ('0),
-    .i_cal_rd_column     ('0),
-    .o_cal_rd_data_valid (cal_rd_data_valid_unused),
-    .o_cal_rd_data       (cal_rd_data_unused),
+    .i_cal_rd_valid      (cal_rd_valid),
+    .o_cal_rd_ready      (cal_rd_ready),
+    .i_cal_rd_slot       (cal_rd_slot),
+    .i_cal_rd_column     (cal_rd_column),
+    .o_cal_rd_data_valid (cal_rd_data_valid),
+    .o_cal_rd_data       (cal_rd_data),
     .i_csr_req           (csr_req),
     .o_csr_rsp           (csr_rsp_sense)
   );
@@ -541,12 +566,12 @@ module ks_top
     .o_load_end_slot     (load_end_slot),
     .o_load_end_core     (load_end_core),
     .o_load_end_buffer   (load_end_buffer),
-    .i_cal_lock_req      (1'b0),
-    .o_cal_lock_grant    (cal_lock_grant_unused),
-    .i_cal_wr_valid      (1'b0),
-    .i_cal_wr_class      ('0),
-    .i_cal_wr_table      ('0),
-    .i_cal_swap_valid    (1'b0),
+    .i_cal_lock_req      (cal_lock_req),
+    .o_cal_lock_grant    (cal_lock_grant),
+    .i_cal_wr_valid      (cal_wr_valid),
+    .i_cal_wr_class      (cal_wr_class),
+    .i_cal_wr_table      (cal_wr_table),
+    .i_cal_swap_valid    (cal_swap_valid),
     .i_csr_req           (csr_req),
     .o_csr_rsp           (csr_rsp_mapper)
   );
@@ -608,7 +633,65 @@ module ks_top
     .o_result         (result),
     .o_release_valid  (release_valid),
     .o_release_core   (release_core),
-    .o_release_buffer (release_buffer)
+    .o_release_buffer (release_buffer),
+    .o_cal_start      (cal_start),
+    .o_cal_tag        (cal_tag),
+    .o_cal_slot       (cal_slot),
+    .o_cal_z256       (cal_z256),
+    .o_cal_column_valid(cal_column_valid),
+    .o_cal_column     (cal_column),
+    .o_cal_data       (cal_data),
+    .o_cal_crc_valid  (cal_crc_valid),
+    .o_cal_crc_good   (cal_crc_good),
+    .i_cal_claimed    (cal_claimed)
+  );
+
+  ks_calib u_calib (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_dispatch_valid   (dispatch_valid && dispatch_ready),
+    .i_dispatch         (dispatch),
+    .o_hold_valid       (cal_hold_valid),
+    .o_hold_slot        (cal_hold_slot),
+    .o_release_valid    (cal_release_valid),
+    .i_read_start       (cal_start),
+    .i_read_tag         (cal_tag),
+    .i_read_slot        (cal_slot),
+    .i_read_z256        (cal_z256),
+    .i_read_valid       (cal_column_valid),
+    .i_read_column      (cal_column),
+    .i_read_data        (cal_data),
+    .i_crc_valid        (cal_crc_valid),
+    .i_crc_good         (cal_crc_good),
+    .o_claimed_read     (cal_claimed),
+    .o_cal_rd_valid     (cal_rd_valid),
+    .i_cal_rd_ready     (cal_rd_ready),
+    .o_cal_rd_slot      (cal_rd_slot),
+    .o_cal_rd_column    (cal_rd_column),
+    .i_cal_rd_data_valid(cal_rd_data_valid),
+    .i_cal_rd_data      (cal_rd_data),
+    .o_lock_req         (cal_lock_req),
+    .i_lock_grant       (cal_lock_grant),
+    .o_wr_valid         (cal_wr_valid),
+    .o_wr_class         (cal_wr_class),
+    .o_wr_table         (cal_wr_table),
+    .o_swap_valid       (cal_swap_valid),
+    .o_irq              (cal_irq),
+    .i_csr_req          (csr_req),
+    .o_csr_rsp          (csr_rsp_cal)
+  );
+
+  // the claimed slot goes back to the allocator after its count
+  ks_cal_hold u_cal_hold (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_hold_valid    (cal_hold_valid),
+    .i_hold_slot     (cal_hold_slot),
+    .i_release_valid (cal_release_valid),
+    .i_load_end_valid(load_end_valid),
+    .i_load_end_slot (load_end_slot),
+    .o_release_valid (alloc_release_valid),
+    .o_release_slot  (alloc_release_slot)
   );
 
   // regions without a unit
@@ -619,13 +702,41 @@ module ks_top
     .o_csr_rsp(csr_rsp_none)
   );
 
-  assign csr_rsp = csr_rsp_code | csr_rsp_mapper | csr_rsp_seq | csr_rsp_sense | csr_rsp_none;
+  assign csr_rsp = csr_rsp_code | csr_rsp_mapper | csr_rsp_seq | csr_rsp_sense | csr_rsp_cal |
+      csr_rsp_none;
 
 `ifndef SYNTHESIS
   response_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({csr_rsp_code.ack, csr_rsp_mapper.ack, csr_rsp_seq.ack, csr_rsp_sense.ack,
-              csr_rsp_none.ack}));
+              csr_rsp_cal.ack, csr_rsp_none.ack}));
+
+  // Calibration reads only the slot it holds, under the generation of the claimed frame, so a
+  // slot that was released and granted again is never read.
+  logic [SLOTS_MAX-1:0] slot_live_r;
+  gen_t                 slot_gen_r [SLOTS_MAX];
+  slot_t                claim_slot_r;
+  gen_t                 claim_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_live_r <= '0;
+    end else begin
+      if (alloc_release_valid) slot_live_r[alloc_release_slot] <= 1'b0;
+      if (slot_free_valid) slot_live_r[slot_free_slot] <= 1'b0;
+      if (slot_grant_valid) slot_live_r[slot_grant.slot] <= 1'b1;
+    end
+    if (slot_grant_valid) slot_gen_r[slot_grant.slot] <= slot_grant.gen;
+    if (cal_hold_valid) begin
+      claim_slot_r <= cal_hold_slot;
+      claim_gen_r  <= slot_gen_r[cal_hold_slot];
+    end
+  end
+
+  cal_reads_held_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cal_rd_valid |-> cal_rd_slot == claim_slot_r && slot_live_r[cal_rd_slot] &&
+    slot_gen_r[cal_rd_slot] == claim_gen_r);
 `endif
 
 endmodule

@@ -9,16 +9,16 @@ module ks_writeback
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
-    input  logic                     i_done_valid    [ NUM_CORES],
-    output logic                     o_done_ready    [ NUM_CORES],
-    input  decode_done_t             i_done          [ NUM_CORES],
-    input  decode_job_t              i_buffer_job    [ NUM_CORES][2],
-    input  code_params_t             i_params        [NUM_PARAMS],
-    output logic                     o_unload_valid  [ NUM_CORES],
+    input  logic                     i_done_valid      [ NUM_CORES],
+    output logic                     o_done_ready      [ NUM_CORES],
+    input  decode_done_t             i_done            [ NUM_CORES],
+    input  decode_job_t              i_buffer_job      [ NUM_CORES][2],
+    input  code_params_t             i_params          [NUM_PARAMS],
+    output logic                     o_unload_valid    [ NUM_CORES],
     output logic                     o_unload_buffer,
     output column_t                  o_unload_column,
-    input  logic                     i_unload_valid  [ NUM_CORES],
-    input  logic         [LANES-1:0] i_unload_data   [ NUM_CORES],
+    input  logic                     i_unload_valid    [ NUM_CORES],
+    input  logic         [LANES-1:0] i_unload_data     [ NUM_CORES],
     output logic                     o_wr_addr_valid,
     input  logic                     i_wr_addr_ready,
     output axi_addr_t                o_wr_addr,
@@ -33,7 +33,17 @@ module ks_writeback
     output pass_result_t             o_result,
     output logic                     o_release_valid,
     output core_t                    o_release_core,
-    output logic                     o_release_buffer
+    output logic                     o_release_buffer,
+    output logic                     o_cal_start,
+    output tag_t                     o_cal_tag,
+    output slot_t                    o_cal_slot,
+    output logic                     o_cal_z256,
+    output logic                     o_cal_column_valid,
+    output column_t                  o_cal_column,
+    output logic         [LANES-1:0] o_cal_data,
+    output logic                     o_cal_crc_valid,
+    output logic                     o_cal_crc_good,
+    input  logic                     i_cal_claimed
 );
 
   localparam int CORE_INDEX_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
@@ -50,6 +60,7 @@ module ks_writeback
     logic  crc_ok;
     iter_t iterations;
     logic  dma;
+    logic  calibrated;
   } job_record_t;
 
   typedef enum logic [2:0] {
@@ -82,6 +93,7 @@ module ks_writeback
   logic                           converged_r;
   iter_t                          iterations_r;
   tag_t                           tag_r;
+  slot_t                          slot_r;
   code_id_t                       code_r;
   version_t                       version_r;
   addr_t                          dest_r;
@@ -237,6 +249,7 @@ module ks_writeback
     end
     if (state_r == READ_SETUP) begin
       tag_r     <= i_buffer_job[core_index][buffer_r].tag;
+      slot_r    <= i_buffer_job[core_index][buffer_r].slot;
       code_r    <= i_buffer_job[core_index][buffer_r].code;
       version_r <= i_buffer_job[core_index][buffer_r].version;
       dest_r    <= i_buffer_job[core_index][buffer_r].dest;
@@ -364,6 +377,17 @@ module ks_writeback
       .o_job_done_error(dma_done_error)
   );
 
+  // the CRC read, shown to calibration
+  assign o_cal_start = crc_start;
+  assign o_cal_tag = tag_r;
+  assign o_cal_slot = slot_r;
+  assign o_cal_z256 = z256;
+  assign o_cal_column_valid = returned_valid_r && !phase_dma_r && i_rst_n;
+  assign o_cal_column = return_column_r;
+  assign o_cal_data = returned_r;
+  assign o_cal_crc_valid = record_push;
+  assign o_cal_crc_good = converged_r && crc_match;
+
   // pass results leave in job order, a data job after its last write response
   assign record_push = state_r == READ_CRC_WAIT && crc_done;
   assign record_in = '{
@@ -371,7 +395,8 @@ module ks_writeback
           converged: converged_r,
           crc_ok: crc_match,
           iterations: iterations_r,
-          dma: converged_r && crc_match
+          dma: converged_r && crc_match,
+          calibrated: i_cal_claimed && converged_r && crc_match
       };
 
 
@@ -426,7 +451,8 @@ module ks_writeback
           converged: record_head.converged,
           crc_ok: record_head.crc_ok,
           host_error: record_head.dma && outcome_error,
-          iterations: record_head.iterations
+          iterations: record_head.iterations,
+          calibrated: record_head.calibrated
       };
   assign record_pop = o_result_valid && i_result_ready;
 

@@ -273,6 +273,11 @@ module tb_seq;
         || beh == BEH_XFER_TIMEOUT;
   endfunction
 
+  // odd tags have their corrected frame counted by calibration
+  function automatic bit calibrated_of(input int tag);
+    return tag % 2 == 1;
+  endfunction
+
   // Expected outcome of a job, written from the classification and status rules.
   function automatic void model_job(input int tag);
     job_plan_t        job_plan;
@@ -375,10 +380,12 @@ module tb_seq;
               DEC_CORRECT: begin
                 status   = excluded != 2'b00 ? STATUS_CORRECTED_SINGLE : STATUS_CORRECTED;
                 finished = 1'b1;
+                flags[FLAG_CALIBRATED] = calibrated_of(tag);
               end
               DEC_HOST_ERROR: begin
                 status   = STATUS_HOST_ERROR;
                 finished = 1'b1;
+                flags[FLAG_CALIBRATED] = calibrated_of(tag);
               end
               DEC_MISCORRECT: flags[FLAG_CRC_FAIL] = 1'b1;
               default: ;
@@ -791,6 +798,7 @@ module tb_seq;
       entry.crc_ok = decode == DEC_CORRECT;
       entry.host_error = decode == DEC_HOST_ERROR;
       entry.iterations = plan[tag].pass[pass].iterations;
+      entry.calibrated = (decode == DEC_CORRECT || decode == DEC_HOST_ERROR) && calibrated_of(tag);
       results.push_back('{due: cycle + pick(20, 300), result: entry});
     end
   endtask

@@ -104,6 +104,15 @@ module tb_writeback;
   logic result_valid;
   logic result_ready;
   pass_result_t result;
+  logic cal_start;
+  tag_t cal_tag;
+  slot_t cal_slot;
+  logic cal_z256;
+  logic cal_column_valid;
+  column_t cal_column;
+  logic [LANES-1:0] cal_data;
+  logic cal_crc_valid;
+  logic cal_crc_good;
   logic release_valid;
   core_t release_core;
   logic release_buffer;
@@ -174,7 +183,17 @@ module tb_writeback;
       .o_result        (result),
       .o_release_valid (release_valid),
       .o_release_core  (release_core),
-      .o_release_buffer(release_buffer)
+      .o_release_buffer(release_buffer),
+      .o_cal_start     (cal_start),
+      .o_cal_tag       (cal_tag),
+      .o_cal_slot      (cal_slot),
+      .o_cal_z256      (cal_z256),
+      .o_cal_column_valid(cal_column_valid),
+      .o_cal_column    (cal_column),
+      .o_cal_data      (cal_data),
+      .o_cal_crc_valid (cal_crc_valid),
+      .o_cal_crc_good  (cal_crc_good),
+      .i_cal_claimed   (cal_tag[0])
   );
 
   always #1 clk = ~clk;
@@ -505,6 +524,8 @@ module tb_writeback;
                 job.crc_good
                 ));
           check(result.iterations == iter_t'(job.iterations), "result iterations");
+          check(result.calibrated == (job.tag % 2 == 1 && job.converged && job.crc_good), $sformatf(
+                "job %0d calibrated %0b", job.id, result.calibrated));
           check(result.host_error == (job.dma_expected() && job.host_error), $sformatf(
                 "job %0d host error %0b", job.id, result.host_error));
           if (job.dma_expected()) begin

@@ -1,0 +1,138 @@
+module ks_cal_count
+  import ks_pkg::*;
+  import ks_mapper_pkg::*;
+  import ks_cal_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_start,
+    input  logic                   i_z256,
+    input  logic                   i_column_valid,
+    input  column_t                i_column,
+    input  logic       [LANES-1:0] i_decoded,
+    output logic                   o_rd_valid,
+    output column_t                o_rd_column,
+    input  logic                   i_rd_data_valid,
+    input  logic       [LANES-1:0] i_rd_data      [REPLICAS][PLANES],
+    output frame_row_t             o_counts       [REPLICAS],
+    output logic                   o_busy
+);
+
+  localparam int READ_LATENCY = 3;
+
+  // decoded columns wait for their soft reads
+  logic                            delay_valid_r  [READ_LATENCY];
+  logic       [         LANES-1:0] delay_data_r   [READ_LATENCY];
+  logic                            z256_r;
+  logic       [         LANES-1:0] lane_used;
+
+  // popcount pipeline
+  logic                            group_valid_r;
+  logic       [ GROUP_COUNT_W-1:0] group_count_r  [    REPLICAS] [BINS] [GROUPS];
+  logic                            column_valid_r;
+  logic       [COLUMN_COUNT_W-1:0] column_count_r [    REPLICAS] [BINS];
+  frame_row_t                      counts_r       [    REPLICAS];
+
+  assign o_rd_valid  = i_column_valid && i_rst_n;
+  assign o_rd_column = i_column;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < READ_LATENCY; stage++) delay_valid_r[stage] <= 1'b0;
+    end else begin
+      delay_valid_r[0] <= i_column_valid;
+      for (int stage = 1; stage < READ_LATENCY; stage++)
+      delay_valid_r[stage] <= delay_valid_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    delay_data_r[0] <= i_decoded;
+    for (int stage = 1; stage < READ_LATENCY; stage++) delay_data_r[stage] <= delay_data_r[stage-1];
+    if (i_start) z256_r <= i_z256;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign lane_used[lane] = z256_r || lane < LANES / 2;
+  end
+
+  // one popcount per replica, bin and group of lanes
+  for (genvar r = 0; r < REPLICAS; r++) begin : g_replica
+    for (genvar bin = 0; bin < BINS; bin++) begin : g_bin
+      localparam logic [PATTERN_W-1:0] PATTERN = PATTERN_W'(bin / 2);
+      localparam logic BIT = (bin % 2) != 0;
+
+      logic [LANES-1:0] hits;
+
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_hit
+        assign hits[lane] = lane_used[lane] && delay_data_r[READ_LATENCY-1][lane] == BIT &&
+            {i_rd_data[r][2][lane], i_rd_data[r][1][lane], i_rd_data[r][0][lane]} == PATTERN;
+      end
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        logic [GROUP_COUNT_W-1:0] group_count;
+
+        ks_popcount #(
+            .WIDTH(GROUP_LANES)
+        ) popcount (
+            .i_bits (hits[group*GROUP_LANES+:GROUP_LANES]),
+            .o_count(group_count)
+        );
+
+        always_ff @(posedge i_clk) begin
+          if (i_rd_data_valid) group_count_r[r][bin][group] <= group_count;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_valid_r) begin
+      for (int r = 0; r < REPLICAS; r++) begin
+        for (int bin = 0; bin < BINS; bin++) begin
+          logic [COLUMN_COUNT_W-1:0] sum;
+          sum = '0;
+          for (int group = 0; group < GROUPS; group++)
+          sum = sum + COLUMN_COUNT_W'(group_count_r[r][bin][group]);
+          column_count_r[r][bin] <= sum;
+        end
+      end
+    end
+  end
+
+  // frame counts, held apart until the CRC is known
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_valid_r  <= 1'b0;
+      column_valid_r <= 1'b0;
+    end else begin
+      group_valid_r  <= i_rd_data_valid;
+      column_valid_r <= group_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      for (int r = 0; r < REPLICAS; r++) counts_r[r] <= '0;
+    end else if (column_valid_r) begin
+      for (int r = 0; r < REPLICAS; r++) begin
+        for (int bin = 0; bin < BINS; bin++) begin
+          counts_r[r][bin] <= counts_r[r][bin] + FRAME_COUNT_W'(column_count_r[r][bin]);
+        end
+      end
+    end
+  end
+
+  assign o_counts = counts_r;
+  assign o_busy = delay_valid_r[0] || delay_valid_r[1] || delay_valid_r[2] || group_valid_r ||
+      column_valid_r;
+
+`ifndef SYNTHESIS
+  a_read_returns_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_data_valid == delay_valid_r[READ_LATENCY-1]);
+  a_no_start_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
+`endif
+
+endmodule

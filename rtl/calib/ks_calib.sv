@@ -1,0 +1,411 @@
+module ks_calib
+  import ks_pkg::*;
+  import ks_mapper_pkg::*;
+  import ks_cal_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // dispatch
+    input logic        i_dispatch_valid,
+    input decode_job_t i_dispatch,
+
+    // slot of the claimed frame
+    output logic  o_hold_valid,
+    output slot_t o_hold_slot,
+    output logic  o_release_valid,
+
+    // writeback CRC read
+    input  logic                i_read_start,
+    input  tag_t                i_read_tag,
+    input  slot_t               i_read_slot,
+    input  logic                i_read_z256,
+    input  logic                i_read_valid,
+    input  column_t             i_read_column,
+    input  logic    [LANES-1:0] i_read_data,
+    input  logic                i_crc_valid,
+    input  logic                i_crc_good,
+    output logic                o_claimed_read,
+
+    // soft buffer
+    output logic                o_cal_rd_valid,
+    input  logic                i_cal_rd_ready,
+    output slot_t               o_cal_rd_slot,
+    output column_t             o_cal_rd_column,
+    input  logic                i_cal_rd_data_valid,
+    input  logic    [LANES-1:0] i_cal_rd_data      [REPLICAS][PLANES],
+
+    // shadow tables
+    output logic       o_lock_req,
+    input  logic       i_lock_grant,
+    output logic       o_wr_valid,
+    output class_t     o_wr_class,
+    output llr_table_t o_wr_table,
+    output logic       o_swap_valid,
+    output logic       o_irq,
+
+    // region 0x4
+    input  csr_req_t i_csr_req,
+    output csr_rsp_t o_csr_rsp
+);
+
+  typedef enum logic [2:0] {
+    COMMIT_IDLE,
+    COMMIT_READ_A,
+    COMMIT_WRITE_A,
+    COMMIT_READ_B,
+    COMMIT_WRITE_B,
+    COMMIT_END
+  } commit_state_e;
+
+  typedef enum logic [1:0] {
+    DERIVE_IDLE,
+    DERIVE_WAIT,
+    DERIVE_WALK,
+    DERIVE_SWAP
+  } derive_state_e;
+
+  // registers
+  logic                              enable_r;
+  count_t                            min_count_r;
+  logic          [      SCALE_W-1:0] scale_r;
+  logic          [      SINCE_W-1:0] threshold_r;
+  logic          [CLASS_W+BIN_W-1:0] select_r;
+  count_t                            selected_r;
+  count_t                            frames_r;
+  logic          [      SINCE_W-1:0] since_r;
+  logic                              derive_write;
+  logic                              clear_write;
+
+  // claim
+  logic                              claimed_r;
+  tag_t                              claim_tag_r;
+  slot_t                             claim_slot_r;
+  class_t                            claim_class_r    [   REPLICAS];
+  logic                              claim_used_r     [   REPLICAS];
+  logic                              claim_take;
+  logic                              reading_r;
+  logic                              decided_r;
+  logic                              good_r;
+  logic                              read_match;
+  logic                              frame_end;
+  logic                              counting_busy;
+  frame_row_t                        frame_counts     [   REPLICAS];
+
+  // count storage, a valid bit per class so that reset and clear need not touch the counts
+  count_row_t                        counts_r         [DIE_CLASSES];
+  logic          [  DIE_CLASSES-1:0] class_valid_r;
+  class_t                            row_class;
+  count_row_t                        row;
+  count_row_t                        row_r;
+  frame_row_t                        add_r;
+  class_t                            commit_class_r;
+  commit_state_e                     commit_state_r;
+  commit_state_e                     commit_state_nxt;
+  logic                              commit_pending_r;
+  logic                              commit_start;
+  logic                              commit_write;
+  logic                              same_class;
+
+  // derivation
+  derive_state_e                     derive_state_r;
+  derive_state_e                     derive_state_nxt;
+  logic                              derive_start;
+  logic                              walk_start;
+  logic                              walk_done;
+  logic                              walk_busy;
+  class_t                            walk_class;
+
+  // register access
+  logic                              csr_hit;
+  logic                              csr_write;
+  logic          [              9:0] offset;
+  logic                              ack_r;
+  logic                              error_r;
+  logic          [   CSR_DATA_W-1:0] rdata_r;
+  logic                              csr_known;
+  logic          [   CSR_DATA_W-1:0] csr_value;
+
+  logic                              dispatch_unused;
+
+  // claim at dispatch, while enabled and idle
+  assign dispatch_unused = ^{i_dispatch.code, i_dispatch.version, i_dispatch.budget, i_dispatch.dest};
+  assign claim_take = i_dispatch_valid && enable_r && !claimed_r;
+  assign o_hold_valid = claim_take && i_rst_n;
+  assign o_hold_slot = i_dispatch.slot;
+
+  always_ff @(posedge i_clk) begin
+    if (claim_take) begin
+      claim_tag_r      <= i_dispatch.tag;
+      claim_slot_r     <= i_dispatch.slot;
+      claim_class_r[0] <= i_dispatch.class_a;
+      claim_class_r[1] <= i_dispatch.class_b;
+      claim_used_r[0]  <= i_dispatch.weight_a != WEIGHT_ZERO;
+      claim_used_r[1]  <= i_dispatch.weight_b != WEIGHT_ZERO;
+    end
+  end
+
+  // the claimed frame is the one read from the slot it holds
+  assign read_match = i_read_start && claimed_r && !reading_r && !decided_r &&
+      i_read_slot == claim_slot_r && i_read_tag == claim_tag_r;
+  assign frame_end = decided_r && !counting_busy;
+  assign o_claimed_read = reading_r;
+  assign o_release_valid = frame_end && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claimed_r        <= 1'b0;
+      reading_r        <= 1'b0;
+      decided_r        <= 1'b0;
+      good_r           <= 1'b0;
+      commit_pending_r <= 1'b0;
+    end else begin
+      if (claim_take) claimed_r <= 1'b1;
+      else if (frame_end && !good_r) claimed_r <= 1'b0;
+      else if (commit_state_r == COMMIT_END) claimed_r <= 1'b0;
+      if (read_match) reading_r <= 1'b1;
+      else if (i_crc_valid) reading_r <= 1'b0;
+      if (reading_r && i_crc_valid) begin
+        decided_r <= 1'b1;
+        good_r    <= i_crc_good;
+      end else if (frame_end) begin
+        decided_r <= 1'b0;
+      end
+      if (frame_end && good_r) commit_pending_r <= 1'b1;
+      else if (commit_start) commit_pending_r <= 1'b0;
+    end
+  end
+
+  ks_cal_count count (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (read_match),
+      .i_z256         (i_read_z256),
+      .i_column_valid (i_read_valid && reading_r),
+      .i_column       (i_read_column),
+      .i_decoded      (i_read_data),
+      .o_rd_valid     (o_cal_rd_valid),
+      .o_rd_column    (o_cal_rd_column),
+      .i_rd_data_valid(i_cal_rd_data_valid),
+      .i_rd_data      (i_cal_rd_data),
+      .o_counts       (frame_counts),
+      .o_busy         (counting_busy)
+  );
+
+  assign o_cal_rd_slot = claim_slot_r;
+
+  // commit, one class at a time, never while a derivation walks the counts
+  assign same_class = claim_used_r[0] && claim_used_r[1] && claim_class_r[0] == claim_class_r[1];
+  assign commit_start = commit_state_r == COMMIT_IDLE && commit_pending_r &&
+      (derive_state_r == DERIVE_IDLE || (derive_state_r == DERIVE_WAIT && !i_lock_grant));
+  assign commit_write = commit_state_r == COMMIT_WRITE_A || commit_state_r == COMMIT_WRITE_B;
+
+  always_comb begin
+    commit_state_nxt = commit_state_r;
+    case (commit_state_r)
+      COMMIT_IDLE: begin
+        if (commit_start) begin
+          if (claim_used_r[0]) commit_state_nxt = COMMIT_READ_A;
+          else if (claim_used_r[1]) commit_state_nxt = COMMIT_READ_B;
+          else commit_state_nxt = COMMIT_END;
+        end
+      end
+      COMMIT_READ_A: commit_state_nxt = COMMIT_WRITE_A;
+      COMMIT_WRITE_A:
+      commit_state_nxt = claim_used_r[1] && !same_class ? COMMIT_READ_B : COMMIT_END;
+      COMMIT_READ_B: commit_state_nxt = COMMIT_WRITE_B;
+      COMMIT_WRITE_B: commit_state_nxt = COMMIT_END;
+      COMMIT_END: commit_state_nxt = COMMIT_IDLE;
+      default: commit_state_nxt = COMMIT_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) commit_state_r <= COMMIT_IDLE;
+    else commit_state_r <= commit_state_nxt;
+  end
+
+  always_comb begin
+    row_class = walk_busy ? walk_class : commit_class_r;
+    row = class_valid_r[row_class] ? counts_r[row_class] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit_state_nxt == COMMIT_READ_A) commit_class_r <= claim_class_r[0];
+    if (commit_state_nxt == COMMIT_READ_B) commit_class_r <= claim_class_r[1];
+    if (commit_state_r == COMMIT_READ_A || commit_state_r == COMMIT_READ_B) begin
+      row_r <= row;
+      for (int bin = 0; bin < BINS; bin++) begin
+        if (commit_state_r == COMMIT_READ_B) add_r[bin] <= frame_counts[1][bin];
+        else if (same_class) add_r[bin] <= frame_counts[0][bin] + frame_counts[1][bin];
+        else add_r[bin] <= frame_counts[0][bin];
+      end
+    end
+  end
+
+  // counts saturate
+  always_ff @(posedge i_clk) begin
+    if (commit_write) begin
+      for (int bin = 0; bin < BINS; bin++) begin
+        logic [COUNT_W:0] sum;
+        sum = (COUNT_W + 1)'(row_r[bin]) + (COUNT_W + 1)'(add_r[bin]);
+        counts_r[commit_class_r][bin] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_valid_r <= '0;
+    end else if (clear_write) begin
+      class_valid_r <= '0;
+    end else if (commit_write) begin
+      class_valid_r[commit_class_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_r <= '0;
+      since_r  <= '0;
+    end else begin
+      if (clear_write) frames_r <= '0;
+      else if (commit_state_r == COMMIT_END && frames_r != '1) frames_r <= frames_r + 1'b1;
+      if (clear_write || derive_start) since_r <= '0;
+      else if (commit_state_r == COMMIT_END && since_r != '1) since_r <= since_r + 1'b1;
+    end
+  end
+
+  // derivation: wait for the tables, walk the classes, swap
+  assign derive_start = derive_state_r == DERIVE_IDLE &&
+      (derive_write || (threshold_r != '0 && since_r >= threshold_r));
+  assign walk_start = derive_state_r == DERIVE_WAIT && i_lock_grant && commit_state_r == COMMIT_IDLE;
+
+  always_comb begin
+    derive_state_nxt = derive_state_r;
+    case (derive_state_r)
+      DERIVE_IDLE: if (derive_start) derive_state_nxt = DERIVE_WAIT;
+      DERIVE_WAIT: if (walk_start) derive_state_nxt = DERIVE_WALK;
+      DERIVE_WALK: if (walk_done) derive_state_nxt = DERIVE_SWAP;
+      DERIVE_SWAP: derive_state_nxt = DERIVE_IDLE;
+      default: derive_state_nxt = DERIVE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) derive_state_r <= DERIVE_IDLE;
+    else derive_state_r <= derive_state_nxt;
+  end
+
+  ks_cal_derive derive (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (walk_start),
+      .i_scale    (scale_r),
+      .i_min_count(min_count_r),
+      .o_row_class(walk_class),
+      .i_row      (row),
+      .o_wr_valid (o_wr_valid),
+      .o_wr_class (o_wr_class),
+      .o_wr_table (o_wr_table),
+      .o_done     (walk_done),
+      .o_busy     (walk_busy)
+  );
+
+  assign o_lock_req = (derive_state_r == DERIVE_WAIT || derive_state_r == DERIVE_WALK) && i_rst_n;
+  assign o_swap_valid = derive_state_r == DERIVE_SWAP && i_rst_n;
+  assign o_irq = o_swap_valid;
+
+  // region 0x4, one acknowledge per request
+  assign csr_hit = i_csr_req.valid && i_csr_req.addr[CSR_ADDR_W-1-:4] == REGION_CALIB && !ack_r;
+  assign csr_write = csr_hit && i_csr_req.write;
+  assign offset = i_csr_req.addr[11:2];
+  assign derive_write = csr_write && offset == REG_CAL_CTRL && i_csr_req.wdata[1];
+  assign clear_write = csr_write && offset == REG_CAL_CTRL && i_csr_req.wdata[2];
+
+  always_comb begin
+    csr_known = 1'b1;
+    csr_value = '0;
+    case (offset)
+      REG_CAL_CTRL: csr_value[0] = enable_r;
+      REG_CAL_MIN_COUNT: csr_value = min_count_r;
+      REG_CAL_SCALE: csr_value[SCALE_W-1:0] = scale_r;
+      REG_CAL_THRESHOLD: csr_value[SINCE_W-1:0] = threshold_r;
+      REG_CAL_STATUS: csr_value = {since_r, 14'd0, claimed_r, derive_state_r != DERIVE_IDLE};
+      REG_CAL_COUNT_SELECT: csr_value[CLASS_W+BIN_W-1:0] = select_r;
+      REG_CAL_COUNT: csr_value = selected_r;
+      REG_CAL_FRAMES: csr_value = frames_r;
+      default: csr_known = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r    <= 1'b0;
+      min_count_r <= MIN_COUNT_RESET;
+      scale_r     <= SCALE_RESET;
+      threshold_r <= '0;
+      select_r    <= '0;
+      ack_r       <= 1'b0;
+      error_r     <= 1'b0;
+      rdata_r     <= '0;
+    end else begin
+      if (csr_write) begin
+        case (offset)
+          REG_CAL_CTRL: enable_r <= i_csr_req.wdata[0];
+          REG_CAL_MIN_COUNT: min_count_r <= i_csr_req.wdata;
+          REG_CAL_SCALE: scale_r <= i_csr_req.wdata[SCALE_W-1:0];
+          REG_CAL_THRESHOLD: threshold_r <= i_csr_req.wdata[SINCE_W-1:0];
+          REG_CAL_COUNT_SELECT: select_r <= i_csr_req.wdata[CLASS_W+BIN_W-1:0];
+          default: ;
+        endcase
+      end
+      ack_r   <= csr_hit;
+      error_r <= csr_hit && !csr_known;
+      rdata_r <= (csr_hit && !i_csr_req.write) ? csr_value : '0;
+    end
+  end
+
+  // the selected count, one cycle behind the select and the counts
+  always_ff @(posedge i_clk) begin
+    class_t selected_class;
+    logic [BIN_W-1:0] selected_bin;
+    selected_class = select_r[CLASS_W-1:0];
+    selected_bin   = {select_r[CLASS_W+BIN_W-2:CLASS_W], select_r[CLASS_W+BIN_W-1]};
+    selected_r <= class_valid_r[selected_class] ? counts_r[selected_class][selected_bin] : '0;
+  end
+
+  assign o_csr_rsp = '{
+          ack: ack_r && i_rst_n,
+          error: error_r && ack_r,
+          rdata: ack_r ? rdata_r : '0
+      };
+
+`ifndef SYNTHESIS
+  a_read_port_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_rd_valid |-> i_cal_rd_ready);
+  a_reads_while_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_rd_valid |-> claimed_r && reading_r);
+  a_commit_not_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_write |-> !walk_busy);
+  a_writes_under_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid || o_swap_valid |-> i_lock_grant);
+  a_claim_released_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
+
+  c_claim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) claim_take);
+  c_count :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) commit_write);
+  c_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_end && !good_r);
+  c_derive :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid);
+  c_swap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_swap_valid);
+  c_lock_contention :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      derive_state_r == DERIVE_WAIT && !i_lock_grant ##1 derive_state_r == DERIVE_WAIT && i_lock_grant);
+`endif
+
+endmodule
