@@ -94,6 +94,6 @@ The top-level testbench prints one line (``cover NAME: N``) for every cover poin
 What was not run
 ----------------
 
-- Calibration is not built, so it has no RTL to measure. The items that the test plan lists as not covered yet are not exercised.
+- The calibration unit (rtl/calib) was added after the last coverage run, so it has not been measured.
 - The runs under the simulator (four-state, as in ``make test``) do not contribute to the figures.
 - The target is not yet part of CI. The measured run took 11 minutes on 8 cores shared with other jobs, most of it in the C++ compile of the two top-level builds.

@@ -19,6 +19,8 @@ The block is one clock domain at 600 MHz. A job enters as a descriptor, runs up 
 
 .. include:: design/writeback.rst
 
+.. include:: design/calib.rst
+
 .. include:: design/model.rst
 
 .. include:: design/implementation.rst

@@ -6,7 +6,6 @@ Each line is an open item of the current design or testbench, with its reason. T
 Features not built
 ------------------
 
-- Calibration is not built. Region 0x4 answers every access with SLVERR, the CALIBRATED flag is never set, and the calibration ports of the mapper and the soft buffer are tied idle at the top level. The pass result carries no calibration bit yet, the slot allocator has no hold for a claimed frame, and the writeback has no port that shows calibration its data reads, so design review finding 4 has no test.
 - The decoder core has no bypass. A read of a column with a pending write waits until the write has committed to RAM. The default code's schedule keeps such waits out of the back-to-back figure (4,662 cycles a codeword), but codes whose neighbouring layers share columns written late and read early decode more slowly.
 
 Weaknesses
@@ -15,8 +14,14 @@ Weaknesses
 - The slot allocator's free list always takes back the lowest-numbered returnable slot, so a released slot can wait without limit while lower slots are granted and released within a few cycles each. The sequencer holds a slot for at least its transfers, so this needs flash failures within a few cycles of a grant. The return-bound proof assumes slots are held at least NUM_SLOTS - 3 cycles. A round-robin or FIFO return would bound it.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 
+- A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The throughput of the large build with calibration enabled has not been measured at the top level.
+- Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 450 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
+
 Verification gaps
 -----------------
+
+- The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
+- The calibration claim, count and derivation are checked by tb_calib at the unit level. The existing top-level tests do not enable calibration, so the top-level check that calibration reads only the slot it holds (design review finding 4) has not yet fired on real traffic in them.
 
 - The top-level run at full rate with sense skew and slot occupancy (design review finding 11), and the top-level run of a dead die under full load with the throughput of other jobs measured (finding 6), have not been written. Finding 6 is covered by the sequencer's unit test only.
 - The large build runs one short smoke test at the top level. The end-to-end tests run the small build with its one core.

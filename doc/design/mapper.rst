@@ -12,7 +12,7 @@ A swap copies every shadow table into the active copy in one cycle. A class not 
 
 The lock has one holder at a time. When a firmware write of 1 to LLR_LOCK and a calibration request arrive in the same cycle, firmware gets the lock and calibration waits. A refused write of 1 to LLR_LOCK gets an OKAY response and leaves LLR_LOCK at 0, so firmware reads the register back to learn whether it holds the tables.
 
-Calibration uses the ports below, which the unit boundaries do not list yet.
+Calibration (ks_calib) uses the ports below.
 
 ====================== ===== =========== ==========================================================
 port                   dir   type        meaning

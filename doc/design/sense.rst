@@ -70,7 +70,7 @@ Each slot has its own row of six macros, one per replica and plane, each a 256 x
 
 Arbitration is per slot. A calibration read is always taken, a load read is taken unless calibration reads the same slot in that cycle, and a port write is granted when its check passes and no read of its slot is taken. The three planes of a replica are written together. Only the port holding a transfer passes the write check, so no two ports ever write one replica of a slot and no round robin among ports is needed. Enables and addresses are registered at the macros, and the write data comes from the port's write register, which stays unchanged in the cycle after the grant. Read data is registered after the slot multiplexer and returns three cycles after the read handshake, with a data-valid strobe.
 
-The calibration read port returns the same descrambled planes as the load port. It is idle at the top level until calibration is built, and tb_sense_path reads through it while loads run. Both read strobes are held low at the ports while i_rst_n is low.
+The calibration read port returns the same descrambled planes as the load port. At the top level ks_calib reads through it the slot of its claimed frame, and tb_sense_path reads through it while loads run. The load end of a claimed slot reaches the allocator through ks_cal_hold, which delays it until calibration has counted the frame. Both read strobes are held low at the ports while i_rst_n is low.
 
 =============================== ======= ========================== ==================================
 port                            dir     type                       meaning

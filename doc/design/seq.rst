@@ -158,4 +158,4 @@ Synthesis of the large build (make synth-unit UNIT=ks_seq, slow corner) gives 91
 Open points
 -----------
 
-The completion flag CALIBRATED is never set, because pass_result_t carries no calibration flag. When both replicas are erased the job completes with ERASED_A and ERASED_B set and no replica excluded, which is the reading of the reference model.
+The completion flag CALIBRATED is copied from the calibrated bit of each pass result, so it is set exactly when calibration counted the frame of the job's last decode, also when that job then completes with HOST_ERROR. When both replicas are erased the job completes with ERASED_A and ERASED_B set and no replica excluded, which is the reading of the reference model.

@@ -174,4 +174,13 @@ i_unload_valid[C], i_unload_data[C]        in
 o_wr_addr_*, o_wr_data_*, i_wr_resp_*      out/in                   host master write client 1
 o_result_valid/i_result_ready, o_result    out   pass_result_t
 o_release_valid, o_release_core, o_release_buffer  out              pulse to the core and the dispatcher
+o_cal_start, o_cal_tag, o_cal_slot, o_cal_z256  out                 pulse at the start of a CRC read
+o_cal_column_valid, o_cal_column, o_cal_data[LANES]  out            each returned column of the CRC read
+o_cal_crc_valid, o_cal_crc_good            out                      verdict, in the cycle the result is queued
+i_cal_claimed                              in                       the frame read is claimed by calibration
 ========================================== ===== ================== =================================
+
+Calibration (ks_calib, ks_cal_hold)
+-----------------------------------
+
+The ports of ks_calib are listed in the section on calibration. ks_cal_hold takes the claim pulse (i_hold_valid, i_hold_slot) and the release pulse of ks_calib and the load-end pulse of the mapper, and drives the load-end input of the sense path (o_release_valid, o_release_slot).

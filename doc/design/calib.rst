@@ -1,0 +1,86 @@
+Calibration
+===========
+
+Calibration (ks_calib, ``rtl/calib``) counts the soft patterns of corrected frames against their decoded bits, per die class, and derives new LLR table entries from those counts. Its registers are those of region 0x4 of the interface specification, and the derivation follows the section "Calibration derivation" of the design document.
+
+Claim and slot hold
+-------------------
+
+At most one frame is claimed at a time. A frame is claimed in the cycle of its dispatch handshake when ENABLE is set and no frame is claimed, and its tag, slot, die classes and weight codes are registered. Nothing upstream waits for the claim.
+
+The claimed frame keeps its soft-buffer slot after its load, because calibration reads the soft planes again while the writeback checks the CRC. ks_cal_hold sits between the mapper's load-end pulse and the allocator. It keeps back the load end of the held slot and later sends the release of calibration on the same input. When a mapper load end meets that release in one cycle, the load end is sent a cycle later. Load ends are a whole load apart, so one register is enough for this. The slot allocator is not changed.
+
+The claim ends when the frame's CRC verdict is known and its last soft read has returned. The slot is then released. A frame that failed (not converged, or CRC mismatch) frees the claim at once. A corrected frame frees it when its counts have been added.
+
+Count
+-----
+
+The writeback shows calibration its CRC read: the start pulse with tag, slot and Z, every returned column of the CRC pass with its index and 256 decoded bits, and the verdict. The frame being read is the claimed one when its tag and slot match the claim, and calibration then tells the writeback, which sets the calibrated bit of the pass result for a corrected frame. The sequencer copies that bit of the last result of a job into the CALIBRATED flag.
+
+For each returned column of the claimed frame, calibration reads the same column of the held slot through the first-priority port of the soft buffer. The soft data returns three cycles later, so the decoded column waits in a three-stage delay line and both meet in the cycle the soft data arrives. The counting pipeline then has two stages.
+
+============= ==========================================================================
+stage         action
+============= ==========================================================================
+group counts  for each replica, bin (pattern, decoded bit) and group of 32 lanes, a popcount of the lanes that match, lanes at or above Z masked (512 six-bit counts)
+column counts the eight group counts of each replica and bin are summed (32 nine-bit counts)
+frame counts  added into 17-bit counts per replica and bin, cleared at the start of the frame
+============= ==========================================================================
+
+The frame counts are held apart from the stored counts. When the verdict is good they are added to the stored counts of each replica with a nonzero weight code, one class at a time (read, then saturating add and write). When both replicas count into one class, their frame counts are summed first and the class is written once. Each counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation, both saturating.
+
+The stored counts are 32 classes of 16 counts of 32 bits, held in registers. A valid bit per class is reset and cleared by CLEAR, and a class whose bit is clear reads as zero, so neither reset nor CLEAR writes the 16,384 count bits. CAL_COUNT reads a register that follows CAL_COUNT_SELECT one cycle behind.
+
+Derivation
+----------
+
+A derivation starts on a write of DERIVE or when the frames since the last derivation reach a nonzero CAL_FRAME_THRESHOLD. It raises the lock request of the mapper's tables (BUSY) and holds it until the grant, which the tables give only while firmware does not hold the lock and no swap is pending. It then registers CAL_SCALE and CAL_MIN_COUNT and walks the classes in order (ks_cal_derive).
+
+============= ==========================================================================
+state         action
+============= ==========================================================================
+WALK_LOAD     registers the 16 counts of the class
+WALK_ENTRIES  issues one pattern a cycle, patterns 0 to 7, into the entry pipeline
+WALK_DRAIN    waits for the eighth entry
+WALK_WRITE    writes the class whole into the shadow tables if its total passes, then goes to the next class
+============= ==========================================================================
+
+The entry pipeline has three stages: the counts plus one and their zero flags, the two leading-one logarithms, and the difference with its sign and magnitude. The scaled magnitude is rounded, saturated and negated as it is written into the class table. The class total is summed in two stages (four sums of four counts, then their sum, 36 bits wide so that it never wraps) and compared with the minimum in a third, which is done before the eighth entry. A walk takes 14 cycles a class, about 450 cycles in all.
+
+After class 31, calibration drops its request and sends the swap pulse, which gives the tables back, and raises the CALIBRATION event of the front end. The swap itself is applied by the mapper between two loads.
+
+The stored counts are not added to while a walk runs, so the walk sees the counts as they were when it took the tables. A frame whose verdict is good during a walk is flagged at once, and its counts are added after the walk. A walk does not start while such an addition is running.
+
+Reset
+-----
+
+Reset clears the valid bits of the counts, CAL_FRAMES, the frames since the last derivation, the claim and the walk. The mapper's tables are reset by the same reset, which frees the lock and loads the default table into both copies, so a half-written class never becomes active.
+
+Ports
+-----
+
+====================================================== ===== ============ ==========================================
+port                                                   dir   type         meaning
+====================================================== ===== ============ ==========================================
+i_dispatch_valid, i_dispatch                           in    decode_job_t dispatch handshake of the sequencer
+o_hold_valid, o_hold_slot                              out                pulse, a frame is claimed
+o_release_valid                                        out                pulse, the held slot can be released
+i_read_start, i_read_tag, i_read_slot, i_read_z256     in                 start of a CRC read of the writeback
+i_read_valid, i_read_column, i_read_data[LANES]        in                 one returned column of the CRC read
+i_crc_valid, i_crc_good                                in                 verdict, good when converged and matching
+o_claimed_read                                         out                the frame being read is the claimed one
+o_cal_rd_valid/i_cal_rd_ready, o_cal_rd_slot, o_cal_rd_column  out/in     soft-buffer reads
+i_cal_rd_data_valid, i_cal_rd_data[REPLICAS][PLANES]   in                 soft planes, three cycles later
+o_lock_req, i_lock_grant                               out/in             shadow-table lock
+o_wr_valid, o_wr_class, o_wr_table                     out   llr_table_t  pulse, one whole class
+o_swap_valid                                           out                pulse, swap request
+o_irq                                                  out                pulse, CALIBRATION event
+i_csr_req, o_csr_rsp                                   in/out             region 0x4
+====================================================== ===== ============ ==========================================
+
+Verification
+------------
+
+tb_calib drives ks_calib with the mapper's ks_llr_tables, a soft-buffer model with the three-cycle latency and a writeback model that returns the columns of a CRC read with random gaps. It keeps its own count of every claimed frame, with random soft planes and decoded bits, Z of 128 and 256, weight codes of 0, both replicas in one class, frames not claimed and failing verdicts, and compares all 512 counts and CAL_FRAMES through the registers. Derived tables are compared, through the mapper's read-back registers, with ks_cal_derive of the reference model over DPI, fed with the same counts. The test also covers the register map, a derivation held back while firmware holds the lock, a derivation in which no class passes, the frame threshold, CLEAR, and a reset during a walk and during a count. A second instance of ks_cal_derive is fed preset counts from the testbench, which reach the saturated count, zero counts, totals that saturate and classes exactly at and just below the minimum, and every written entry is compared with ks_cal_entry and every class decision with ks_cal_total. Counts that saturate in the stored counts themselves are not reached, because that takes 2^32 counted bits.
+
+At the top level, ks_top checks that every calibration read targets the claimed slot while the allocator still counts it as granted, under the generation the slot had when the frame was claimed (design review finding 4).
