@@ -4,6 +4,7 @@ dv/tb/ks_tb_pkg.sv
 dv/tb/ks_tb_harness.sv
 dv/tb/tests/tb_top_small.sv
 dv/tb/tests/tb_top_large_smoke.sv
+dv/tb/tests/tb_top_large_cal.sv
 dv/model/ks_code.c
 dv/model/ks_decoder.c
 dv/model/ks_default_code.c

@@ -21,6 +21,7 @@ class ks_firmware;
   int cq_phase;
   bit cq_hold;
   int irq_enable;
+  int irq_seen[5];
   int reaped;
 
   // reaper control
@@ -403,6 +404,7 @@ class ks_firmware;
   task service_interrupt();
     bit [31:0] status;
     read_ok(R_IRQ_STATUS, status);
+    for (int b = 0; b < 5; b++) irq_seen[b] += status[b];
     if (status[1]) tb_error("fetch error interrupt");
     if (status[2]) tb_error("completion error interrupt");
     if (status != 0) write_ok(R_IRQ_STATUS, status);

@@ -37,6 +37,7 @@ class ks_job;
   longint unsigned transfer_cycle[2];
   bit model_done;
   bit host_error;
+  bit calibrated;
 
   // host writes
   int data_bytes;

@@ -25,6 +25,7 @@ class ks_scoreboard;
   int completions;
   int reaped_entries;
   int covered[string];
+  ks_cal_scoreboard cal;
 
   bit irq_completion_enabled;
   longint unsigned irq_deadline;
@@ -33,6 +34,7 @@ class ks_scoreboard;
 
   function new(build_t build_value);
     build = build_value;
+    cal = new(this);
   endfunction
 
   function void hit(string name);
@@ -72,6 +74,7 @@ class ks_scoreboard;
     code_valid = '{default: 0};
     irq_completion_enabled = 0;
     irq_deadline = 0;
+    cal.on_reset();
   endfunction
 
   // descriptor checks, the first failing one gives the cause
@@ -303,7 +306,8 @@ class ks_scoreboard;
       compare(job, "excluded", excluded, ks_job_field(job.model, KS_JF_EXCLUDED));
       compare(job, "sweight_a", sweight_a, ks_job_field(job.model, KS_JF_SYNDROME_A));
       compare(job, "sweight_b", sweight_b, ks_job_field(job.model, KS_JF_SYNDROME_B));
-      compare(job, "flags", flags, model_flags);
+      compare(job, "flags", flags & ~FL_CALIBRATED, model_flags);
+      cal.on_completion(job, flags);
       compare(job, "zcount_a", zcount_a, ks_job_field(job.model, KS_JF_ZERO_A));
       compare(job, "zcount_b", zcount_b, ks_job_field(job.model, KS_JF_ZERO_B));
       if ((model_flags & outcome_mask) != job.outcome_flags)

@@ -250,8 +250,10 @@ package ks_tb_pkg;
   `include "ks_host_memory.svh"
   `include "ks_flash_backend.svh"
   `include "ks_firmware.svh"
+  `include "ks_cal_scoreboard.svh"
   `include "ks_scoreboard.svh"
   `include "ks_env.svh"
+  `include "ks_tests_cal.svh"
   `include "ks_tests.svh"
 
 endpackage

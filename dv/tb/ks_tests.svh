@@ -4,6 +4,7 @@ class ks_tests;
   ks_flash_backend flash;
   ks_host_memory mem;
   ks_scoreboard sb;
+  ks_tests_cal cal_tests;
 
   function new(ks_env env_value);
     env = env_value;
@@ -11,6 +12,7 @@ class ks_tests;
     flash = env.flash;
     mem = env.mem;
     sb = env.sb;
+    cal_tests = new(env_value);
   endfunction
 
   task run(string name);
@@ -34,7 +36,9 @@ class ks_tests;
       "stall_resume": stall_resume();
       "code_swap": code_swap();
       "large_smoke": large_smoke();
-      default: tb_error($sformatf("unknown test %s", name));
+      default:
+        if (cal_tests.handles(name)) cal_tests.run(name);
+        else tb_error($sformatf("unknown test %s", name));
     endcase
     env.finish();
   endtask

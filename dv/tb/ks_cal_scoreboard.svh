@@ -1,0 +1,84 @@
+import "DPI-C" function int ks_cal_clear();
+import "DPI-C" function int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a,
+                                               int class_b, int weight_b);
+import "DPI-C" function int unsigned ks_cal_count(int die_class, int pattern, int bit_value);
+import "DPI-C" function int unsigned ks_cal_frames();
+import "DPI-C" function int unsigned ks_cal_frames_since();
+import "DPI-C" function int unsigned ks_cal_total(int die_class);
+import "DPI-C" function int unsigned ks_cal_derive();
+import "DPI-C" function int ks_dec_crc_ok(int handle);
+
+localparam int KS_REG_CAL_FRAME_THRESHOLD = 9;
+localparam int KS_JF_DIE_CLASS_A = 12;
+localparam int KS_JF_DIE_CLASS_B = 13;
+
+localparam bit [15:0] R_CAL_MIN_COUNT = 'h4004;
+localparam bit [15:0] R_CAL_SCALE = 'h4008;
+localparam bit [15:0] R_CAL_FRAME_THRESHOLD = 'h400C;
+localparam bit [15:0] R_CAL_STATUS = 'h4010;
+localparam bit [15:0] R_CAL_COUNT_SELECT = 'h4014;
+localparam bit [15:0] R_CAL_COUNT = 'h4018;
+localparam bit [15:0] R_CAL_FRAMES = 'h401C;
+
+localparam int CAL_ENABLE = 1;
+localparam int CAL_DERIVE = 2;
+localparam int CAL_CLEAR = 4;
+localparam int CAL_BUSY = 1;
+localparam int CAL_CLAIMED = 2;
+localparam int LLR_SWAP_PENDING = 1;
+localparam int LLR_CAL_HOLDS = 2;
+localparam int IRQ_CALIBRATION = 16;
+
+// completions against the model's counts, whichever test runs
+class ks_cal_scoreboard;
+  ks_scoreboard sb;
+
+  bit enabled;
+  bit enabled_since_reset;
+  int flagged;
+  int threshold_reached;
+  int flagged_by_slot[int];
+
+  function new(ks_scoreboard owner);
+    sb = owner;
+  endfunction
+
+  function void on_reset();
+    void'(ks_cal_clear());
+    enabled = 0;
+    enabled_since_reset = 0;
+    threshold_reached = 0;
+  endfunction
+
+  function void on_completion(ks_job job, int flags);
+    int status;
+    int result;
+
+    if (!(flags & FL_CALIBRATED)) return;
+    status = ks_job_field(job.model, KS_JF_STATUS);
+    if (!enabled_since_reset) begin
+      tb_error($sformatf("%s: CALIBRATED set with calibration never enabled", job.name()));
+      return;
+    end
+    if (!(status inside {ST_CORRECTED, ST_CORRECTED_SINGLE, ST_HOST_ERROR}) ||
+        !ks_job_field(job.model, KS_JF_CONVERGED) || !ks_dec_crc_ok(job.frame)) begin
+      tb_error($sformatf("%s: CALIBRATED set, but the model's last decode (status %0d) was not corrected",
+                         job.name(), status));
+      return;
+    end
+
+    result = ks_cal_count_frame(job.code_slot, job.frame, ks_job_field(job.model, KS_JF_DIE_CLASS_A),
+                                ks_job_field(job.model, KS_JF_WEIGHT_A),
+                                ks_job_field(job.model, KS_JF_DIE_CLASS_B),
+                                ks_job_field(job.model, KS_JF_WEIGHT_B));
+    if (result < 0) tb_error($sformatf("%s: model refused to count the frame", job.name()));
+    if (result == 1) threshold_reached++;
+    job.calibrated = 1;
+    flagged++;
+    if (flagged_by_slot.exists(job.code_slot)) flagged_by_slot[job.code_slot]++;
+    else flagged_by_slot[job.code_slot] = 1;
+    sb.hit("cal count");
+    if (status == ST_HOST_ERROR) sb.hit("cal count of a host error job");
+    if (ks_job_field(job.model, KS_JF_EXCLUDED) != 0) sb.hit("cal count with a replica excluded");
+  endfunction
+endclass

@@ -1,0 +1,726 @@
+class ks_tests_cal;
+  ks_env env;
+  ks_firmware fw;
+  ks_flash_backend flash;
+  ks_host_memory mem;
+  ks_scoreboard sb;
+  ks_cal_scoreboard cal;
+
+  // weak patterns as sure as strong ones, which the TLC channel punishes
+  int poor_table[8] = '{12, 0, 10, -10, 10, -10, 0, -12};
+
+  function new(ks_env env_value);
+    env = env_value;
+    fw = env.fw;
+    flash = env.flash;
+    mem = env.mem;
+    sb = env.sb;
+    cal = sb.cal;
+  endfunction
+
+  function string base_name(string name);
+    if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_large")
+      return name.substr(0, name.len() - 7);
+    return name;
+  endfunction
+
+  function bit handles(string name);
+    return base_name(name) inside {"cal_swap", "cal_lock", "cal_crc_fail", "cal_excluded",
+                                   "cal_code_swap", "cal_reset_count", "cal_reset_derive",
+                                   "cal_full_slots", "cal_threshold"};
+  endfunction
+
+  task run(string name);
+    string base = base_name(name);
+    if (base != name && env.build.cores == 1) tb_error($sformatf("%s runs on the small build", name));
+    case (base)
+      "cal_swap": swap_test();
+      "cal_lock": lock_test();
+      "cal_crc_fail": crc_fail_test();
+      "cal_excluded": excluded_test();
+      "cal_code_swap": code_swap_test();
+      "cal_reset_count": reset_test(0);
+      "cal_reset_derive": reset_test(1);
+      "cal_full_slots": full_slots_test();
+      "cal_threshold": threshold_test();
+      default: tb_error($sformatf("unknown calibration test %s", name));
+    endcase
+  endtask
+
+  // bring-up and registers
+
+  function void model_defaults();
+    fw.model_defaults();
+    void'(ks_reg_set(KS_REG_CAL_FRAME_THRESHOLD, 0));
+  endfunction
+
+  task check_reset_values(string when);
+    fw.expect_reg(R_CAL_CTRL, 0, {"CAL_CTRL ", when});
+    fw.expect_reg(R_CAL_MIN_COUNT, 4096, {"CAL_MIN_COUNT ", when});
+    fw.expect_reg(R_CAL_SCALE, 6, {"CAL_SCALE ", when});
+    fw.expect_reg(R_CAL_FRAME_THRESHOLD, 0, {"CAL_FRAME_THRESHOLD ", when});
+    fw.expect_reg(R_CAL_STATUS, 0, {"CAL_STATUS ", when});
+    fw.expect_reg(R_CAL_COUNT_SELECT, 0, {"CAL_COUNT_SELECT ", when});
+    fw.expect_reg(R_CAL_COUNT, 0, {"CAL_COUNT ", when});
+    fw.expect_reg(R_CAL_FRAMES, 0, {"CAL_FRAMES ", when});
+    fw.expect_reg(R_LLR_LOCK, 0, {"LLR_LOCK ", when});
+    fw.expect_reg(R_LLR_STATUS, 0, {"LLR_STATUS ", when});
+  endtask
+
+  task enable_interrupt();
+    fw.irq_enable |= IRQ_CALIBRATION;
+    fw.write_ok(R_IRQ_ENABLE, fw.irq_enable);
+  endtask
+
+  task bring_up(bit default_code = 0);
+    env.bring_up(default_code, 1);
+    model_defaults();
+    check_reset_values("after reset");
+    enable_interrupt();
+  endtask
+
+  task set_enable(bit on);
+    if (on) begin
+      cal.enabled_since_reset = 1;
+      sb.hit("cal enabled");
+    end
+    cal.enabled = on;
+    fw.write_ok(R_CAL_CTRL, on);
+    fw.expect_reg(R_CAL_CTRL, on, "CAL_CTRL read back");
+  endtask
+
+  task set_min_count(int unsigned value);
+    fw.write_ok(R_CAL_MIN_COUNT, value);
+    fw.expect_reg(R_CAL_MIN_COUNT, value, "CAL_MIN_COUNT read back");
+    void'(ks_reg_set(KS_REG_CAL_MIN_COUNT, value));
+  endtask
+
+  task set_scale(int value);
+    fw.write_ok(R_CAL_SCALE, value);
+    fw.expect_reg(R_CAL_SCALE, value & 'hFF, "CAL_SCALE read back");
+    void'(ks_reg_set(KS_REG_CAL_SCALE, value & 'hFF));
+  endtask
+
+  task set_frame_threshold(int value);
+    fw.write_ok(R_CAL_FRAME_THRESHOLD, value);
+    fw.expect_reg(R_CAL_FRAME_THRESHOLD, value & 'hFFFF, "CAL_FRAME_THRESHOLD read back");
+    void'(ks_reg_set(KS_REG_CAL_FRAME_THRESHOLD, value & 'hFFFF));
+  endtask
+
+  // readback against the model
+
+  task check_counts(string when);
+    bit [31:0] value;
+    int wrong = 0;
+    fw.read_ok(R_CAL_STATUS, value);
+    if (value[1]) tb_error($sformatf("%s: CAL_STATUS %h shows a claimed frame with no job in flight", when, value));
+    if (value[31:16] != ks_cal_frames_since())
+      tb_error($sformatf("%s: CAL_STATUS frames since the last derivation %0d, model %0d", when,
+                         value[31:16], ks_cal_frames_since()));
+    fw.read_ok(R_CAL_FRAMES, value);
+    if (value != ks_cal_frames())
+      tb_error($sformatf("%s: CAL_FRAMES %0d, model %0d", when, value, ks_cal_frames()));
+    for (int c = 0; c < 32; c++)
+      for (int p = 0; p < 8; p++)
+        for (int b = 0; b < 2; b++) begin
+          fw.write_ok(R_CAL_COUNT_SELECT, c | (p << 5) | (b << 8));
+          fw.read_ok(R_CAL_COUNT, value);
+          if (value != ks_cal_count(c, p, b)) begin
+            if (wrong < 8)
+              tb_error($sformatf("%s: count of class %0d pattern %0d bit %0d is %0d, model %0d", when, c,
+                                 p, b, value, ks_cal_count(c, p, b)));
+            wrong++;
+          end
+        end
+    if (wrong > 8) tb_error($sformatf("%s: %0d of 512 counts differ from the model", when, wrong));
+    sb.hit("cal counts read back");
+  endtask
+
+  function bit [31:0] table_word(int die_class, int half);
+    bit [31:0] word = 0;
+    for (int e = 0; e < 4; e++) word[8*e+:7] = 7'(ks_llr_table_get(die_class, 4 * half + e));
+    return word;
+  endfunction
+
+  task check_tables(string when);
+    bit [31:0] value;
+    for (int c = 0; c < 32; c++)
+      for (int copy = 1; copy >= 0; copy--) begin
+        fw.write_ok(R_LLR_READ_SELECT, c | (copy << 8));
+        for (int half = 0; half < 2; half++) begin
+          fw.read_ok(half ? R_LLR_READ1 : R_LLR_READ0, value);
+          if (value != table_word(c, half))
+            tb_error($sformatf("%s: %s table of class %0d, LLR_READ%0d %h, model %h", when,
+                               copy ? "shadow" : "active", c, half, value, table_word(c, half)));
+        end
+      end
+  endtask
+
+  // firmware's own class write, lock already held
+  task write_class(int die_class, int entries[8]);
+    bit [31:0] word0 = 0;
+    bit [31:0] word1 = 0;
+    for (int e = 0; e < 4; e++) begin
+      word0[8*e+:7] = 7'(entries[e]);
+      word1[8*e+:7] = 7'(entries[e+4]);
+    end
+    fw.write_ok(R_LLR_DATA0, word0);
+    fw.write_ok(R_LLR_DATA1, word1);
+    fw.write_ok(R_LLR_CLASS, die_class);
+  endtask
+
+  task wait_llr_idle(string when);
+    bit [31:0] status;
+    longint unsigned start = cycle;
+    do fw.read_ok(R_LLR_STATUS, status); while (status != 0 && cycle - start < 50000 && env.vif.rst_n);
+    if (status != 0) tb_error($sformatf("%s: LLR_STATUS %h, the swap never completed", when, status));
+  endtask
+
+  // a derivation already started: its interrupt, the end of BUSY and the swap
+  task finish_derivation(int irqs_before, string when);
+    bit [31:0] status;
+    longint unsigned start = cycle;
+    do fw.read_ok(R_CAL_STATUS, status); while (status[0] && cycle - start < 50000);
+    if (status[0]) begin
+      tb_error($sformatf("%s: derivation still busy after %0d cycles", when, cycle - start));
+      return;
+    end
+    while (fw.irq_seen[4] == irqs_before && cycle - start < 60000) @(posedge env.vif.clk);
+    if (fw.irq_seen[4] == irqs_before) tb_error($sformatf("%s: no CALIBRATION interrupt", when));
+    else sb.hit("cal interrupt");
+    wait_llr_idle(when);
+    check_tables(when);
+  endtask
+
+  task derive(string when, output int unsigned derived);
+    int irqs = fw.irq_seen[4];
+    bit [31:0] status;
+    derived = ks_cal_derive();
+    fw.write_ok(R_CAL_CTRL, CAL_DERIVE | cal.enabled);
+    fw.read_ok(R_CAL_STATUS, status);
+    if (status[0]) sb.hit("cal busy");
+    if (status[31:16] != 0) tb_error($sformatf("%s: CAL_STATUS %h, frames since the derivation not 0", when, status));
+    sb.hit("cal derive");
+    finish_derivation(irqs, when);
+    if (derived != 0) sb.hit("cal swap");
+  endtask
+
+  // jobs
+
+  function ks_job class_job(int tag, int snr_mdb);
+    ks_job job = env.new_job(tag, 1);
+    job.channel = '{2, 6};
+    job.die = '{1, 3};
+    job.channel_kind = KS_CH_TLC;
+    job.snr_mdb = snr_mdb;
+    job.iterations = 20;
+    job.passes = 1;
+    return job;
+  endfunction
+
+  function bit corrected(ks_job job);
+    int status = ks_job_field(job.model, KS_JF_STATUS);
+    return (status inside {ST_CORRECTED, ST_CORRECTED_SINGLE}) ||
+           (status == ST_HOST_ERROR && ks_job_field(job.model, KS_JF_CONVERGED) && ks_dec_crc_ok(job.frame));
+  endfunction
+
+  // one job alone: calibration is free at its dispatch, so a corrected frame must be counted
+  task run_alone(ks_job job);
+    bit [31:0] status;
+    bit claimed = 0;
+    fw.read_ok(R_CAL_STATUS, status);
+    if (status[1]) tb_error($sformatf("%s: a frame is still claimed before the job is submitted", job.name()));
+    fw.submit_one(job);
+    while (!job.completed) begin
+      fw.read_ok(R_CAL_STATUS, status);
+      if (status[1]) claimed = 1;
+    end
+    env.wait_done();
+    if (claimed) sb.hit("cal claim");
+    if (cal.enabled && corrected(job) && !job.calibrated)
+      tb_error($sformatf("%s: corrected with calibration enabled and free, but not CALIBRATED", job.name()));
+  endtask
+
+  function real mean_iterations(ks_job jobs[$]);
+    int total = 0;
+    foreach (jobs[i]) total += ks_job_field(jobs[i].model, KS_JF_ITERATIONS);
+    return jobs.size() ? real'(total) / jobs.size() : 0.0;
+  endfunction
+
+  function int corrected_count(ks_job jobs[$]);
+    int count = 0;
+    foreach (jobs[i]) count += corrected(jobs[i]);
+    return count;
+  endfunction
+
+  task require(string names[$]);
+    foreach (names[i]) if (sb.hits(names[i]) == 0) tb_error($sformatf("cover point not reached: %s", names[i]));
+  endtask
+
+  // tests
+
+  // a poor class table, then the derived one on the same channel
+  task swap_test();
+    ks_job poor_jobs[$];
+    ks_job derived_jobs[$];
+    int unsigned derived;
+    real mean_before;
+    real mean_after;
+    bring_up();
+    fw.set_llr_class(5, poor_table);
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 5);
+    check_tables("poor table written");
+
+    set_enable(1);
+    for (int i = 0; i < 24; i++) begin
+      ks_job job = class_job(i, 5000);
+      run_alone(job);
+      poor_jobs.push_back(job);
+    end
+    set_enable(0);
+    check_counts("after counting");
+
+    derive("derivation of class 5", derived);
+    if (!derived[5]) tb_error($sformatf("class 5 not derived (mask %h)", derived));
+    if (derived & ~32'h20) tb_error($sformatf("classes other than 5 derived (mask %h)", derived));
+
+    for (int i = 0; i < 24; i += 4) begin
+      ks_job batch[$];
+      for (int j = 0; j < 4; j++) batch.push_back(class_job(i + j, 5000));
+      fw.submit(batch);
+      env.wait_done();
+      foreach (batch[j]) derived_jobs.push_back(batch[j]);
+    end
+    check_counts("after the derived table");
+
+    mean_before = mean_iterations(poor_jobs);
+    mean_after = mean_iterations(derived_jobs);
+    $display("calibration: mean iterations %0.2f with the poor table (%0d of %0d corrected), %0.2f with the derived table (%0d of %0d corrected)",
+             mean_before, corrected_count(poor_jobs), poor_jobs.size(), mean_after, corrected_count(derived_jobs),
+             derived_jobs.size());
+    if (mean_after >= mean_before) tb_error("the derived table does not lower the mean iterations");
+    require({"cal claim", "cal count", "cal derive", "cal swap", "cal interrupt"});
+    env.check_counters();
+  endtask
+
+  // firmware and calibration contend for the shadow tables
+  task lock_test();
+    ks_job background[$];
+    int table_a[8] = '{20, 0, 6, -6, 6, -6, 0, -20};
+    int table_b[8] = '{30, 1, 2, -2, 2, -2, -1, -30};
+    int table_c[8] = '{9, 0, 4, -4, 4, -4, 0, -9};
+    int irqs;
+    int refused = 0;
+    bit [31:0] value;
+    int unsigned derived;
+    bring_up();
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 5);
+    set_enable(1);
+    for (int i = 0; i < 6; i++) run_alone(class_job(i, 7000));
+    set_enable(0);
+    check_counts("after counting");
+
+    // firmware holds the tables first, so the derivation waits
+    fw.write_ok(R_LLR_LOCK, 1);
+    fw.expect_reg(R_LLR_LOCK, 1, "LLR_LOCK taken by firmware");
+    irqs = fw.irq_seen[4];
+    fw.write_ok(R_CAL_CTRL, CAL_DERIVE);
+    repeat (400) @(posedge env.vif.clk);
+    fw.read_ok(R_CAL_STATUS, value);
+    if (!value[0]) tb_error($sformatf("CAL_STATUS %h, no derivation waiting while firmware holds the tables", value));
+    else sb.hit("cal derivation waits for firmware");
+    fw.expect_reg(R_LLR_STATUS, 0, "LLR_STATUS while firmware holds the tables");
+    if (fw.irq_seen[4] != irqs) tb_error("CALIBRATION interrupt before the derivation had the tables");
+    write_class(5, table_a);
+    write_class(9, table_b);
+    fw.write_ok(R_LLR_SWAP, 1);
+    for (int e = 0; e < 8; e++) begin
+      void'(ks_llr_table_set(5, e, table_a[e]));
+      void'(ks_llr_table_set(9, e, table_b[e]));
+    end
+    derived = ks_cal_derive();
+    if (derived != 32'h20) tb_error($sformatf("model derives mask %h, the test expects class 5 alone", derived));
+    finish_derivation(irqs, "derivation after firmware's swap");
+    sb.hit("cal swap");
+
+    // calibration holds the tables, firmware is refused until the swap; jobs keep loads running
+    for (int i = 0; i < 4; i++) begin
+      ks_job job = env.new_job(20 + i, 1);
+      job.channel = '{8 + i, 12};
+      job.die = '{i, 0};
+      background.push_back(job);
+    end
+    fw.submit(background);
+    repeat (200) @(posedge env.vif.clk);
+    irqs = fw.irq_seen[4];
+    fw.write_ok(R_CAL_CTRL, CAL_DERIVE);
+    do begin
+      fw.write_ok(R_LLR_LOCK, 1);
+      fw.read_ok(R_LLR_LOCK, value);
+      if (!value[0]) begin
+        refused++;
+        fw.read_ok(R_LLR_STATUS, value);
+        if (value == 0) sb.hit("cal lock free after a refusal");
+      end
+    end while (!value[0] && refused < 2000);
+    if (refused > 0) sb.hit("cal lock refused");
+    fw.read_ok(R_CAL_STATUS, value);
+    $display("calibration: firmware refused the lock %0d times, derivation %s", refused,
+             value[0] ? "still waiting" : "done");
+    if (value[0]) begin
+      write_class(5, table_c);
+      fw.write_ok(R_LLR_SWAP, 1);
+      for (int e = 0; e < 8; e++) void'(ks_llr_table_set(5, e, table_c[e]));
+      void'(ks_cal_derive());
+      finish_derivation(irqs, "derivation after a second firmware swap");
+    end else begin
+      void'(ks_cal_derive());
+      write_class(5, table_c);
+      fw.write_ok(R_LLR_SWAP, 1);
+      for (int e = 0; e < 8; e++) void'(ks_llr_table_set(5, e, table_c[e]));
+      if (fw.irq_seen[4] == irqs) begin
+        longint unsigned start = cycle;
+        while (fw.irq_seen[4] == irqs && cycle - start < 2000) @(posedge env.vif.clk);
+        if (fw.irq_seen[4] == irqs) tb_error("no CALIBRATION interrupt for the second derivation");
+      end
+      wait_llr_idle("firmware swap after calibration's");
+      check_tables("firmware swap after calibration's");
+    end
+    env.wait_done();
+    require({"cal derivation waits for firmware", "cal lock refused", "cal swap", "cal interrupt"});
+    env.check_counters();
+  endtask
+
+  // frames that fail are dropped and free calibration for the next claim
+  task crc_fail_test();
+    ks_job bad;
+    ks_job job;
+    int bytes;
+    bring_up();
+    set_enable(1);
+    bytes = ks_code_param(sb.code_slot[1], KS_P_DATA_BYTES);
+
+    // converges to a codeword whose CRC fails, in one and in two passes
+    for (int passes = 1; passes <= 2; passes++) begin
+      bad = env.new_job(passes, 1);
+      bad.frame = ks_frame_new_data(sb.code_slot[1], bad.seed);
+      void'(ks_frame_set_data_byte(bad.frame, bytes - 1, ks_frame_data_byte(bad.frame, bytes - 1) ^ 'h5A));
+      void'(ks_frame_encode(bad.frame));
+      bad.passes = passes;
+      run_alone(bad);
+      if (ks_job_field(bad.model, KS_JF_STATUS) != ST_UNCORRECTABLE || !(ks_job_field(bad.model, KS_JF_FLAGS) & FL_CRC_FAIL))
+        tb_error("the CRC job does not end uncorrectable with CRC_FAIL in the model");
+      check_counts("after a frame with a failed CRC");
+      run_alone(env.new_job(10 + passes, 1));
+      if (ks_cal_frames() != passes) tb_error("the job after the failed CRC was not counted");
+    end
+
+    // does not converge
+    bad = env.new_job(5, 1);
+    bad.snr_mdb = 0;
+    bad.iterations = 4;
+    run_alone(bad);
+    if (corrected(bad)) tb_error("the noisy job corrects, the test needs a failed decode");
+    check_counts("after a frame that did not converge");
+    job = env.new_job(6, 1);
+    run_alone(job);
+
+    // a counted frame whose data write fails still flags the completion
+    job = env.new_job(7, 1);
+    mem.write_error[(job.dest >> 5) + 1] = 1;
+    run_alone(job);
+    mem.write_error.delete();
+    if (!job.calibrated) tb_error("the host-error job after a counted frame is not CALIBRATED");
+    check_counts("after a host error");
+    require({"cal claim", "cal count", "crc failure flagged", "cal count of a host error job"});
+    env.check_counters();
+  endtask
+
+  // one replica fails its sense, so only the other one is counted
+  task excluded_test();
+    ks_job job;
+    bring_up();
+    fw.set_die_class(2, 1, 3);
+    fw.set_die_class(6, 3, 4);
+    set_enable(1);
+    for (int replica = 0; replica < 2; replica++) begin
+      job = class_job(1 + replica, 9000);
+      job.plan[0][replica ^ 1] = PLAN_SENSE_FAIL;
+      run_alone(job);
+      if (ks_job_field(job.model, KS_JF_EXCLUDED) != (replica ? 1 : 2))
+        tb_error($sformatf("%s: model excludes %0d", job.name(), ks_job_field(job.model, KS_JF_EXCLUDED)));
+      if (!job.calibrated) tb_error($sformatf("%s: single-replica job not counted", job.name()));
+      if (replica == 0 && ks_cal_total(4) != 0) tb_error("the excluded replica's class has counts in the model");
+      check_counts($sformatf("after a job with replica %s excluded", replica ? "A" : "B"));
+    end
+
+    // both replicas of one class add to the same counts
+    fw.set_die_class(6, 3, 3);
+    job = class_job(3, 9000);
+    run_alone(job);
+    check_counts("after two replicas of one class");
+    require({"cal count with a replica excluded", "excluded 1", "excluded 2"});
+    env.check_counters();
+  endtask
+
+  // counted frames of two versions of one code with different lengths
+  task code_swap_test();
+    ks_job old_jobs[$];
+    bit [31:0] accepted;
+    longint unsigned start;
+    bring_up();
+    flash.sense_delay_min = 300;
+    flash.sense_delay_max = 900;
+    set_enable(1);
+    for (int i = 0; i < 6; i++) old_jobs.push_back(env.new_job(i, 1));
+    fw.submit(old_jobs);
+    start = cycle;
+    do fw.read_ok(R_JOBS_ACCEPTED, accepted); while (accepted < 6 && cycle - start < 20000);
+    void'(ks_code_make_test(3, 1, 7));
+    fw.load_code(1, 3);
+    if (sb.active.num() == 0) tb_error("calibration code swap: no job in flight during the commit");
+    env.wait_done();
+    flash.sense_delay_min = 20;
+    flash.sense_delay_max = 60;
+    for (int i = 0; i < 4; i++) run_alone(env.new_job(10 + i, 1));
+    if (!cal.flagged_by_slot.exists(2)) tb_error("no frame of the first code version counted");
+    else sb.hit("cal count of the old code");
+    if (!cal.flagged_by_slot.exists(3)) tb_error("no frame of the new code version counted");
+    else sb.hit("cal count of the new code");
+    check_counts("after the code swap");
+    require({"cal count of the old code", "cal count of the new code"});
+    env.check_counters();
+  endtask
+
+  // reset, then a write of ENABLE and a read of CAL_FRAMES in the first cycle after it
+  task reset_with_access();
+    bit ar_done = 0;
+    bit r_done = 0;
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit b_done = 0;
+    fw.stop_reaper();
+    flash.paused = 1;
+    mem.paused = 1;
+    env.vif.rst_n <= 0;
+    repeat (10) @(posedge env.vif.clk);
+    env.drive_idle();
+    sb.on_reset();
+    fw.forget();
+    model_defaults();
+    cal.enabled = 1;
+    cal.enabled_since_reset = 1;
+
+    env.vif.rst_n <= 1;
+    env.vif.csr_arvalid <= 1;
+    env.vif.csr_araddr <= R_CAL_FRAMES;
+    env.vif.csr_rready <= 1;
+    env.vif.csr_awvalid <= 1;
+    env.vif.csr_awaddr <= R_CAL_CTRL;
+    env.vif.csr_wvalid <= 1;
+    env.vif.csr_wdata <= CAL_ENABLE;
+    env.vif.csr_wstrb <= 4'hF;
+    env.vif.csr_bready <= 1;
+    for (int c = 0; c < 100 && !(r_done && b_done); c++) begin
+      @(posedge env.vif.clk);
+      if (c == 0 && env.vif.csr_arready && env.vif.csr_awready) sb.hit("cal access in the first cycle");
+      if (env.vif.csr_arvalid && env.vif.csr_arready) begin
+        ar_done = 1;
+        env.vif.csr_arvalid <= 0;
+      end
+      if (env.vif.csr_rvalid && env.vif.csr_rready) begin
+        r_done = 1;
+        env.vif.csr_rready <= 0;
+        if (env.vif.csr_rdata != 0 || env.vif.csr_rresp != RESP_OKAY)
+          tb_error($sformatf("CAL_FRAMES in the first cycle after reset reads %h (response %0d)",
+                             env.vif.csr_rdata, env.vif.csr_rresp));
+      end
+      if (env.vif.csr_awvalid && env.vif.csr_awready) begin
+        aw_done = 1;
+        env.vif.csr_awvalid <= 0;
+      end
+      if (env.vif.csr_wvalid && env.vif.csr_wready) begin
+        w_done = 1;
+        env.vif.csr_wvalid <= 0;
+      end
+      if (env.vif.csr_bvalid && env.vif.csr_bready) begin
+        b_done = 1;
+        env.vif.csr_bready <= 0;
+        if (env.vif.csr_bresp != RESP_OKAY) tb_error("CAL_CTRL write in the first cycle after reset refused");
+      end
+    end
+    if (!(ar_done && r_done && aw_done && w_done && b_done))
+      tb_error($sformatf("accesses after reset incomplete: ar %0d r %0d aw %0d w %0d b %0d", ar_done,
+                         r_done, aw_done, w_done, b_done));
+    fw.idle_csr();
+    env.drive_idle();
+    flash.reset_state();
+    mem.clear_traffic();
+    flash.paused = 0;
+    mem.paused = 0;
+    flash.dropped_expected = 0;
+    flash.late_responses_sent = 0;
+    flash.short_sent = 0;
+    flash.long_sent = 0;
+    sb.accepted = 0;
+    sb.rejected = 0;
+    sb.completions = 0;
+  endtask
+
+  task check_after_reset();
+    ks_job job;
+    fw.expect_reg(R_CAL_CTRL, CAL_ENABLE, "CAL_CTRL written in the first cycle after reset");
+    fw.expect_reg(R_CAL_STATUS, 0, "CAL_STATUS after reset");
+    fw.expect_reg(R_CAL_MIN_COUNT, 4096, "CAL_MIN_COUNT after reset");
+    fw.expect_reg(R_CAL_SCALE, 6, "CAL_SCALE after reset");
+    fw.expect_reg(R_LLR_LOCK, 0, "LLR_LOCK after reset");
+    fw.expect_reg(R_LLR_STATUS, 0, "LLR_STATUS after reset");
+    check_counts("after reset");
+    check_tables("after reset");
+    fw.write_ok(R_LLR_LOCK, 1);
+    fw.expect_reg(R_LLR_LOCK, 1, "LLR_LOCK taken after reset");
+    fw.write_ok(R_LLR_LOCK, 0);
+    fw.expect_reg(R_LLR_LOCK, 0, "LLR_LOCK given back after reset");
+
+    // the first job once the rings are up is claimed
+    void'(ks_code_make_test(2, KS_TEST_SMALL, 1));
+    fw.load_code(1, 2);
+    fw.setup_rings(env.sq_base, 5, env.cq_base, 5);
+    fork
+      fw.reaper();
+    join_none
+    enable_interrupt();
+    job = env.new_job(1, 1);
+    run_alone(job);
+    if (!job.calibrated) tb_error("the first job after reset was not counted");
+    check_counts("after the first job after reset");
+  endtask
+
+  task reset_test(bit deriving);
+    ks_job job;
+    bit [31:0] status;
+    bring_up(!deriving);
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 6);
+    set_enable(1);
+    for (int i = 0; i < 3; i++) run_alone(class_job(i, 9000));
+    check_counts("before the reset");
+
+    if (!deriving) begin
+      // reset while the claimed frame of the default code is written, with a slow host bus
+      mem.set_busy();
+      job = class_job(9, 9000);
+      job.code_id = 0;
+      job.channel_kind = KS_CH_AWGN;
+      job.dest = env.alloc_dest(ks_code_param(sb.code_slot[0], KS_P_DATA_BYTES));
+      fw.submit_one(job);
+      while (job.written_bytes == 0 && !job.completed) @(posedge env.vif.clk);
+      fw.read_ok(R_CAL_STATUS, status);
+      if (job.completed || !status[1])
+        tb_error($sformatf("no claimed frame being counted at the reset (CAL_STATUS %h)", status));
+      else sb.hit("cal reset while counting");
+      reset_with_access();
+      mem.set_quiet();
+      check_after_reset();
+    end else begin
+      // every class passes, so the derivation writes all 32
+      set_min_count(0);
+      fw.write_ok(R_LLR_LOCK, 1);
+      fw.write_ok(R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE);
+      fw.read_ok(R_CAL_STATUS, status);
+      if (!status[0]) tb_error($sformatf("CAL_STATUS %h, no derivation waiting at the reset", status));
+      else sb.hit("cal reset while a derivation waits");
+      reset_with_access();
+      check_after_reset();
+
+      // again with the derivation running
+      set_enable(1);
+      for (int i = 0; i < 2; i++) run_alone(class_job(10 + i, 9000));
+      set_min_count(0);
+      fw.write_ok(R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE);
+      repeat (2) @(posedge env.vif.clk);
+      sb.hit("cal reset while deriving");
+      reset_with_access();
+      check_after_reset();
+    end
+    if (deriving) require({"cal count", "cal reset while a derivation waits", "cal reset while deriving"});
+    else require({"cal count", "cal claim", "cal reset while counting"});
+    env.check_counters();
+  endtask
+
+  // every slot holds a frame while the claimed one is counted
+  task full_slots_test();
+    int batch_size = env.build.cores == 1 ? 12 : 48;
+    int full = 0;
+    bring_up();
+    mem.set_busy();
+    set_enable(1);
+    for (int round = 0; round < 3; round++) begin
+      ks_job batch[$];
+      for (int i = 0; i < batch_size; i++) begin
+        ks_job job = env.new_job(i, 1);
+        job.channel_kind = KS_CH_TLC;
+        job.snr_mdb = 6000;
+        job.iterations = 20;
+        batch.push_back(job);
+      end
+      fw.submit(batch);
+      while (sb.outstanding() > 0) begin
+        bit [31:0] status;
+        bit [31:0] slots;
+        fw.read_ok(R_CAL_STATUS, status);
+        fw.read_ok(R_SLOTS_FREE, slots);
+        if (status[1] && slots == 0) full++;
+      end
+      env.wait_done();
+      check_counts($sformatf("after round %0d", round));
+    end
+    $display("calibration: %0d samples with a claimed frame and no free slot", full);
+    if (full > 0) sb.hit("cal count with every slot in use");
+    require({"cal count with every slot in use", "cal count"});
+    env.check_counters();
+  endtask
+
+  // the frame threshold starts derivations, CLEAR empties the counts
+  task threshold_test();
+    int derivations = 0;
+    int irqs;
+    bring_up();
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 6);
+    set_min_count(2048);
+    set_scale(9);
+    set_frame_threshold(3);
+    set_enable(1);
+    for (int i = 0; i < 7; i++) begin
+      int reached = cal.threshold_reached;
+      irqs = fw.irq_seen[4];
+      run_alone(class_job(i, 9000));
+      if (cal.threshold_reached != reached) begin
+        void'(ks_cal_derive());
+        derivations++;
+        sb.hit("cal frame threshold");
+        finish_derivation(irqs, $sformatf("derivation at frame threshold %0d", derivations));
+      end else begin
+        repeat (200) @(posedge env.vif.clk);
+        if (fw.irq_seen[4] != irqs) tb_error("CALIBRATION interrupt below the frame threshold");
+        check_tables("below the frame threshold");
+      end
+      check_counts($sformatf("after threshold job %0d", i));
+    end
+    if (derivations != 2) tb_error($sformatf("%0d derivations from 7 frames at threshold 3", derivations));
+
+    fw.write_ok(R_CAL_CTRL, CAL_CLEAR | CAL_ENABLE);
+    fw.expect_reg(R_CAL_CTRL, CAL_ENABLE, "CAL_CTRL after CLEAR");
+    void'(ks_cal_clear());
+    sb.hit("cal clear");
+    check_counts("after CLEAR");
+    check_tables("after CLEAR");
+    run_alone(class_job(8, 9000));
+    check_counts("after a job following CLEAR");
+    require({"cal frame threshold", "cal clear", "cal interrupt"});
+    env.check_counters();
+  endtask
+endclass
