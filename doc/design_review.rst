@@ -34,7 +34,7 @@ Findings
      - Calibration reads a slot after the writeback has released it, so patterns of one job are counted against another job's decoded bits.
      - high
      - Calibration claims at most one frame at dispatch and holds its slot until counted or failed, reading in step with the writeback's data read.
-     - no test yet: calibration is not built
+     - tb_top_cal_full_slots and tb_top_cal_full_slots_large, every count compared with the model after each round with every slot in use while a frame is claimed
    * - 5
      - A stalled packet resumes after its transfer timed out and its slot was reused, and overwrites the new job's data.
      - high

@@ -101,10 +101,46 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_smoke
      - The large build, six jobs with tags above 100.
      - none
+   * - cal_swap
+     - Class 5 starts with a poor table (weak entries of 10 against strong entries of 12) for two dies read through the TLC channel at 5 dB. Twenty-four jobs run one at a time with calibration enabled, so each corrected frame must be counted. DERIVE then derives class 5 alone and 24 more jobs run with the derived table. The mean iterations of both groups are printed and must fall.
+     - cal claim, cal count, cal derive, cal swap, cal interrupt
+   * - cal_lock
+     - Firmware holds LLR_LOCK when DERIVE is written: BUSY stays set, calibration does not hold the tables and no interrupt is raised until firmware has written classes 5 and 9 and swapped, after which the derivation overwrites class 5 and keeps class 9. A second DERIVE is written with jobs of class 0 in flight, firmware requests the lock until it gets it and then writes class 5 again, and the tables must show whichever order the lock gave.
+     - cal derivation waits for firmware, cal lock refused, cal swap, cal interrupt
+   * - cal_crc_fail
+     - A codeword with a wrong CRC (in one and in two passes) and a frame that does not converge, each alone, must leave the counts unchanged and free calibration, so the corrected job after each is counted. A counted job whose data write fails must still be flagged.
+     - cal claim, cal count, crc failure flagged, cal count of a host error job
+   * - cal_excluded
+     - Replica A and B lie on dies of classes 3 and 4. A sense failure of B, then of A, leaves one replica with a weight, and only that replica's class may be counted. A job with both dies in class 3 then counts both replicas there.
+     - cal count with a replica excluded, excluded 1, excluded 2
+   * - cal_code_swap
+     - Calibration is enabled while a new version of code 1 with 1,536 information bits is committed over six jobs bound to the first version with 1,024. Frames of both versions must be counted with their own lengths.
+     - cal count of the old code, cal count of the new code
+   * - cal_reset_count
+     - Reset while the claimed frame of a default-code job is written to a slow host bus. In the first cycle after reset a write of ENABLE and a read of CAL_FRAMES are presented, then counts, CAL_FRAMES, CAL_STATUS, LLR_LOCK, LLR_STATUS and both copies of every table are read, the lock is taken and given back, and the first job after the rings are set up must be counted.
+     - cal reset while counting, cal claim, cal count
+   * - cal_reset_derive
+     - The same checks after a reset while a derivation of all 32 classes (CAL_MIN_COUNT of 0) waits for firmware's lock, and again after a reset two cycles after DERIVE with the tables free.
+     - cal count, cal reset while a derivation waits, cal reset while deriving
+   * - cal_full_slots
+     - Three rounds of 12 jobs (48 on the large build) on a slow host bus with calibration enabled. CAL_STATUS and SLOTS_FREE are polled while the jobs run, and the counts must equal the model's after each round.
+     - cal count with every slot in use, cal count
+   * - cal_threshold
+     - CAL_FRAME_THRESHOLD of 3, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. Seven jobs alone must start exactly two derivations, with no interrupt and no table change below the threshold. CLEAR must then zero every count and CAL_FRAMES and keep the tables.
+     - cal frame threshold, cal clear, cal interrupt
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.
+
+Calibration
+~~~~~~~~~~~
+
+The model does not predict which frame calibration claims. The scoreboard therefore reads CALIBRATED from every completion of every test and compares the other flags with the model. When CALIBRATED is set, the model's last decode of that job must have converged with a good CRC, calibration must have been enabled since the last reset, and the frame (the descrambled patterns of the last pass, both weight codes, both die classes and the decoded bits) is passed to the model's counting function. A counted frame that the completion does not flag, or a flagged frame that was not counted, then shows up as a count that differs from the model.
+
+The calibration tests read back all 512 counts, CAL_FRAMES and the frame field of CAL_STATUS, and compare them with the model with no job in flight, when CAL_STATUS must also show no claimed frame. After each derivation they wait for the end of BUSY, the CALIBRATION interrupt (enabled in IRQ_ENABLE and seen by the firmware's interrupt service) and the end of the swap, and then compare the shadow and the active copy of all 32 classes with the model's tables. A job that runs alone while calibration is enabled and free is the next frame dispatched, so it must be flagged if it corrects. Every calibration test also runs on the large build under the name tb_top_cal_NAME_large (top module tb_top_large_cal), with the same checks.
+
+The mean iterations of the test cal_swap are printed by make test-one TB=tb_top_cal_swap.
 
 Not covered yet
 ---------------
 
-Calibration, a completion write error with HALT_CLEAR bit 1, ring base and size writes while enabled, a dead die under full load with the throughput of other jobs measured, and the measured throughput targets are not exercised by these tests.
+A completion write error with HALT_CLEAR bit 1, ring base and size writes while enabled, a dead die under full load with the throughput of other jobs measured, and the measured throughput targets are not exercised by these tests.
