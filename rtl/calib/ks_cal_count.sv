@@ -52,11 +52,10 @@ module ks_cal_count
     if (i_start) z256_r <= i_z256;
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assign lane_used[lane] = z256_r || lane < LANES / 2;
-  end
+  assign lane_used = z256_r ? '1 : {{(LANES / 2) {1'b0}}, {(LANES / 2) {1'b1}}};
 
-  // one popcount per replica, bin and group of lanes
+  // Each bin matches its lanes with whole-column masks, and each group of 32 lanes is counted on
+  // its own, so the adder tree is split over two stages.
   for (genvar r = 0; r < REPLICAS; r++) begin : g_replica
     for (genvar bin = 0; bin < BINS; bin++) begin : g_bin
       localparam logic [PATTERN_W-1:0] PATTERN = PATTERN_W'(bin / 2);
@@ -64,23 +63,17 @@ module ks_cal_count
 
       logic [LANES-1:0] hits;
 
-      for (genvar lane = 0; lane < LANES; lane++) begin : g_hit
-        assign hits[lane] = lane_used[lane] && delay_data_r[READ_LATENCY-1][lane] == BIT &&
-            {i_rd_data[r][2][lane], i_rd_data[r][1][lane], i_rd_data[r][0][lane]} == PATTERN;
-      end
+      assign hits = lane_used & (BIT ? delay_data_r[READ_LATENCY-1] : ~delay_data_r[READ_LATENCY-1]) &
+          (PATTERN[2] ? i_rd_data[r][2] : ~i_rd_data[r][2]) &
+          (PATTERN[1] ? i_rd_data[r][1] : ~i_rd_data[r][1]) &
+          (PATTERN[0] ? i_rd_data[r][0] : ~i_rd_data[r][0]);
 
-      for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        logic [GROUP_COUNT_W-1:0] group_count;
-
-        ks_popcount #(
-            .WIDTH(GROUP_LANES)
-        ) popcount (
-            .i_bits (hits[group*GROUP_LANES+:GROUP_LANES]),
-            .o_count(group_count)
-        );
-
-        always_ff @(posedge i_clk) begin
-          if (i_rd_data_valid) group_count_r[r][bin][group] <= group_count;
+      always_ff @(posedge i_clk) begin
+        if (i_rd_data_valid) begin
+          for (int group = 0; group < GROUPS; group++) begin
+            group_count_r[r][bin][group] <=
+                GROUP_COUNT_W'($countones(hits[group*GROUP_LANES+:GROUP_LANES]));
+          end
         end
       end
     end
