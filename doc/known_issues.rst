@@ -20,6 +20,8 @@ Weaknesses
 Verification gaps
 -----------------
 
+- Mutant M032 (the reset value of ``column_valid_r`` in ks_cal_count) survives tb_calib. It is not visible at the ports of ks_calib, for the reason given in the mutation-test document, but it has no equivalence proof yet, so ``make mutants`` fails on it.
+
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
 - The calibration claim, count and derivation are checked by tb_calib at the unit level. The existing top-level tests do not enable calibration, so the top-level check that calibration reads only the slot it holds (design review finding 4) has not yet fired on real traffic in them.
 

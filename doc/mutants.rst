@@ -6,14 +6,14 @@ The mutation tests measure whether the unit tests notice a small fault in the RT
 Table and runner
 ----------------
 
-The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows.
+The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The first 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded, and rows M031 to M035 with ``dv/scripts/mutants.py draw --count 5`` over the calibration files (``rtl/calib``, package excluded) when that unit was added. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows.
 
 ``make mutants`` runs every row of the units listed in ``dv/mutants/units.txt``. For each row the runner copies ``rtl/`` and ``dv/``, replaces the line, builds the test and runs it under the simulator from a random initial state of the unit, as ``make test`` does. A mutant is killed when its test fails and survives when the test passes. A survivor must get a test that kills it or a proof that it is equivalent to the RTL. At most two survivors may be waived instead, each with a reason in ``dv/mutants/waivers.txt``. The runner reports a waived mutant as waived, and a mutant whose proof has passed as equivalent without running its test. ``make mutants`` fails on any survivor, and on any mutant that does not build, whose line is gone or whose test hits the wall-clock limit.
 
 Results
 -------
 
-The table gives the results of ``make mutants`` on the current RTL and tests, which ends with ``3 equivalent, 27 killed``. None is waived. The run takes under a minute on 8 cores.
+The table gives the results of ``make mutants`` for rows M001 to M030, which ended with ``3 equivalent, 27 killed`` before the calibration rows were added. None is waived. The run takes under a minute on 8 cores. Rows M031 to M035 were run on their own with ``dv/scripts/mutants.py run --ids M031 M032 M033 M034 M035``, which ended with ``4 killed, 1 survived``, so ``make mutants`` now fails on M032 until it is proved equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +236,41 @@ The table gives the results of ``make mutants`` on the current RTL and tests, wh
      - ``if (!(check_done)) begin``
      - tb_code_table
      - killed
+   * - M031
+     - calib
+     - rtl/calib/ks_cal_derive.sv:145
+     - ``if (state_r == WALK_LOAD) begin``
+     - ``if (!(state_r == WALK_LOAD)) begin``
+     - tb_calib
+     - killed
+   * - M032
+     - calib
+     - rtl/calib/ks_cal_count.sv:100
+     - ``column_valid_r <= 1'b0;``
+     - ``column_valid_r <= 1'b1;``
+     - tb_calib
+     - survived
+   * - M033
+     - calib
+     - rtl/calib/ks_cal_count.sv:110
+     - ``end else if (column_valid_r) begin``
+     - ``end else if (!(column_valid_r)) begin``
+     - tb_calib
+     - killed
+   * - M034
+     - calib
+     - rtl/calib/ks_calib.sv:258
+     - ``if (!i_rst_n) begin``
+     - ``if (!(!i_rst_n)) begin``
+     - tb_calib
+     - killed
+   * - M035
+     - calib
+     - rtl/calib/ks_calib.sv:249
+     - ``for (int bin = 0; bin < BINS; bin++) begin``
+     - ``for (int bin = 0; bin <= BINS; bin++) begin``
+     - tb_calib
+     - killed
 
 The first run of the table left six survivors. Three of them are now killed by checks added to the unit tests.
 
@@ -273,3 +308,5 @@ M018, M020 and M021 cannot be seen at the ports of the modules that their tests 
    * - M021
      - The extra popcount instance in ks_ingest_syndrome drives an element outside its array, so its output reaches nothing.
      - The sat strategy proves 6,563 partitions in about 4 minutes.
+
+M032 changes the reset value of ``column_valid_r`` in ks_cal_count from 0 to 1. The register is reloaded from ``group_valid_r`` in every cycle outside reset, so it differs only in reset and in the first cycle after it. The frame counts that it adds into are cleared at the start of every claimed frame, and the earliest start is two cycles after reset, because a frame must be claimed at dispatch first. The busy output that it raises is read only while a verdict is pending, which needs a started frame. The mutant is therefore not visible at the ports of ks_calib, so no test can kill it. It has no equivalence proof yet, and it is listed among the known issues.
