@@ -8,6 +8,7 @@ module ks_cal_derive
     input  logic                     i_start,
     input  logic       [SCALE_W-1:0] i_scale,
     input  count_t                   i_min_count,
+    output logic                     o_row_read,
     output class_t                   o_row_class,
     input  count_row_t               i_row,
     output logic                     o_wr_valid,
@@ -21,6 +22,7 @@ module ks_cal_derive
 
   typedef enum logic [2:0] {
     WALK_IDLE,
+    WALK_READ,
     WALK_LOAD,
     WALK_ENTRIES,
     WALK_DRAIN,
@@ -59,16 +61,18 @@ module ks_cal_derive
   logic        [  PATTERN_W:0] received_r;
 
   assign o_busy = state_r != WALK_IDLE;
+  assign o_row_read = state_r == WALK_READ && i_rst_n;
   assign o_row_class = class_r;
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      WALK_IDLE: if (i_start) state_nxt = WALK_LOAD;
+      WALK_IDLE: if (i_start) state_nxt = WALK_READ;
+      WALK_READ: state_nxt = WALK_LOAD;
       WALK_LOAD: state_nxt = WALK_ENTRIES;
       WALK_ENTRIES: if (issue_r == PATTERN_W'(PATTERNS - 1)) state_nxt = WALK_DRAIN;
       WALK_DRAIN: if (received_r == (PATTERN_W + 1)'(PATTERNS)) state_nxt = WALK_WRITE;
-      WALK_WRITE: state_nxt = class_r == class_t'(DIE_CLASSES - 1) ? WALK_IDLE : WALK_LOAD;
+      WALK_WRITE: state_nxt = class_r == class_t'(DIE_CLASSES - 1) ? WALK_IDLE : WALK_READ;
       default: state_nxt = WALK_IDLE;
     endcase
   end

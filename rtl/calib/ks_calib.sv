@@ -49,11 +49,13 @@ module ks_calib
     output csr_rsp_t o_csr_rsp
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     COMMIT_IDLE,
     COMMIT_READ_A,
+    COMMIT_LOAD_A,
     COMMIT_WRITE_A,
     COMMIT_READ_B,
+    COMMIT_LOAD_B,
     COMMIT_WRITE_B,
     COMMIT_END
   } commit_state_e;
@@ -71,7 +73,6 @@ module ks_calib
   logic          [      SCALE_W-1:0] scale_r;
   logic          [      SINCE_W-1:0] threshold_r;
   logic          [CLASS_W+BIN_W-1:0] select_r;
-  count_t                            selected_r;
   count_t                            frames_r;
   logic          [      SINCE_W-1:0] since_r;
   logic                              derive_write;
@@ -81,8 +82,8 @@ module ks_calib
   logic                              claimed_r;
   tag_t                              claim_tag_r;
   slot_t                             claim_slot_r;
-  class_t                            claim_class_r    [   REPLICAS];
-  logic                              claim_used_r     [   REPLICAS];
+  class_t                            claim_class_r    [REPLICAS];
+  logic                              claim_used_r     [REPLICAS];
   logic                              claim_take;
   logic                              reading_r;
   logic                              decided_r;
@@ -90,14 +91,22 @@ module ks_calib
   logic                              read_match;
   logic                              frame_end;
   logic                              counting_busy;
-  frame_row_t                        frame_counts     [   REPLICAS];
+  frame_row_t                        frame_counts     [REPLICAS];
 
-  // count storage, a valid bit per class so that reset and clear need not touch the counts
-  count_row_t                        counts_r         [DIE_CLASSES];
+  // count storage, a valid bit per class so that reset and clear need not touch the RAM
   logic          [  DIE_CLASSES-1:0] class_valid_r;
-  class_t                            row_class;
+  logic                              store_read;
+  class_t                            store_read_class;
+  count_row_t                        store_data;
+  logic                              store_valid_r;
   count_row_t                        row;
   count_row_t                        row_r;
+  count_row_t                        sum_row;
+  logic                              commit_read;
+  logic                              walk_read;
+  logic                              count_read;
+  logic                              count_pending_r;
+  logic                              count_read_r;
   frame_row_t                        add_r;
   class_t                            commit_class_r;
   commit_state_e                     commit_state_r;
@@ -125,6 +134,8 @@ module ks_calib
   logic          [   CSR_DATA_W-1:0] rdata_r;
   logic                              csr_known;
   logic          [   CSR_DATA_W-1:0] csr_value;
+  logic                              count_request;
+  logic          [        BIN_W-1:0] selected_bin;
 
   logic                              dispatch_unused;
 
@@ -199,6 +210,7 @@ module ks_calib
   assign commit_start = commit_state_r == COMMIT_IDLE && commit_pending_r &&
       (derive_state_r == DERIVE_IDLE || (derive_state_r == DERIVE_WAIT && !i_lock_grant));
   assign commit_write = commit_state_r == COMMIT_WRITE_A || commit_state_r == COMMIT_WRITE_B;
+  assign commit_read = commit_state_r == COMMIT_READ_A || commit_state_r == COMMIT_READ_B;
 
   always_comb begin
     commit_state_nxt = commit_state_r;
@@ -210,10 +222,12 @@ module ks_calib
           else commit_state_nxt = COMMIT_END;
         end
       end
-      COMMIT_READ_A: commit_state_nxt = COMMIT_WRITE_A;
+      COMMIT_READ_A: commit_state_nxt = COMMIT_LOAD_A;
+      COMMIT_LOAD_A: commit_state_nxt = COMMIT_WRITE_A;
       COMMIT_WRITE_A:
       commit_state_nxt = claim_used_r[1] && !same_class ? COMMIT_READ_B : COMMIT_END;
-      COMMIT_READ_B: commit_state_nxt = COMMIT_WRITE_B;
+      COMMIT_READ_B: commit_state_nxt = COMMIT_LOAD_B;
+      COMMIT_LOAD_B: commit_state_nxt = COMMIT_WRITE_B;
       COMMIT_WRITE_B: commit_state_nxt = COMMIT_END;
       COMMIT_END: commit_state_nxt = COMMIT_IDLE;
       default: commit_state_nxt = COMMIT_IDLE;
@@ -225,16 +239,41 @@ module ks_calib
     else commit_state_r <= commit_state_nxt;
   end
 
+  // One read port: a walk or a commit first, a CAL_COUNT read when the port is free. Data
+  // returns the cycle after the read, masked by the valid bit of its class.
+  assign count_read = count_pending_r && !walk_read && !commit_read;
+  assign store_read = walk_read || commit_read || count_read;
+
   always_comb begin
-    row_class = walk_busy ? walk_class : commit_class_r;
-    row = class_valid_r[row_class] ? counts_r[row_class] : '0;
+    if (walk_read) store_read_class = walk_class;
+    else if (commit_read) store_read_class = commit_class_r;
+    else store_read_class = select_r[CLASS_W-1:0];
   end
+
+  ks_ram_1r1w #(
+      .WIDTH($bits(count_row_t)),
+      .DEPTH(DIE_CLASSES)
+  ) store (
+      .i_clk    (i_clk),
+      .i_wr_en  (commit_write),
+      .i_wr_addr(commit_class_r),
+      .i_wr_data(sum_row),
+      .i_rd_en  (store_read),
+      .i_rd_addr(store_read_class),
+      .o_rd_data(store_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (store_read) store_valid_r <= class_valid_r[store_read_class] && !clear_write;
+  end
+
+  assign row = store_valid_r ? store_data : '0;
 
   always_ff @(posedge i_clk) begin
     if (commit_state_nxt == COMMIT_READ_A) commit_class_r <= claim_class_r[0];
     if (commit_state_nxt == COMMIT_READ_B) commit_class_r <= claim_class_r[1];
-    if (commit_state_r == COMMIT_READ_A || commit_state_r == COMMIT_READ_B) begin
-      row_r <= row;
+    if (commit_state_r == COMMIT_LOAD_A || commit_state_r == COMMIT_LOAD_B) row_r <= row;
+    if (commit_read) begin
       for (int bin = 0; bin < BINS; bin++) begin
         if (commit_state_r == COMMIT_READ_B) add_r[bin] <= frame_counts[1][bin];
         else if (same_class) add_r[bin] <= frame_counts[0][bin] + frame_counts[1][bin];
@@ -244,13 +283,11 @@ module ks_calib
   end
 
   // counts saturate
-  always_ff @(posedge i_clk) begin
-    if (commit_write) begin
-      for (int bin = 0; bin < BINS; bin++) begin
-        logic [COUNT_W:0] sum;
-        sum = (COUNT_W + 1)'(row_r[bin]) + (COUNT_W + 1)'(add_r[bin]);
-        counts_r[commit_class_r][bin] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
-      end
+  always_comb begin
+    for (int bin = 0; bin < BINS; bin++) begin
+      logic [COUNT_W:0] sum;
+      sum = (COUNT_W + 1)'(row_r[bin]) + (COUNT_W + 1)'(add_r[bin]);
+      sum_row[bin] = sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
     end
   end
 
@@ -303,6 +340,7 @@ module ks_calib
       .i_start    (walk_start),
       .i_scale    (scale_r),
       .i_min_count(min_count_r),
+      .o_row_read (walk_read),
       .o_row_class(walk_class),
       .i_row      (row),
       .o_wr_valid (o_wr_valid),
@@ -317,7 +355,8 @@ module ks_calib
   assign o_irq = o_swap_valid;
 
   // region 0x4, one acknowledge per request
-  assign csr_hit = i_csr_req.valid && i_csr_req.addr[CSR_ADDR_W-1-:4] == REGION_CALIB && !ack_r;
+  assign csr_hit = i_csr_req.valid && i_csr_req.addr[CSR_ADDR_W-1-:4] == REGION_CALIB && !ack_r &&
+      !count_pending_r && !count_read_r;
   assign csr_write = csr_hit && i_csr_req.write;
   assign offset = i_csr_req.addr[11:2];
   assign derive_write = csr_write && offset == REG_CAL_CTRL && i_csr_req.wdata[1];
@@ -333,7 +372,7 @@ module ks_calib
       REG_CAL_THRESHOLD: csr_value[SINCE_W-1:0] = threshold_r;
       REG_CAL_STATUS: csr_value = {since_r, 14'd0, claimed_r, derive_state_r != DERIVE_IDLE};
       REG_CAL_COUNT_SELECT: csr_value[CLASS_W+BIN_W-1:0] = select_r;
-      REG_CAL_COUNT: csr_value = selected_r;
+      REG_CAL_COUNT: ;
       REG_CAL_FRAMES: csr_value = frames_r;
       default: csr_known = 1'b0;
     endcase
@@ -360,19 +399,26 @@ module ks_calib
           default: ;
         endcase
       end
-      ack_r   <= csr_hit;
+      ack_r   <= (csr_hit && !count_request) || count_read_r;
       error_r <= csr_hit && !csr_known;
-      rdata_r <= (csr_hit && !i_csr_req.write) ? csr_value : '0;
+      if (count_read_r) rdata_r <= row[selected_bin];
+      else rdata_r <= (csr_hit && !i_csr_req.write) ? csr_value : '0;
     end
   end
 
-  // the selected count, one cycle behind the select and the counts
+  // a CAL_COUNT read waits for the count RAM
+  assign count_request = csr_hit && !i_csr_req.write && offset == REG_CAL_COUNT;
+  assign selected_bin  = {select_r[CLASS_W+BIN_W-2:CLASS_W], select_r[CLASS_W+BIN_W-1]};
+
   always_ff @(posedge i_clk) begin
-    class_t selected_class;
-    logic [BIN_W-1:0] selected_bin;
-    selected_class = select_r[CLASS_W-1:0];
-    selected_bin   = {select_r[CLASS_W+BIN_W-2:CLASS_W], select_r[CLASS_W+BIN_W-1]};
-    selected_r <= class_valid_r[selected_class] ? counts_r[selected_class][selected_bin] : '0;
+    if (!i_rst_n) begin
+      count_pending_r <= 1'b0;
+      count_read_r    <= 1'b0;
+    end else begin
+      if (count_request) count_pending_r <= 1'b1;
+      else if (count_read) count_pending_r <= 1'b0;
+      count_read_r <= count_read;
+    end
   end
 
   assign o_csr_rsp = '{
@@ -388,6 +434,8 @@ module ks_calib
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_rd_valid |-> claimed_r && reading_r);
   a_commit_not_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_write |-> !walk_busy);
+  a_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_read && commit_read));
   a_writes_under_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid || o_swap_valid |-> i_lock_grant);
   a_claim_released_once :

@@ -85,7 +85,9 @@ module tb_calib;
   logic derive_start = 1'b0;
   logic [SCALE_W-1:0] derive_scale = '0;
   count_t derive_min_count = '0;
+  logic derive_row_read;
   class_t derive_row_class;
+  count_row_t preset_row_r;
   count_row_t preset_rows[DIE_CLASSES];
   logic derive_wr_valid;
   class_t derive_wr_class;
@@ -176,8 +178,9 @@ module tb_calib;
       .i_start    (derive_start),
       .i_scale    (derive_scale),
       .i_min_count(derive_min_count),
+      .o_row_read (derive_row_read),
       .o_row_class(derive_row_class),
-      .i_row      (preset_rows[derive_row_class]),
+      .i_row      (preset_row_r),
       .o_wr_valid (derive_wr_valid),
       .o_wr_class (derive_wr_class),
       .o_wr_table (derive_wr_table),
@@ -186,6 +189,12 @@ module tb_calib;
   );
 
   assign csr_rsp = rsp_cal | rsp_tables;
+
+  // preset counts, read a cycle after the request as from the count RAM
+  always @(posedge clk) begin
+    if (derive_row_read) preset_row_r <= preset_rows[derive_row_class];
+    else preset_row_r <= 'x;
+  end
 
   always #1 clk = ~clk;
 
