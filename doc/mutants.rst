@@ -238,7 +238,7 @@ The table gives the results of ``make mutants`` for rows M001 to M030, which end
      - killed
    * - M031
      - calib
-     - rtl/calib/ks_cal_derive.sv:145
+     - rtl/calib/ks_cal_derive.sv:149
      - ``if (state_r == WALK_LOAD) begin``
      - ``if (!(state_r == WALK_LOAD)) begin``
      - tb_calib
@@ -259,14 +259,14 @@ The table gives the results of ``make mutants`` for rows M001 to M030, which end
      - killed
    * - M034
      - calib
-     - rtl/calib/ks_calib.sv:258
+     - rtl/calib/ks_calib.sv:295
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``
      - tb_calib
      - killed
    * - M035
      - calib
-     - rtl/calib/ks_calib.sv:249
+     - rtl/calib/ks_calib.sv:287
      - ``for (int bin = 0; bin < BINS; bin++) begin``
      - ``for (int bin = 0; bin <= BINS; bin++) begin``
      - tb_calib

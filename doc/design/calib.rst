@@ -27,9 +27,9 @@ column counts the eight group counts of each replica and bin are summed (32 nine
 frame counts  added into 17-bit counts per replica and bin, cleared at the start of the frame
 ============= ==========================================================================
 
-The frame counts are held apart from the stored counts. When the verdict is good they are added to the stored counts of each replica with a nonzero weight code, one class at a time (read, then saturating add and write). When both replicas count into one class, their frame counts are summed first and the class is written once. Each counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation, both saturating.
+The frame counts are held apart from the stored counts. When the verdict is good they are added to the stored counts of each replica with a nonzero weight code, one class at a time (read, register, then saturating add and write). When both replicas count into one class, their frame counts are summed first and the class is written once. Each counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation, both saturating.
 
-The stored counts are 32 classes of 16 counts of 32 bits, held in registers. A valid bit per class is reset and cleared by CLEAR, and a class whose bit is clear reads as zero, so neither reset nor CLEAR writes the 16,384 count bits. CAL_COUNT reads a register that follows CAL_COUNT_SELECT one cycle behind.
+The stored counts are 32 classes of 16 counts of 32 bits, one 512-bit word a class in a 1R1W RAM (ks_ram_1r1w, 12 register-file macros of 32 x 46). A valid bit per class is reset and cleared by CLEAR, and a class whose bit is clear reads as zero, so neither reset nor CLEAR writes the RAM. The read port serves a walk or a commit first, which never run together, and a CAL_COUNT read in any cycle that they leave free. A CAL_COUNT read is acknowledged in the cycle after its RAM read, so it takes at least three cycles.
 
 Derivation
 ----------
@@ -39,13 +39,14 @@ A derivation starts on a write of DERIVE or when the frames since the last deriv
 ============= ==========================================================================
 state         action
 ============= ==========================================================================
+WALK_READ     reads the counts of the class from the RAM
 WALK_LOAD     registers the 16 counts of the class
 WALK_ENTRIES  issues one pattern a cycle, patterns 0 to 7, into the entry pipeline
 WALK_DRAIN    waits for the eighth entry
 WALK_WRITE    writes the class whole into the shadow tables if its total passes, then goes to the next class
 ============= ==========================================================================
 
-The entry pipeline has three stages: the counts plus one and their zero flags, the two leading-one logarithms, and the difference with its sign and magnitude. The scaled magnitude is rounded, saturated and negated as it is written into the class table. The class total is summed in two stages (four sums of four counts, then their sum, 36 bits wide so that it never wraps) and compared with the minimum in a third, which is done before the eighth entry. A walk takes 14 cycles a class, about 450 cycles in all.
+The entry pipeline has three stages: the counts plus one and their zero flags, the two leading-one logarithms, and the difference with its sign and magnitude. The scaled magnitude is rounded, saturated and negated as it is written into the class table. The class total is summed in two stages (four sums of four counts, then their sum, 36 bits wide so that it never wraps) and compared with the minimum in a third, which is done before the eighth entry. A walk takes 15 cycles a class, about 480 cycles in all.
 
 After class 31, calibration drops its request and sends the swap pulse, which gives the tables back, and raises the CALIBRATION event of the front end. The swap itself is applied by the mapper between two loads.
 
@@ -81,6 +82,8 @@ i_csr_req, o_csr_rsp                                   in/out             region
 Verification
 ------------
 
-tb_calib drives ks_calib with the mapper's ks_llr_tables, a soft-buffer model with the three-cycle latency and a writeback model that returns the columns of a CRC read with random gaps. It keeps its own count of every claimed frame, with random soft planes and decoded bits, Z of 128 and 256, weight codes of 0, both replicas in one class, frames not claimed and failing verdicts, and compares all 512 counts and CAL_FRAMES through the registers. Derived tables are compared, through the mapper's read-back registers, with ks_cal_derive of the reference model over DPI, fed with the same counts. The test also covers the register map, a derivation held back while firmware holds the lock, a derivation in which no class passes, the frame threshold, CLEAR, and a reset during a walk and during a count. A second instance of ks_cal_derive is fed preset counts from the testbench, which reach the saturated count, zero counts, totals that saturate and classes exactly at and just below the minimum, and every written entry is compared with ks_cal_entry and every class decision with ks_cal_total. Counts that saturate in the stored counts themselves are not reached, because that takes 2^32 counted bits.
+tb_calib drives ks_calib with the mapper's ks_llr_tables, a soft-buffer model with the three-cycle latency and a writeback model that returns the columns of a CRC read with random gaps. It keeps its own count of every claimed frame, with random soft planes and decoded bits, Z of 128 and 256, weight codes of 0, both replicas in one class, frames not claimed and failing verdicts, and compares all 512 counts and CAL_FRAMES through the registers. Derived tables are compared, through the mapper's read-back registers, with ks_cal_derive of the reference model over DPI, fed with the same counts. The test also covers the register map, a derivation held back while firmware holds the lock, a derivation in which no class passes, the frame threshold, CLEAR, and a reset during a walk and during a count. A second instance of ks_cal_derive is fed preset counts from the testbench, a cycle after each read as from the RAM, which reach the saturated count, zero counts, totals that saturate and classes exactly at and just below the minimum, and every written entry is compared with ks_cal_entry and every class decision with ks_cal_total. Counts that saturate in the stored counts themselves are not reached, because that takes 2^32 counted bits.
+
+Synthesized alone (``make synth-unit UNIT=ks_calib``), ks_calib has 46,191 cells, 5,072 of them registers, and 12 macros, and meets the 1,667 ps clock by the synthesis estimate (+22 ps). The worst path is the first step of the class total.
 
 At the top level, ks_top checks that every calibration read targets the claimed slot while the allocator still counts it as granted, under the generation the slot had when the frame was claimed (design review finding 4).
