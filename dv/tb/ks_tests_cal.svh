@@ -654,6 +654,7 @@ class ks_tests_cal;
   task full_slots_test();
     int batch_size = env.build.cores == 1 ? 12 : 48;
     int full = 0;
+    int no_slot = 0;
     bring_up();
     mem.set_busy();
     set_enable(1);
@@ -672,12 +673,13 @@ class ks_tests_cal;
         bit [31:0] slots;
         fw.read_ok(R_CAL_STATUS, status);
         fw.read_ok(R_SLOTS_FREE, slots);
+        if (slots == 0) no_slot++;
         if (status[1] && slots == 0) full++;
       end
       env.wait_done();
       check_counts($sformatf("after round %0d", round));
     end
-    $display("calibration: %0d samples with a claimed frame and no free slot", full);
+    $display("calibration: %0d samples with no free slot, %0d of them with a claimed frame", no_slot, full);
     if (full > 0) sb.hit("cal count with every slot in use");
     require({"cal count with every slot in use", "cal count"});
     env.check_counters();
