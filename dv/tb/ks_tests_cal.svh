@@ -241,6 +241,40 @@ class ks_tests_cal;
       tb_error($sformatf("%s: corrected with calibration enabled and free, but not CALIBRATED", job.name()));
   endtask
 
+  // one fixed frame of the default code, so every copy decodes alike
+  function ks_job default_frame_job(int tag);
+    ks_job job = env.new_job(tag, 0);
+    job.channel = '{2, 6};
+    job.die = '{1, 3};
+    job.block = '{100, 200};
+    job.page = '{7, 7};
+    job.seed = 32'h4B53_0C01;
+    job.snr_mdb = 9000;
+    job.iterations = 20;
+    return job;
+  endfunction
+
+  // claim start and length by polling CAL_STATUS, or return once the claim has lasted stop_after cycles
+  task claim_window(ks_job job, longint unsigned stop_after, output longint unsigned rise,
+                    output longint unsigned duration);
+    bit [31:0] status;
+    longint unsigned last = 0;
+    rise = 0;
+    duration = 0;
+    while (!job.completed) begin
+      fw.read_ok(R_CAL_STATUS, status);
+      if (status[1]) begin
+        if (rise == 0) rise = cycle;
+        last = cycle;
+        if (stop_after != 0) begin
+          while (cycle < rise + stop_after) @(posedge env.vif.clk);
+          return;
+        end
+      end
+    end
+    if (rise != 0) duration = last - rise;
+  endtask
+
   function real mean_iterations(ks_job jobs[$]);
     int total = 0;
     foreach (jobs[i]) total += ks_job_field(jobs[i].model, KS_JF_ITERATIONS);
@@ -609,21 +643,30 @@ class ks_tests_cal;
     check_counts("before the reset");
 
     if (!deriving) begin
-      // reset while the claimed frame of the default code is written, with a slow host bus
-      mem.set_busy();
-      job = class_job(9, 9000);
-      job.code_id = 0;
-      job.channel_kind = KS_CH_AWGN;
-      job.dest = env.alloc_dest(ks_code_param(sb.code_slot[0], KS_P_DATA_BYTES));
+      // the claim of one default-code frame is timed, then the same frame is reset near its end
+      int lead[3] = '{24, 60, 120};
+      longint unsigned rise;
+      longint unsigned duration;
+      longint unsigned held;
+      job = default_frame_job(9);
       fw.submit_one(job);
-      while (job.written_bytes == 0 && !job.completed) @(posedge env.vif.clk);
-      fw.read_ok(R_CAL_STATUS, status);
-      if (job.completed || !status[1])
-        tb_error($sformatf("no claimed frame being counted at the reset (CAL_STATUS %h)", status));
-      else sb.hit("cal reset while counting");
-      reset_with_access();
-      mem.set_quiet();
-      check_after_reset();
+      claim_window(job, 0, rise, duration);
+      env.wait_done();
+      if (!job.calibrated || duration == 0) tb_error("the timed default-code frame was not claimed and counted");
+      check_counts("after the timed frame");
+      $display("calibration: a default-code frame is claimed for %0d cycles", duration);
+
+      foreach (lead[i]) begin
+        job = default_frame_job(10 + i);
+        fw.submit_one(job);
+        claim_window(job, duration - lead[i], rise, held);
+        if (job.completed) tb_error($sformatf("frame completed before the reset %0d cycles ahead of its count end", lead[i]));
+        else sb.hit("cal reset while counting");
+        reset_with_access();
+        check_after_reset();
+        void'(ks_code_load_default(0));
+        fw.load_code(0, 0);
+      end
     end else begin
       // every class passes, so the derivation writes all 32
       set_min_count(0);
