@@ -117,7 +117,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - Calibration is enabled while a new version of code 1 with 1,536 information bits is committed over six jobs bound to the first version with 1,024. Frames of both versions must be counted with their own lengths.
      - cal count of the old code, cal count of the new code
    * - cal_reset_count
-     - Reset while the claimed frame of a default-code job is written to a slow host bus. In the first cycle after reset a write of ENABLE and a read of CAL_FRAMES are presented, then counts, CAL_FRAMES, CAL_STATUS, LLR_LOCK, LLR_STATUS and both copies of every table are read, the lock is taken and given back, and the first job after the rings are set up must be counted.
+     - The claim of one fixed default-code frame is timed by polling CAL_STATUS. The same frame is then run three times and reset 24, 60 and 120 cycles before the measured end of its claim, which lies in its count. In the first cycle after each reset a write of ENABLE and a read of CAL_FRAMES are presented, then counts, CAL_FRAMES, CAL_STATUS, LLR_LOCK, LLR_STATUS and both copies of every table are read, the lock is taken and given back, and the first job after the rings are set up must be counted.
      - cal reset while counting, cal claim, cal count
    * - cal_reset_derive
      - The same checks after a reset while a derivation of all 32 classes (CAL_MIN_COUNT of 0) waits for firmware's lock, and again after a reset two cycles after DERIVE with the tables free.

@@ -172,7 +172,10 @@ class ks_tests_cal;
   task wait_llr_idle(string when);
     bit [31:0] status;
     longint unsigned start = cycle;
-    do fw.read_ok(R_LLR_STATUS, status); while (status != 0 && cycle - start < 50000 && env.vif.rst_n);
+    do begin
+      fw.read_ok(R_LLR_STATUS, status);
+      yield_csr();
+    end while (status != 0 && cycle - start < 50000 && env.vif.rst_n);
     if (status != 0) tb_error($sformatf("%s: LLR_STATUS %h, the swap never completed", when, status));
   endtask
 
@@ -180,7 +183,10 @@ class ks_tests_cal;
   task finish_derivation(int irqs_before, string when);
     bit [31:0] status;
     longint unsigned start = cycle;
-    do fw.read_ok(R_CAL_STATUS, status); while (status[0] && cycle - start < 50000);
+    do begin
+      fw.read_ok(R_CAL_STATUS, status);
+      yield_csr();
+    end while (status[0] && cycle - start < 50000);
     if (status[0]) begin
       tb_error($sformatf("%s: derivation still busy after %0d cycles", when, cycle - start));
       return;
@@ -224,6 +230,11 @@ class ks_tests_cal;
            (status == ST_HOST_ERROR && ks_job_field(job.model, KS_JF_CONVERGED) && ks_dec_crc_ok(job.frame));
   endfunction
 
+  // polling leaves the register bus free for a cycle, so the interrupt service is not starved
+  task yield_csr();
+    repeat (2) @(posedge env.vif.clk);
+  endtask
+
   // one job alone: calibration is free at its dispatch, so a corrected frame must be counted
   task run_alone(ks_job job);
     bit [31:0] status;
@@ -234,6 +245,7 @@ class ks_tests_cal;
     while (!job.completed) begin
       fw.read_ok(R_CAL_STATUS, status);
       if (status[1]) claimed = 1;
+      yield_csr();
     end
     env.wait_done();
     if (claimed) sb.hit("cal claim");
@@ -263,6 +275,7 @@ class ks_tests_cal;
     duration = 0;
     while (!job.completed) begin
       fw.read_ok(R_CAL_STATUS, status);
+      yield_csr();
       if (status[1]) begin
         if (rise == 0) rise = cycle;
         last = cycle;
@@ -398,6 +411,7 @@ class ks_tests_cal;
         fw.read_ok(R_LLR_STATUS, value);
         if (value == 0) sb.hit("cal lock free after a refusal");
       end
+      yield_csr();
     end while (!value[0] && refused < 2000);
     if (refused > 0) sb.hit("cal lock refused");
     fw.read_ok(R_CAL_STATUS, value);
@@ -509,6 +523,7 @@ class ks_tests_cal;
     flash.sense_delay_max = 900;
     set_enable(1);
     for (int i = 0; i < 6; i++) old_jobs.push_back(env.new_job(i, 1));
+    flash.die_sense_delay[old_jobs[5].channel[0] * 8 + old_jobs[5].die[0]] = 8000;
     fw.submit(old_jobs);
     start = cycle;
     do fw.read_ok(R_JOBS_ACCEPTED, accepted); while (accepted < 6 && cycle - start < 20000);
@@ -516,6 +531,7 @@ class ks_tests_cal;
     fw.load_code(1, 3);
     if (sb.active.num() == 0) tb_error("calibration code swap: no job in flight during the commit");
     env.wait_done();
+    flash.die_sense_delay.delete();
     flash.sense_delay_min = 20;
     flash.sense_delay_max = 60;
     for (int i = 0; i < 4; i++) run_alone(env.new_job(10 + i, 1));
@@ -718,6 +734,7 @@ class ks_tests_cal;
         fw.read_ok(R_SLOTS_FREE, slots);
         if (slots == 0) no_slot++;
         if (status[1] && slots == 0) full++;
+        yield_csr();
       end
       env.wait_done();
       check_counts($sformatf("after round %0d", round));
