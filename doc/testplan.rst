@@ -138,7 +138,14 @@ The model does not predict which frame calibration claims. The scoreboard theref
 
 The calibration tests read back all 512 counts, CAL_FRAMES and the frame field of CAL_STATUS, and compare them with the model with no job in flight, when CAL_STATUS must also show no claimed frame. After each derivation they wait for the end of BUSY, the CALIBRATION interrupt (enabled in IRQ_ENABLE and seen by the firmware's interrupt service) and the end of the swap, and then compare the shadow and the active copy of all 32 classes with the model's tables. A job that runs alone while calibration is enabled and free is the next frame dispatched, so it must be flagged if it corrects. Every calibration test also runs on the large build under the name tb_top_cal_NAME_large (top module tb_top_large_cal), with the same checks.
 
-The mean iterations of the test cal_swap are printed by make test-one TB=tb_top_cal_swap.
+The test cal_swap prints the mean iterations of its two groups of 24 jobs (make test-one TB=tb_top_cal_swap, and the same figures on the large build with TB=tb_top_cal_swap_large):
+
+=============== =============== ==========================
+class 5 table   mean iterations corrected jobs
+=============== =============== ==========================
+poor            8.96            17 of 24
+derived         3.83            22 of 24
+=============== =============== ==========================
 
 Not covered yet
 ---------------
