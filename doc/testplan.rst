@@ -117,7 +117,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - Calibration is enabled while a new version of code 1 with 1,536 information bits is committed over six jobs bound to the first version with 1,024. Frames of both versions must be counted with their own lengths.
      - cal count of the old code, cal count of the new code
    * - cal_reset_count
-     - Reset while the claimed frame of a default-code job is written to a slow host bus. In the first cycle after reset a write of ENABLE and a read of CAL_FRAMES are presented, then counts, CAL_FRAMES, CAL_STATUS, LLR_LOCK, LLR_STATUS and both copies of every table are read, the lock is taken and given back, and the first job after the rings are set up must be counted.
+     - The claim of one fixed default-code frame is timed by polling CAL_STATUS. The same frame is then run three times and reset 24, 60 and 120 cycles before the measured end of its claim, which lies in its count. In the first cycle after each reset a write of ENABLE and a read of CAL_FRAMES are presented, then counts, CAL_FRAMES, CAL_STATUS, LLR_LOCK, LLR_STATUS and both copies of every table are read, the lock is taken and given back, and the first job after the rings are set up must be counted.
      - cal reset while counting, cal claim, cal count
    * - cal_reset_derive
      - The same checks after a reset while a derivation of all 32 classes (CAL_MIN_COUNT of 0) waits for firmware's lock, and again after a reset two cycles after DERIVE with the tables free.
@@ -138,7 +138,14 @@ The model does not predict which frame calibration claims. The scoreboard theref
 
 The calibration tests read back all 512 counts, CAL_FRAMES and the frame field of CAL_STATUS, and compare them with the model with no job in flight, when CAL_STATUS must also show no claimed frame. After each derivation they wait for the end of BUSY, the CALIBRATION interrupt (enabled in IRQ_ENABLE and seen by the firmware's interrupt service) and the end of the swap, and then compare the shadow and the active copy of all 32 classes with the model's tables. A job that runs alone while calibration is enabled and free is the next frame dispatched, so it must be flagged if it corrects. Every calibration test also runs on the large build under the name tb_top_cal_NAME_large (top module tb_top_large_cal), with the same checks.
 
-The mean iterations of the test cal_swap are printed by make test-one TB=tb_top_cal_swap.
+The test cal_swap prints the mean iterations of its two groups of 24 jobs (make test-one TB=tb_top_cal_swap, and the same figures on the large build with TB=tb_top_cal_swap_large):
+
+=============== =============== ==========================
+class 5 table   mean iterations corrected jobs
+=============== =============== ==========================
+poor            8.96            17 of 24
+derived         3.83            22 of 24
+=============== =============== ==========================
 
 Not covered yet
 ---------------

@@ -172,7 +172,10 @@ class ks_tests_cal;
   task wait_llr_idle(string when);
     bit [31:0] status;
     longint unsigned start = cycle;
-    do fw.read_ok(R_LLR_STATUS, status); while (status != 0 && cycle - start < 50000 && env.vif.rst_n);
+    do begin
+      fw.read_ok(R_LLR_STATUS, status);
+      yield_csr();
+    end while (status != 0 && cycle - start < 50000 && env.vif.rst_n);
     if (status != 0) tb_error($sformatf("%s: LLR_STATUS %h, the swap never completed", when, status));
   endtask
 
@@ -180,7 +183,10 @@ class ks_tests_cal;
   task finish_derivation(int irqs_before, string when);
     bit [31:0] status;
     longint unsigned start = cycle;
-    do fw.read_ok(R_CAL_STATUS, status); while (status[0] && cycle - start < 50000);
+    do begin
+      fw.read_ok(R_CAL_STATUS, status);
+      yield_csr();
+    end while (status[0] && cycle - start < 50000);
     if (status[0]) begin
       tb_error($sformatf("%s: derivation still busy after %0d cycles", when, cycle - start));
       return;
@@ -224,6 +230,11 @@ class ks_tests_cal;
            (status == ST_HOST_ERROR && ks_job_field(job.model, KS_JF_CONVERGED) && ks_dec_crc_ok(job.frame));
   endfunction
 
+  // polling leaves the register bus free for a cycle, so the interrupt service is not starved
+  task yield_csr();
+    repeat (2) @(posedge env.vif.clk);
+  endtask
+
   // one job alone: calibration is free at its dispatch, so a corrected frame must be counted
   task run_alone(ks_job job);
     bit [31:0] status;
@@ -234,11 +245,47 @@ class ks_tests_cal;
     while (!job.completed) begin
       fw.read_ok(R_CAL_STATUS, status);
       if (status[1]) claimed = 1;
+      yield_csr();
     end
     env.wait_done();
     if (claimed) sb.hit("cal claim");
     if (cal.enabled && corrected(job) && !job.calibrated)
       tb_error($sformatf("%s: corrected with calibration enabled and free, but not CALIBRATED", job.name()));
+  endtask
+
+  // one fixed frame of the default code, so every copy decodes alike
+  function ks_job default_frame_job(int tag);
+    ks_job job = env.new_job(tag, 0);
+    job.channel = '{2, 6};
+    job.die = '{1, 3};
+    job.block = '{100, 200};
+    job.page = '{7, 7};
+    job.seed = 32'h4B53_0C01;
+    job.snr_mdb = 9000;
+    job.iterations = 20;
+    return job;
+  endfunction
+
+  // claim start and length by polling CAL_STATUS, or return once the claim has lasted stop_after cycles
+  task claim_window(ks_job job, longint unsigned stop_after, output longint unsigned rise,
+                    output longint unsigned duration);
+    bit [31:0] status;
+    longint unsigned last = 0;
+    rise = 0;
+    duration = 0;
+    while (!job.completed) begin
+      fw.read_ok(R_CAL_STATUS, status);
+      yield_csr();
+      if (status[1]) begin
+        if (rise == 0) rise = cycle;
+        last = cycle;
+        if (stop_after != 0) begin
+          while (cycle < rise + stop_after) @(posedge env.vif.clk);
+          return;
+        end
+      end
+    end
+    if (rise != 0) duration = last - rise;
   endtask
 
   function real mean_iterations(ks_job jobs[$]);
@@ -364,6 +411,7 @@ class ks_tests_cal;
         fw.read_ok(R_LLR_STATUS, value);
         if (value == 0) sb.hit("cal lock free after a refusal");
       end
+      yield_csr();
     end while (!value[0] && refused < 2000);
     if (refused > 0) sb.hit("cal lock refused");
     fw.read_ok(R_CAL_STATUS, value);
@@ -475,6 +523,7 @@ class ks_tests_cal;
     flash.sense_delay_max = 900;
     set_enable(1);
     for (int i = 0; i < 6; i++) old_jobs.push_back(env.new_job(i, 1));
+    flash.die_sense_delay[old_jobs[5].channel[0] * 8 + old_jobs[5].die[0]] = 8000;
     fw.submit(old_jobs);
     start = cycle;
     do fw.read_ok(R_JOBS_ACCEPTED, accepted); while (accepted < 6 && cycle - start < 20000);
@@ -482,6 +531,7 @@ class ks_tests_cal;
     fw.load_code(1, 3);
     if (sb.active.num() == 0) tb_error("calibration code swap: no job in flight during the commit");
     env.wait_done();
+    flash.die_sense_delay.delete();
     flash.sense_delay_min = 20;
     flash.sense_delay_max = 60;
     for (int i = 0; i < 4; i++) run_alone(env.new_job(10 + i, 1));
@@ -609,21 +659,30 @@ class ks_tests_cal;
     check_counts("before the reset");
 
     if (!deriving) begin
-      // reset while the claimed frame of the default code is written, with a slow host bus
-      mem.set_busy();
-      job = class_job(9, 9000);
-      job.code_id = 0;
-      job.channel_kind = KS_CH_AWGN;
-      job.dest = env.alloc_dest(ks_code_param(sb.code_slot[0], KS_P_DATA_BYTES));
+      // the claim of one default-code frame is timed, then the same frame is reset near its end
+      int lead[3] = '{24, 60, 120};
+      longint unsigned rise;
+      longint unsigned duration;
+      longint unsigned held;
+      job = default_frame_job(9);
       fw.submit_one(job);
-      while (job.written_bytes == 0 && !job.completed) @(posedge env.vif.clk);
-      fw.read_ok(R_CAL_STATUS, status);
-      if (job.completed || !status[1])
-        tb_error($sformatf("no claimed frame being counted at the reset (CAL_STATUS %h)", status));
-      else sb.hit("cal reset while counting");
-      reset_with_access();
-      mem.set_quiet();
-      check_after_reset();
+      claim_window(job, 0, rise, duration);
+      env.wait_done();
+      if (!job.calibrated || duration == 0) tb_error("the timed default-code frame was not claimed and counted");
+      check_counts("after the timed frame");
+      $display("calibration: a default-code frame is claimed for %0d cycles", duration);
+
+      foreach (lead[i]) begin
+        job = default_frame_job(10 + i);
+        fw.submit_one(job);
+        claim_window(job, duration - lead[i], rise, held);
+        if (job.completed) tb_error($sformatf("frame completed before the reset %0d cycles ahead of its count end", lead[i]));
+        else sb.hit("cal reset while counting");
+        reset_with_access();
+        check_after_reset();
+        void'(ks_code_load_default(0));
+        fw.load_code(0, 0);
+      end
     end else begin
       // every class passes, so the derivation writes all 32
       set_min_count(0);
@@ -654,6 +713,7 @@ class ks_tests_cal;
   task full_slots_test();
     int batch_size = env.build.cores == 1 ? 12 : 48;
     int full = 0;
+    int no_slot = 0;
     bring_up();
     mem.set_busy();
     set_enable(1);
@@ -672,12 +732,14 @@ class ks_tests_cal;
         bit [31:0] slots;
         fw.read_ok(R_CAL_STATUS, status);
         fw.read_ok(R_SLOTS_FREE, slots);
+        if (slots == 0) no_slot++;
         if (status[1] && slots == 0) full++;
+        yield_csr();
       end
       env.wait_done();
       check_counts($sformatf("after round %0d", round));
     end
-    $display("calibration: %0d samples with a claimed frame and no free slot", full);
+    $display("calibration: %0d samples with no free slot, %0d of them with a claimed frame", no_slot, full);
     if (full > 0) sb.hit("cal count with every slot in use");
     require({"cal count with every slot in use", "cal count"});
     env.check_counters();
