@@ -17,7 +17,7 @@ Count
 
 The writeback shows calibration its CRC read: the start pulse with tag, slot and Z, every returned column of the CRC pass with its index and 256 decoded bits, and the verdict. The frame being read is the claimed one when its tag and slot match the claim, and calibration then tells the writeback, which sets the calibrated bit of the pass result for a corrected frame. The sequencer copies that bit of the last result of a job into the CALIBRATED flag.
 
-For each returned column of the claimed frame, calibration reads the same column of the held slot through the first-priority port of the soft buffer. The soft data returns three cycles later, so the decoded column waits in a three-stage delay line and both meet in the cycle the soft data arrives. The counting pipeline then has two stages.
+For each returned column of the claimed frame, calibration reads the same column of the held slot through the first-priority port of the soft buffer. The soft data returns three cycles later, so the decoded column waits in a three-stage delay line and both meet in the cycle the soft data arrives. Counting then takes the three registered steps below.
 
 ============= ==========================================================================
 stage         action
