@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. No test is listed there at present.
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it.
 
 Features not built
 ------------------
@@ -23,7 +23,7 @@ Verification gaps
 - Mutant M032 (the reset value of ``column_valid_r`` in ks_cal_count) survives tb_calib. It is not visible at the ports of ks_calib, for the reason given in the mutation-test document, but it has no equivalence proof yet, so ``make mutants`` fails on it.
 
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
-- The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration. They were run under the simulator only on the calibration branch, not under Verilator.
+- The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration. On the calibration branch all 18 of them pass under the simulator, and the nine small-build ones were run under Verilator, where tb_top_cal_lock fails (listed in ``dv/known_failures.txt``). Its loop that waits for the shadow-table lock reads LLR_STATUS into the variable that its end condition tests, so it can stop while a swap is pending and firmware does not hold the lock, and the following LLR_CLASS write is then refused as specified. The large-build tb_top_cal tests were not run under Verilator.
 - The top-level calibration tests keep counts and derivations apart. A frame counted while a derivation holds the shadow tables, CLEAR during a count or a derivation, and a write of CAL_SCALE or CAL_MIN_COUNT during a derivation are not exercised at the top level. Neither is a frame threshold reached while a derivation is still busy, whose outcome the specification leaves open.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
