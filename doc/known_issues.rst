@@ -3,24 +3,17 @@ Known issues
 
 Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it.
 
-Features not built
-------------------
-
-- The decoder core has no bypass. A read of a column with a pending write waits until the write has committed to RAM. The default code's schedule keeps such waits out of the back-to-back figure (4,662 cycles a codeword), but codes whose neighbouring layers share columns written late and read early decode more slowly.
-
 Weaknesses
 ----------
 
-- The slot allocator's free list always takes back the lowest-numbered returnable slot, so a released slot can wait without limit while lower slots are granted and released within a few cycles each. The sequencer holds a slot for at least its transfers, so this needs flash failures within a few cycles of a grant. The return-bound proof assumes slots are held at least NUM_SLOTS - 3 cycles. A round-robin or FIFO return would bound it.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
-
 - A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The throughput of the large build with calibration enabled has not been measured at the top level.
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
 
 Verification gaps
 -----------------
 
-- Mutant M032 (the reset value of ``column_valid_r`` in ks_cal_count) survives tb_calib. It is not visible at the ports of ks_calib, for the reason given in the mutation-test document, but it has no equivalence proof yet, so ``make mutants`` fails on it.
+- Mutant M036 (the reset value of ``column_valid_r`` in ks_cal_count) survives tb_calib. It is not visible at the ports of ks_calib, for the reason given in the mutation-test document, but it has no equivalence proof yet, so ``make mutants`` fails on it.
 
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
 - The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration. On the calibration branch all 18 of them pass under the simulator, and the nine small-build ones were run under Verilator, where tb_top_cal_lock fails (listed in ``dv/known_failures.txt``). Its loop that waits for the shadow-table lock reads LLR_STATUS into the variable that its end condition tests, so it can stop while a swap is pending and firmware does not hold the lock, and the following LLR_CLASS write is then refused as specified. The large-build tb_top_cal tests were not run under Verilator.
@@ -31,7 +24,7 @@ Verification gaps
 - The top-level run at full rate with sense skew and slot occupancy (design review finding 11), and the top-level run of a dead die under full load with the throughput of other jobs measured (finding 6), have not been written. Finding 6 is covered by the sequencer's unit test only.
 - The large build runs one short smoke test at the top level. The end-to-end tests run the small build with its one core.
 - Line and branch coverage (``make coverage``) does not run in CI yet, although its last run passed (99.9% of lines, 99.5% of branches). Condition, toggle and state-machine coverage are not measured.
-- ``make formal`` does not run in CI yet. It passes in one to four minutes.
+- ``make formal`` does not run in CI yet. Its last run passed in 7 min 24 s on a shared machine, and two runs at higher load failed because the slot and sequencer folders ran past their 600 s limit (section "Formal proofs" of the design document).
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - Each Verilator build takes 1 to 5 minutes, which dominates ``make test``.
@@ -46,5 +39,5 @@ Implementation
 Figures
 -------
 
-- The sum-product decoder saw no frame error at 1.4 dB with two replicas, so its FER 1e-2 crossing is extended from the slope between 1.2 and 1.3 dB.
-- Below FER 1e-2 the two-replica fixed-point curve flattens near 2e-3, partly from a weight of 1/2 given to one of two equal replicas by a chance difference in syndrome weight.
+- Below FER 1e-2 the two-replica fixed-point curve flattens near 1e-3 (3, 3 and 2 frame errors in 2,500 at 1.5, 1.6 and 1.7 dB, make fer-floor). Each failure leaves one or two parity bits of degree 2 that both replicas read strongly wrong. Their merged LLR of 24 exceeds the largest check message of 22, so one weak check keeps them wrong. Clipping the message minima at 63 instead of 31 removes the floor at no cost near FER 1e-2, but needs 7-bit messages where the specification has 6. Weights of 3/4 for two replicas of weight 1 remove it at a cost of about 0.06 dB at FER 1e-2. A merge limit of 21 removes only part of it. A strong table entry of 11 or 10 removes none or part of it and moves the two-replica crossing up by 0.014 or 0.027 dB. No rule or reset value was changed.
+- The crossings of FER 1e-2 rest on 5 to 37 frame errors a point (1,200 frames). The fewest, 5 errors at 1.325 dB on the two-replica sum-product curve, leave that crossing between 1.307 and 1.324 dB within the 95 % limits of that point alone.

@@ -255,5 +255,6 @@ package ks_tb_pkg;
   `include "ks_env.svh"
   `include "ks_tests_cal.svh"
   `include "ks_tests.svh"
+  `include "ks_tests_load.svh"
 
 endpackage

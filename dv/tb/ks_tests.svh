@@ -36,11 +36,21 @@ class ks_tests;
       "stall_resume": stall_resume();
       "code_swap": code_swap();
       "large_smoke": large_smoke();
-      default:
-        if (cal_tests.handles(name)) cal_tests.run(name);
-        else tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        if (cal_tests.handles(name)) begin
+          cal_tests.run(name);
+        end else begin
+          run_more(name, found);
+          if (!found) tb_error($sformatf("unknown test %s", name));
+        end
+      end
     endcase
     env.finish();
+  endtask
+
+  virtual task run_more(string name, output bit found);
+    found = 0;
   endtask
 
   function int free_tag();

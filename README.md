@@ -38,7 +38,7 @@ Karlstad-LDPC is a soft-decision read-recovery subsystem for an all-flash array 
 - Four sense stream ports with transfer-id checks on every bank write, short, long, stale and duplicate packet handling, descrambling, zero count and an on-the-fly syndrome weight.
 - Replica classification by zero count, syndrome weight and the difference of the two replicas' weights, with weights 0, 1/2, 3/4 and 1 and a saturating 7-bit merge through 32 die-class LLR tables.
 - Four run-time loadable codes with two versions each (Z of 128 or 256, up to 16 by 160 base matrix, 640 circulants), swapped under traffic without affecting bound jobs.
-- Layered normalized min-sum cores with 256 lanes, 8-bit posteriors, compressed 6-bit messages, hazard scoreboard, early stop and double-buffered posteriors.
+- Layered normalized min-sum cores with 256 lanes, 8-bit posteriors, compressed 6-bit messages, hazard scoreboard with column-overlap bypass, early stop and double-buffered posteriors.
 - CRC-32C check of every decode and 4 KiB data DMA.
 - Calibration of the LLR tables: one frame at a time is claimed at dispatch and, when its CRC passes, its soft patterns are counted against the decoded bits per die class, without a second read of the decoder. A derivation turns the counts into new entries by a leading-one log approximation and applies them by a shadow swap between loads.
 
@@ -50,7 +50,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make lint test elab mutants
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 35 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command CI runs (`.ci/run`). `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the 39 one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. Other targets, outside CI: `make test-one TB=<name>`, `make formal` (proofs), `make coverage`, `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make synth` and `make synth-unit UNIT=<module>`. Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -59,18 +59,20 @@ Every figure names the make target that measured it. Targets are the requirement
 | figure | measured | target | target that measured it |
 | --- | --- | --- | --- |
 | decoder core, cycles per codeword at 8 iterations on the default code, back to back | 4,662 | at most 5,200 | `make test-one TB=tb_dec_core` |
+| decoder core, cycles per codeword at 8 iterations on the adverse-order test codes, back to back, without and with the bypass | 1,215 and 1,060 (overlapping layers), 2,471 and 1,836 (column degree 16), 551 and 476 (Mb of 2), 2,535 and 2,380 (row degrees 4 and 64) | fewer with the bypass | `make test-one TB=tb_dec_core` |
+| setup slack of ks_dec_core at the slow corner, synthesis estimate, with and without the bypass | +4 ps and +12 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_core` (outside CI) |
 | large build, codewords a second at 600 MHz (4 cores, from the figure above) | about 515,000 | about 460,000 | derived from `tb_dec_core`, not measured at the top level |
-| fixed point against floating-point sum-product at FER 1e-2, one replica | 0.08 dB | at most 0.25 dB | `make fer` |
-| fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.05 dB | at most 0.25 dB | `make fer` |
-| gain of two equal-quality replicas over one at FER 1e-2 | 2.63 dB | at least 2.5 dB | `make fer` |
+| fixed point against floating-point sum-product at FER 1e-2, one replica | 0.07 dB | at most 0.25 dB | `make fer` |
+| fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.06 dB | at most 0.25 dB | `make fer` |
+| gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
 | correction rate, good plus misdirected replica against the good one alone | 0.00 % difference | within 1 % | `make fer` |
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
 | setup slack of ks_large at the slow corner, synthesis estimate | +5 ps | 0 or more at 600 MHz | `make synth` (outside CI) |
-| mutants killed or proved equivalent | 30 of 30 (3 by proof) for M001 to M030; 4 of 5 for the calibration rows M031 to M035 (M032 survives, unproved) | 30, at most 2 waived | `make mutants` (calibration rows run alone with `dv/scripts/mutants.py run --ids`) |
+| mutants killed or proved equivalent | 34 of 34 (3 by proof) for M001 to M034; 4 of 5 for the calibration rows M035 to M039 (M036 survives, unproved) | 34, at most 2 waived | `make mutants` (calibration rows run alone with `dv/scripts/mutants.py run --ids`) |
 
-The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 3,000 frames a point on fixed seeds, and `make fer` takes about half an hour on 8 cores, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
+The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Layout was run on one unit only (ks_dispatcher, routed clean at both corners and proved equal to its RTL); the design document's section on implementation says what was and was not run. Line and branch coverage is measured by `make coverage`, which does not run in CI yet. Its last run passed with 99.9% of lines and 99.5% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal` are listed in the design document's section on formal verification.
 
 ## Layout
 
