@@ -392,7 +392,7 @@ class ks_tests_cal;
     finish_derivation(irqs, "derivation after firmware's swap");
     sb.hit("cal swap");
 
-    // calibration holds the tables, firmware is refused until the swap; jobs keep loads running
+    // calibration holds the tables and refuses firmware until its swap, with loads running
     for (int i = 0; i < 4; i++) begin
       ks_job job = env.new_job(20 + i, 1);
       job.channel = '{8 + i, 12};
