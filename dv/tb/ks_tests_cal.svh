@@ -414,9 +414,10 @@ class ks_tests_cal;
       yield_csr();
     end while (!value[0] && refused < 2000);
     if (refused > 0) sb.hit("cal lock refused");
+    fw.read_ok(R_LLR_STATUS, value);
+    $display("[%0d] calibration: firmware took the lock after %0d refusals, LLR_STATUS %h", cycle, refused, value);
     fw.read_ok(R_CAL_STATUS, value);
-    $display("calibration: firmware refused the lock %0d times, derivation %s", refused,
-             value[0] ? "still waiting" : "done");
+    $display("[%0d] calibration: CAL_STATUS %h", cycle, value);
     if (value[0]) begin
       write_class(5, table_c);
       fw.write_ok(R_LLR_SWAP, 1);
