@@ -360,6 +360,7 @@ class ks_tests_cal;
     int irqs;
     int refused = 0;
     bit [31:0] value;
+    bit [31:0] llr_status;
     int unsigned derived;
     bring_up();
     fw.set_die_class(2, 1, 5);
@@ -408,8 +409,8 @@ class ks_tests_cal;
       fw.read_ok(R_LLR_LOCK, value);
       if (!value[0]) begin
         refused++;
-        fw.read_ok(R_LLR_STATUS, value);
-        if (value == 0) sb.hit("cal lock free after a refusal");
+        fw.read_ok(R_LLR_STATUS, llr_status);
+        if (llr_status == 0) sb.hit("cal lock free after a refusal");
       end
       yield_csr();
     end while (!value[0] && refused < 2000);
