@@ -360,6 +360,7 @@ class ks_tests_cal;
     int irqs;
     int refused = 0;
     bit [31:0] value;
+    bit [31:0] llr_status;
     int unsigned derived;
     bring_up();
     fw.set_die_class(2, 1, 5);
@@ -392,7 +393,7 @@ class ks_tests_cal;
     finish_derivation(irqs, "derivation after firmware's swap");
     sb.hit("cal swap");
 
-    // calibration holds the tables, firmware is refused until the swap; jobs keep loads running
+    // calibration holds the tables and refuses firmware until its swap, with loads running
     for (int i = 0; i < 4; i++) begin
       ks_job job = env.new_job(20 + i, 1);
       job.channel = '{8 + i, 12};
@@ -408,15 +409,16 @@ class ks_tests_cal;
       fw.read_ok(R_LLR_LOCK, value);
       if (!value[0]) begin
         refused++;
-        fw.read_ok(R_LLR_STATUS, value);
-        if (value == 0) sb.hit("cal lock free after a refusal");
+        fw.read_ok(R_LLR_STATUS, llr_status);
+        if (llr_status == 0) sb.hit("cal lock free after a refusal");
       end
       yield_csr();
     end while (!value[0] && refused < 2000);
     if (refused > 0) sb.hit("cal lock refused");
+    fw.read_ok(R_LLR_STATUS, value);
+    $display("[%0d] calibration: firmware took the lock after %0d refusals, LLR_STATUS %h", cycle, refused, value);
     fw.read_ok(R_CAL_STATUS, value);
-    $display("calibration: firmware refused the lock %0d times, derivation %s", refused,
-             value[0] ? "still waiting" : "done");
+    $display("[%0d] calibration: CAL_STATUS %h", cycle, value);
     if (value[0]) begin
       write_class(5, table_c);
       fw.write_ok(R_LLR_SWAP, 1);
