@@ -13,6 +13,8 @@ Weaknesses
 Verification gaps
 -----------------
 
+- tb_top_large_smoke passes under the simulator on the calibration branch, but its Verilator binary, built from a clean folder, ends at once with a segmentation fault (exit -11, also with an unlimited stack), before printing anything. The same test passes under Verilator without the calibration unit. The cause has not been found, so the large build is not checked under Verilator with calibration in it.
+
 - Mutant M036 (the reset value of ``column_valid_r`` in ks_cal_count) survives tb_calib. It is not visible at the ports of ks_calib, for the reason given in the mutation-test document, but it has no equivalence proof yet, so ``make mutants`` fails on it.
 
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
