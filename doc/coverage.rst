@@ -134,4 +134,4 @@ What was not run
 ----------------
 
 - The runs under the simulator (four-state, as in ``make test``) do not contribute to the figures.
-- Calibration has no RTL yet, and the items that the test plan lists as not covered yet are not exercised.
+- The items that the test plan lists as not covered yet are not exercised.

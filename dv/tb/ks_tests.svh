@@ -4,6 +4,7 @@ class ks_tests;
   ks_flash_backend flash;
   ks_host_memory mem;
   ks_scoreboard sb;
+  ks_tests_cal cal_tests;
 
   function new(ks_env env_value);
     env = env_value;
@@ -11,6 +12,7 @@ class ks_tests;
     flash = env.flash;
     mem = env.mem;
     sb = env.sb;
+    cal_tests = new(env_value);
   endfunction
 
   task run(string name);
@@ -36,8 +38,12 @@ class ks_tests;
       "large_smoke": large_smoke();
       default: begin
         bit found;
-        run_more(name, found);
-        if (!found) tb_error($sformatf("unknown test %s", name));
+        if (cal_tests.handles(name)) begin
+          cal_tests.run(name);
+        end else begin
+          run_more(name, found);
+          if (!found) tb_error($sformatf("unknown test %s", name));
+        end
       end
     endcase
     env.finish();
