@@ -25,7 +25,6 @@ Verification gaps
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - ``make formal`` runs in CI, but each proof task has a wall-clock limit of 600 s, so a machine loaded by other work can fail it by time-out alone. The proof helpers (h\_) have no simulator form.
 - tb_top_large_smoke passes under the simulator on the calibration branch, but its Verilator binary, built from a clean folder, ends at once with a segmentation fault (exit -11, also with an unlimited stack), before printing anything. The same test passes under Verilator without the calibration unit. The cause has not been found, so the large build is not checked under Verilator with calibration in it.
-- Mutant M036 (the reset value of ``column_valid_r`` in ks_cal_count) survives tb_calib. It is not visible at the ports of ks_calib, for the reason given in the mutation-test document, but it has no equivalence proof yet, so ``make mutants`` fails on it.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
 - The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration. Against the calibration unit as last merged, the nine small-build tests passed under both simulators and the nine large-build tests under the simulator.
 - The top-level calibration tests keep counts and derivations apart. A frame counted while a derivation holds the shadow tables, CLEAR during a count or a derivation, and a write of CAL_SCALE or CAL_MIN_COUNT during a derivation are not exercised at the top level. Neither is a frame threshold reached while a derivation is still busy, whose outcome the specification leaves open.

@@ -13,7 +13,7 @@ The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, u
 Results
 -------
 
-The table gives the results of ``make mutants`` on the current RTL and tests, which ended with ``3 equivalent, 31 killed`` for rows M001 to M034 before the calibration rows were added. None is waived. The run takes under a minute on 8 cores. Rows M035 to M039 were run on their own with ``dv/scripts/mutants.py run --ids``, which ended with ``4 killed, 1 survived``, so ``make mutants`` now fails on M036 until it is proved equivalent.
+The table gives the results of ``make mutants`` on the current RTL and tests, which ended with ``3 equivalent, 31 killed`` for rows M001 to M034 before the calibration rows were added. None is waived. The run takes under a minute on 8 cores. Rows M035 to M039 were run on their own with ``dv/scripts/mutants.py run --ids``, which ended with ``4 killed, 1 survived``. M036, the survivor, is now killed by an assertion of ks_cal_count (below).
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +277,7 @@ The table gives the results of ``make mutants`` on the current RTL and tests, wh
      - ``column_valid_r <= 1'b0;``
      - ``column_valid_r <= 1'b1;``
      - tb_calib
-     - survived
+     - killed
    * - M037
      - calib
      - rtl/calib/ks_cal_count.sv:110
@@ -358,4 +358,4 @@ M018, M020 and M021 cannot be seen at the ports of the modules that their tests 
      - 6,563 of 6,563
      - 14 minutes
 
-M036 changes the reset value of ``column_valid_r`` in ks_cal_count from 0 to 1. The register is reloaded from ``group_valid_r`` in every cycle outside reset, so it differs only in reset and in the first cycle after it. The frame counts that it adds into are cleared at the start of every claimed frame, and the earliest start is two cycles after reset, because a frame must be claimed at dispatch first. The busy output that it raises is read only while a verdict is pending, which needs a started frame. The mutant is therefore not visible at the ports of ks_calib, so no test can kill it. It has no equivalence proof yet, and it is listed among the known issues.
+M036 changes the reset value of ``column_valid_r`` in ks_cal_count from 0 to 1. The register is reloaded from ``group_valid_r`` in every cycle outside reset, so it differs only in the first cycle after reset, and the frame counts it adds into are cleared at the start of every claimed frame. It first survived tb_calib. The counting pipeline of ks_cal_count must be idle in the first cycle after reset, so that a frame can be claimed at the first dispatch after reset, and the assertion a_idle_after_reset now states this. It fails on the mutant in tb_calib's resets, which kills it.

@@ -126,6 +126,8 @@ module ks_cal_count
       i_rd_data_valid == delay_valid_r[READ_LATENCY-1]);
   a_no_start_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
+  a_idle_after_reset :
+  assert property (@(posedge i_clk) $past(!i_rst_n) && i_rst_n |-> !o_busy);
 `endif
 
 endmodule
