@@ -137,6 +137,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_load_skew
      - As large_load, with every B sense answered 6 to 10 packet times after its request, while A senses take 200 to 1,000 cycles.
      - load frame ran the whole budget
+   * - large_load_cal
+     - As large_load, with calibration enabled for the whole run, so it claims a frame whenever it is free. The throughput target is the same, and the counts read back at the end must equal the model's.
+     - load frame ran the whole budget, cal enabled, cal counts read back
    * - large_load_dead_die
      - As large_load, with a TIMEOUT of 40,000 and die 3 of channel 5 never answering a sense. One job in eight has a replica on that die, decoded from the other replica at 5 dB.
      - sense to the dead die, dead die blocked, outcomes timeout and blocked

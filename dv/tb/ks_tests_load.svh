@@ -29,10 +29,12 @@ class ks_load_tests extends ks_tests;
       "load_snr": load("snr", 40);
       "load_skew": load("skew", 40);
       "load_dead_die": load("dead", 48);
+      "load_cal": load("cal", 40);
       "load_long": load("full", 100 * env.build.cores);
       "load_snr_long": load("snr", 100 * env.build.cores);
       "load_skew_long": load("skew", 100 * env.build.cores);
       "load_dead_die_long": load("dead", 100 * env.build.cores);
+      "load_cal_long": load("cal", 100 * env.build.cores);
       "tags_full": tags_full();
       "smoke": large_smoke();
       default: found = 0;
@@ -199,6 +201,9 @@ class ks_load_tests extends ks_tests;
       flash.dead_die = DEAD_DIE;
     end
 
+    // calibration claims frames while the load runs, and must not slow it
+    if (mode == "cal") cal_tests.set_enable(1);
+
     // replica B senses end six to ten packet times after A's
     if (mode == "skew") begin
       int packet = 3 * ks_code_param(sb.code_slot[0], KS_P_N) / 64;
@@ -285,6 +290,7 @@ class ks_load_tests extends ks_tests;
       require({"sense to the dead die", "dead die blocked"});
     end
     if (mode != "snr") require({"load frame ran the whole budget"});
+    if (mode == "cal") cal_tests.check_counts("after the load");
     env.check_counters();
   endtask
 

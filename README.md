@@ -62,6 +62,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | decoder core, cycles per codeword at 8 iterations on the adverse-order test codes, back to back, without and with the bypass | 1,215 and 1,060 (overlapping layers), 2,471 and 1,836 (column degree 16), 551 and 476 (Mb of 2), 2,535 and 2,380 (row degrees 4 and 64) | fewer with the bypass | `make test-one TB=tb_dec_core` |
 | setup slack of ks_dec_core at the slow corner, synthesis estimate, with and without the bypass | +4 ps and +12 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_core` (outside CI) |
 | large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,799 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
+| large build with calibration enabled, the same run over 40 completions | 514,789 (1,165.5 cycles a codeword) | at least 461,538, and the figure without calibration | `make test-one TB=tb_top_large_load_cal` (simulator run) |
 | small build, the same run over 100 completions | 128,700 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
 | large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.64 iterations), over 400 completions | 625,181 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
 | large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,799, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
