@@ -57,7 +57,7 @@ ks_small        477,192   330     9                 ``make synth-unit UNIT=ks_sm
 
 The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 805 fakeregfile_128x64 and 380 fakeregfile_32x46, most of them in the four decoder cores.
 
-The latest path of each unit is listed below. In the last run of ks_large the estimate missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. An earlier run gave +5 ps, and the latest path moves between the flash port, the syndrome weight count and the decoder cores from run to run.
+The latest path of each unit is listed below. A run of ks_large before the calibration unit was merged missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. That pick is now registered a cycle ahead of the read. The last run, with calibration and the decoder bypass in, misses by 59 ps on the path from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path, and the flash port no longer appears among the latest paths. An earlier run gave +5 ps, and the latest path moves from run to run.
 
 =============== ============================================================= ============================================
 unit            latest path                                                   logic
