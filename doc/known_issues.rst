@@ -46,6 +46,7 @@ Implementation
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - Equivalence checking runs without the inner stages of synthesis as hints on units with macros, because the stages name the macros by their Liberty cells and the job compares them as black boxes. The proofs of the routed front end and code table passed without them in under a minute, but that of ks_seq was still searching after 26 minutes and was stopped, so the routed ks_seq has not been proved equal to its RTL.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
+- The block is not released. A release needs every unit laid out by ``make pnr`` without violations and with no negative slack, each routed netlist proved equal to its RTL, and timing closed, and the lines above show that none of these holds yet.
 
 Figures
 -------
