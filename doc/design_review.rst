@@ -34,7 +34,7 @@ Findings
      - Calibration reads a slot after the writeback has released it, so patterns of one job are counted against another job's decoded bits.
      - high
      - Calibration claims at most one frame at dispatch and holds its slot until counted or failed, reading in step with the writeback's CRC read. ks_cal_hold keeps the load end of the claimed slot from the allocator until the last soft read has returned.
-     - tb_top_cal_full_slots and tb_top_cal_full_slots_large, every count compared with the model after each round with every slot in use while a frame is claimed; tb_calib (reads only of the claimed slot, one release per claimed frame after its last read); assertion cal_reads_held_slot in ks_top (slot still granted, generation of the claim)
+     - tb_top_cal_full_slots and tb_top_large_cal_full_slots, every count compared with the model after each round with every slot in use while a frame is claimed; tb_calib (reads only of the claimed slot, one release per claimed frame after its last read); assertion cal_reads_held_slot in ks_top (slot still granted, generation of the claim)
    * - 5
      - A stalled packet resumes after its transfer timed out and its slot was reused, and overwrites the new job's data.
      - high

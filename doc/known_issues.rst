@@ -1,18 +1,13 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it.
-
-Failing tests
--------------
-
-- The nine large-build calibration tests (tb_top_cal_*_large) fail under Verilator. The binary of their top module tb_top_large_cal builds, but ends with a segmentation fault before it prints anything, also with an unlimited stack. The cause has not been found, and whether tb_top_large_smoke, which uses the same harness on the same build, has the same fault was not checked. The same tests run under the simulator.
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. No test is listed there at present.
 
 Weaknesses
 ----------
 
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
-- A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The throughput of the large build with calibration enabled has not been measured at the top level.
+- A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,165.5 cycles a codeword (make test-one TB=tb_top_large_load_cal).
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
 
 Verification gaps
@@ -24,7 +19,6 @@ Verification gaps
 - The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - ``make formal`` runs in CI, but each proof task has a wall-clock limit of 600 s, so a machine loaded by other work can fail it by time-out alone. The proof helpers (h\_) have no simulator form.
-- tb_top_large_smoke passes under the simulator on the calibration branch, but its Verilator binary, built from a clean folder, ends at once with a segmentation fault (exit -11, also with an unlimited stack), before printing anything. The same test passes under Verilator without the calibration unit. The cause has not been found, so the large build is not checked under Verilator with calibration in it.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
 - The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration. Against the calibration unit as last merged, the nine small-build tests passed under both simulators and the nine large-build tests under the simulator.
 - The top-level calibration tests keep counts and derivations apart. A frame counted while a derivation holds the shadow tables, CLEAR during a count or a derivation, and a write of CAL_SCALE or CAL_MIN_COUNT during a derivation are not exercised at the top level. Neither is a frame threshold reached while a derivation is still busy, whose outcome the specification leaves open.
@@ -34,7 +28,6 @@ Verification gaps
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - Each Verilator build takes 1 to 5 minutes, which dominates ``make test``.
 - The load tests and the tests of the large build add about 1,070 seconds of simulator time to ``make test``, the longest run being tb_top_large_load_dead_die at 221 seconds, and about 1,390 seconds of Verilator time, the longest run being tb_top_large_load at 444 seconds. All of them passed under Verilator. They share the Verilator build of tb_top_large with tb_top_large_smoke, so they add no build. That build took 46 minutes and the build of tb_top_small 15 minutes on the shared machine, with its load average near 48 on 8 cores.
-- The Verilator runs of the new tests were made from builds that predate the round-robin return of slots to the free list. The simulator runs were repeated on the merged RTL and passed. The long runs of ``make load`` have run under the simulator only, before that merge.
 - The top-level Verilator builds have a limit of 3,600 s, which a machine loaded by other work can exceed (in ``make test`` the C++ compile of tb_top_small has run for over an hour there), and every top-level test then fails under Verilator. A build that hits the limit leaves its compiler processes running, because the test runner ends only the Verilator process.
 
 Implementation

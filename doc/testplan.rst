@@ -202,9 +202,9 @@ Calibration
 
 The model does not predict which frame calibration claims. The scoreboard therefore reads CALIBRATED from every completion of every test and compares the other flags with the model. When CALIBRATED is set, the model's last decode of that job must have converged with a good CRC, calibration must have been enabled since the last reset, and the frame (the descrambled patterns of the last pass, both weight codes, both die classes and the decoded bits) is passed to the model's counting function. A counted frame that the completion does not flag, or a flagged frame that was not counted, then shows up as a count that differs from the model.
 
-The calibration tests read back all 512 counts, CAL_FRAMES and the frame field of CAL_STATUS, and compare them with the model with no job in flight, when CAL_STATUS must also show no claimed frame. After each derivation they wait for the end of BUSY, the CALIBRATION interrupt (enabled in IRQ_ENABLE and seen by the firmware's interrupt service) and the end of the swap, and then compare the shadow and the active copy of all 32 classes with the model's tables. A job that runs alone while calibration is enabled and free is the next frame dispatched, so it must be flagged if it corrects. Every calibration test also runs on the large build under the name tb_top_cal_NAME_large (top module tb_top_large), with the same checks.
+The calibration tests read back all 512 counts, CAL_FRAMES and the frame field of CAL_STATUS, and compare them with the model with no job in flight, when CAL_STATUS must also show no claimed frame. After each derivation they wait for the end of BUSY, the CALIBRATION interrupt (enabled in IRQ_ENABLE and seen by the firmware's interrupt service) and the end of the swap, and then compare the shadow and the active copy of all 32 classes with the model's tables. A job that runs alone while calibration is enabled and free is the next frame dispatched, so it must be flagged if it corrects. Every calibration test also runs on the large build under the name tb_top_large_cal_NAME (top module tb_top_large), with the same checks.
 
-The test cal_swap prints the mean iterations of its two groups of 24 jobs (make test-one TB=tb_top_cal_swap, and the same figures on the large build with TB=tb_top_cal_swap_large):
+The test cal_swap prints the mean iterations of its two groups of 24 jobs (make test-one TB=tb_top_cal_swap, and the same figures on the large build with TB=tb_top_large_cal_swap):
 
 =============== =============== ==========================
 class 5 table   mean iterations corrected jobs

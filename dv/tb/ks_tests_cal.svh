@@ -18,22 +18,13 @@ class ks_tests_cal;
     cal = sb.cal;
   endfunction
 
-  function string base_name(string name);
-    if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_large")
-      return name.substr(0, name.len() - 7);
-    return name;
-  endfunction
-
   function bit handles(string name);
-    return base_name(name) inside {"cal_swap", "cal_lock", "cal_crc_fail", "cal_excluded",
-                                   "cal_code_swap", "cal_reset_count", "cal_reset_derive",
-                                   "cal_full_slots", "cal_threshold"};
+    return name inside {"cal_swap", "cal_lock", "cal_crc_fail", "cal_excluded", "cal_code_swap",
+                        "cal_reset_count", "cal_reset_derive", "cal_full_slots", "cal_threshold"};
   endfunction
 
   task run(string name);
-    string base = base_name(name);
-    if (base != name && env.build.cores == 1) tb_error($sformatf("%s runs on the small build", name));
-    case (base)
+    case (name)
       "cal_swap": swap_test();
       "cal_lock": lock_test();
       "cal_crc_fail": crc_fail_test();
