@@ -84,7 +84,7 @@ The table gives the results of ``make mutants`` on the current RTL and tests, wh
      - killed
    * - M009
      - seq
-     - rtl/seq/ks_seq_engine.sv:623
+     - rtl/seq/ks_seq_engine.sv:624
      - ``s3_valid_r <= 1'b0;``
      - ``s3_valid_r <= 1'b1;``
      - tb_seq
@@ -224,7 +224,7 @@ The table gives the results of ``make mutants`` on the current RTL and tests, wh
      - killed
    * - M029
      - wb
-     - rtl/wb/ks_writeback.sv:416
+     - rtl/wb/ks_writeback.sv:441
      - ``.i_pop_ready (record_pop && record_head.dma),``
      - ``.i_pop_ready (record_pop),``
      - tb_writeback
