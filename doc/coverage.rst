@@ -70,7 +70,7 @@ Any other item is the name of one cover point. The current plan expands to 36 di
 Results
 -------
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on commit e21c481, and the target passed. It took the runs of 23 tests from ``make test``. The 18 top-level tests had failed there under Verilator because their build ran past its time limit on a machine loaded by other work, so the coverage target finished the build and ran them itself, and all 18 passed. Every cover point of the test plan was reached.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on an idle machine with 8 cores, in which every target passed. All 74 Verilator runs were taken from ``make test``, and every cover point of the test plan was reached.
 
 .. list-table::
    :header-rows: 1
@@ -79,35 +79,38 @@ The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on 
    * - unit
      - lines hit
      - branches hit
+   * - calib
+     - 279 of 282 (98.9%)
+     - 175 of 179 (97.8%)
    * - common
      - 96 of 96 (100.0%)
      - 68 of 68 (100.0%)
    * - dec
-     - 309 of 310 (99.7%)
-     - 128 of 129 (99.2%)
+     - 357 of 358 (99.7%)
+     - 143 of 144 (99.3%)
    * - front
      - 311 of 313 (99.4%)
      - 216 of 218 (99.1%)
    * - ingest
-     - 774 of 774 (100.0%)
-     - 385 of 386 (99.7%)
+     - 769 of 769 (100.0%)
+     - 381 of 382 (99.7%)
    * - mapper
      - 234 of 234 (100.0%)
      - 132 of 132 (100.0%)
    * - seq
-     - 551 of 551 (100.0%)
-     - 238 of 240 (99.2%)
+     - 557 of 557 (100.0%)
+     - 240 of 242 (99.2%)
    * - top
-     - 9 of 9 (100.0%)
+     - 10 of 10 (100.0%)
      - 4 of 4 (100.0%)
    * - wb
-     - 168 of 168 (100.0%)
+     - 169 of 169 (100.0%)
      - 104 of 105 (99.0%)
    * - total
-     - 2,452 of 2,455 (99.9%)
-     - 1,275 of 1,282 (99.5%)
+     - 2,782 of 2,788 (99.8%)
+     - 1,463 of 1,474 (99.3%)
 
-Sixteen files hold no coverage point, because they contain only packages, instances, generate loops and continuous assignments without ?:. Seven exclusions and seven assertion-only regions remove 28 coverage points.
+Sixteen files hold no coverage point, because they contain only packages, instances, generate loops and continuous assignments without ?:. Seven exclusions and eight assertion-only regions remove 41 coverage points.
 
 The code that no test reached is listed below.
 
@@ -119,6 +122,14 @@ The code that no test reached is listed below.
      - not reached
    * - ks_front_end.sv, lines 172 and 173
      - Both clamps of the ring size. No test writes a ring size below the minimum or above the maximum.
+   * - ks_cal_hold.sv, line 55
+     - A load end in the same cycle as calibration's release of its held slot, which waits a cycle.
+   * - ks_calib.sv, lines 221 and 222
+     - A claimed frame with no replica of nonzero weight. A pass without such a replica fails without a decode, so it is never dispatched or claimed.
+   * - ks_calib.sv, line 290
+     - The saturation of a stored count, which needs 2^32 counted bits.
+   * - ks_calib.sv, line 328
+     - The default branch of the derivation state, whose four states fill its two bits.
    * - ks_dec_core.sv, line 73
      - A start for a buffer that is still free, with no load before it. The dispatcher always loads a buffer before it starts it.
    * - ks_ingest_syndrome.sv, line 222
@@ -127,7 +138,7 @@ The code that no test reached is listed below.
      - A CSR read of the recipe table in a cycle in which the sequencer reads it.
    * - ks_seq_regs.sv, line 162
      - A DIE_UNBLOCK write that is not acknowledged in its first cycle.
-   * - ks_writeback.sv, line 211
+   * - ks_writeback.sv, line 223
      - A converged frame whose data read must wait for the DMA of the previous frame.
 
 What was not run
