@@ -13,7 +13,7 @@ The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, u
 Results
 -------
 
-The table gives the results of ``make mutants`` on the current RTL and tests, which ended with ``3 equivalent, 31 killed`` for rows M001 to M034 before the calibration rows were added. None is waived. The run takes under a minute on 8 cores. Rows M035 to M039 were run on their own with ``dv/scripts/mutants.py run --ids``, which ended with ``4 killed, 1 survived``. M036, the survivor, is now killed by an assertion of ks_cal_count (below).
+The table gives the results of ``make mutants`` on the current RTL and tests, which ended with ``3 equivalent, 36 killed`` for rows M001 to M039 in the last run of ``.ci/run``. None is waived. M036 first survived and is now killed (below).
 
 .. list-table::
    :header-rows: 1
