@@ -30,12 +30,12 @@ Synthesis
 
 Registers keep the polarity of the RTL, so the equivalence check can pair them with the registers of the reference. Cells that the platform bars from use are left out, so the layout takes the netlist as it is.
 
-The setup slack is that of the synthesis estimate of the layout. It counts wires by a rough placement, a clock tree, port buffers and the buffers that the layout adds to nets with many readers. In ks_large each decoder core is built once, and the slack comes from a timing of the whole block. The timing report of the netlist with ideal clocks leaves those buffers out, and its slack on the large units is hundreds of picoseconds lower than the estimate. It is used for the paths it lists and not as a result. The layout of ks_dispatcher below shows the estimate on the safe side (12 ps of setup slack after synthesis, 368 ps after routing).
+The setup slack is that of the synthesis estimate of the layout. It counts wires by a rough placement, a clock tree, port buffers and the buffers that the layout adds to nets with many readers. In ks_large each decoder core is built once, and the slack comes from a timing of the whole block. The timing report of the netlist with ideal clocks leaves those buffers out, and its slack on the large units is hundreds of picoseconds lower than the estimate. It is used for the paths it lists and not as a result. The layout of ks_dispatcher below shows the estimate on the safe side (13 ps of setup slack after synthesis, 363 ps after routing).
 
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_dispatcher, ks_llr_tables, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -47,6 +47,7 @@ ks_sense_path   270,776   98      1                 ``make synth-unit UNIT=ks_se
 ks_code_table   3,656     9       8                 ``make synth-unit UNIT=ks_code_table``
 ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_mapper``
 ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_dispatcher``
+ks_llr_tables   14,836    0       2                 ``make synth-unit UNIT=ks_llr_tables``
 ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_dec_core``
 ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
@@ -69,6 +70,7 @@ ks_sense_path   port engine.pair_r to engine.chunk_r                          sy
 ks_code_table   image_addr_r to rdata_r                                       register read multiplexer
 ks_mapper       i_rst_n to o_csr_rsp                                          reset gate on the register response
 ks_dispatcher   g_cores[3].g_buffers[0].state_r to o_start                    buffer state to the start payload
+ks_llr_tables   i_class_b to o_table_b                                        table of a die class, input to output
 ks_dec_core     u_qfifo read data register to u_write.p4_r                    write phase of the layer pipeline
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
@@ -96,7 +98,7 @@ Every valid and ready output keeps its reset gate, so no port takes a transfer w
 Layout
 ------
 
-Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another, which are the six units of the table below. ks_soft_buffer is left out of that list, as it does not finish. The flow runs on three threads (PNR_CORES). Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI.
+Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another, which are the units of the table below. ks_soft_buffer is left out of that list, as it does not finish. The flow runs on three threads (PNR_CORES). Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI.
 
 The check of ``make pnr-check UNIT=<module>`` reads the final layout (``6_final.odb``) with its extracted parasitics (``6_final.spef``) at the slow corner (WC, SS cells) and the fast corner (BC, FF cells), and writes ``signoff.rpt`` beside the flow's reports. ``syn/pnr_check.py`` fails the unit on a missing report, a missing figure or any of the following.
 
@@ -146,13 +148,15 @@ ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14
 ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       443      ``make pnr-unit UNIT=ks_ingest``
 ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30.6     0, 0       793      ``make pnr-unit UNIT=ks_mapper``
 ks_seq          108,228 13     43,572    18,545    128.7    13.8     383.7    41.0     0, 0       519      ``make pnr-unit UNIT=ks_seq``
+ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       44       ``make pnr-unit UNIT=ks_dispatcher``
+ks_llr_tables   16,426  0      5,762     2,344     147.9    35.5     384.2    48.3     0, 0       87       ``make pnr-unit UNIT=ks_llr_tables``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The flow time is the sum of the stages' own times, on three threads of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
+The flow time is the sum of the stages' own times, on three threads of a loaded machine, and on two threads (PNR_CORES=2) for ks_dispatcher and ks_llr_tables. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
-ks_dispatcher was laid out in an earlier round, from an earlier RTL, with the platform's power grid and without ``make pnr``. It routed without violations, met setup by 368.3 ps at the slow corner and 495.3 ps at the fast one and hold by 16.4 ps and 31.4 ps, and its routed netlist was proved equal to its RTL.
+ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit run in synthesis and met setup after routing with 147.9 ps to spare.
 
 Equivalence
 ~~~~~~~~~~~
@@ -167,6 +171,8 @@ ks_code_table   equal, 8 s       ``make equiv-unit UNIT=ks_code_table``
 ks_host_master  equal, 23 s      ``make equiv-unit UNIT=ks_host_master``
 ks_ingest       equal, 2.8 min   ``make equiv-unit UNIT=ks_ingest``
 ks_mapper       equal, 2.5 min   ``make equiv-unit UNIT=ks_mapper``
+ks_dispatcher   equal, 13 s      ``make equiv-unit UNIT=ks_dispatcher``
+ks_llr_tables   equal, 22 s      ``make equiv-unit UNIT=ks_llr_tables``
 ks_seq          no answer        ``make equiv-unit UNIT=ks_seq``
 =============== ================ ===================================
 
@@ -182,7 +188,6 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run.
-- A rerun of ks_dispatcher with the current flow settings. Its figures are from an earlier flow and an earlier RTL.
+- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_writeback, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the writeback, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
