@@ -27,8 +27,10 @@ export MACRO_PLACE_HALO = 2 2
 # own straps over each macro, one on its pin edge
 export PDN_TCL = $(CURDIR)/syn/pdn.tcl
 
-# the soft buffer's 96 equal macros are set in a grid
-ifeq ($(DESIGN_NAME),ks_soft_buffer)
+# The soft buffer's 96 equal macros are set in a grid. So are the two of the slot allocator,
+# which the macro placer stacks 0.3 um apart with the ends of their pin edges facing, where the
+# router leaves violations at the pins.
+ifneq ($(filter ks_soft_buffer ks_slot_alloc,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
 endif
 
