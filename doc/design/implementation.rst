@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_dispatcher, ks_llr_tables, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -51,6 +51,7 @@ ks_llr_tables   14,836    0       2                 ``make synth-unit UNIT=ks_ll
 ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_dec_core``
 ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
+ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_slot_alloc``
 ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
 ks_large        1,222,140 1,290   -13               ``make synth``
 ks_small        477,192   330     9                 ``make synth-unit UNIT=ks_small``
@@ -74,6 +75,7 @@ ks_llr_tables   i_class_b to o_table_b                                        ta
 ks_dec_core     u_qfifo read data register to u_write.p4_r                    write phase of the layer pipeline
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
+ks_slot_alloc   i_wr_xfer to o_wr_ok                                          transfer check of an ingest write
 ks_soft_buffer  i_cal_rd_valid to o_wr_grant                                  calibration read against the write grants
 ks_large        u_seq.flash_port.pending_r to owners read data                expired die picked for the owner table read
 ks_small        i_rst_n to u_seq.flash_port.sequence_counts read data         reset gate on the sequence count table
@@ -120,7 +122,7 @@ Macro pins and the power grid
 
 Every fakeram7 and fakeregfile macro has its signal pins on M4 along one short edge, 24 nm wide and between the ends of its M4 supply bars, and nothing on M5 above them. Where an M5 routing track happens to lie over that pin edge, the router reaches the pins with vias from M5, and the stacked accesses short one another and come too close to the supply bars. Whether a track lies there depends only on where the macro lands on the 48 nm M5 track pitch, so the same unit can route clean in one placement and fail in the next. This fits the earlier failure of the front end with the platform's grid (568 violations at the pins of one macro), which could not be rerun as it was.
 
-``syn/pdn.tcl`` gives every macro a grid of its own. One of its M5 ground straps is centred on the pin edge (on the left in R0 and MX, on the right in MY and R180), so no M5 track over the pins is free and every pin is reached on M4 from the side. Further straps follow at the core pitch of 5.4 um and take the macro's M4 supply bars up to M6. The halo of 2 um keeps the core straps off the macro. Each macro is placed by the flow's macro placer with a halo of 2 um.
+``syn/pdn.tcl`` gives every macro a grid of its own. One of its M5 ground straps is centred on the pin edge (on the left in R0 and MX, on the right in MY and R180), so no M5 track over the pins is free and every pin is reached on M4 from the side. Further straps follow at the core pitch of 5.4 um and take the macro's M4 supply bars up to M6. The halo of 2 um keeps the core straps off the macro. Each macro is placed by the flow's macro placer with a halo of 2 um, except in ks_soft_buffer and ks_slot_alloc, whose macros ``syn/macro_grid.tcl`` sets in a grid in R0.
 
 The front end was placed twice more with both macros set by hand on a free M5 track (R0 and MY), to test the grid against this case.
 
@@ -150,13 +152,16 @@ ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30
 ks_seq          108,228 13     43,572    18,545    128.7    13.8     383.7    41.0     0, 0       519      ``make pnr-unit UNIT=ks_seq``
 ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       44       ``make pnr-unit UNIT=ks_dispatcher``
 ks_llr_tables   16,426  0      5,762     2,344     147.9    35.5     384.2    48.3     0, 0       87       ``make pnr-unit UNIT=ks_llr_tables``
+ks_slot_alloc   20,118  2      7,968     3,256     124.5    20.1     377.7    31.0     0, 0       87       ``make pnr-unit UNIT=ks_slot_alloc``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The flow time is the sum of the stages' own times, on three threads of a loaded machine, and on two threads (PNR_CORES=2) for ks_dispatcher and ks_llr_tables. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
+The flow time is the sum of the stages' own times, on three threads of a loaded machine, and on two threads (PNR_CORES=2) for ks_dispatcher, ks_llr_tables and ks_slot_alloc. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
 ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit run in synthesis and met setup after routing with 147.9 ps to spare.
+
+The first layout of ks_slot_alloc left its two macros to the macro placer, which stacked them at the left edge of the die in MY and R180, 0.3 um apart, so that the ends of their pin edges met. Detailed routing stopped with 41 violations at those pins (spacing, end-of-line and corner spacing on M4 against the supply bars), with setup and hold met (82.8 ps and 26.1 ps). With the macros set in the grid side by side, at a pitch of 43.6 um and each with its pin edge facing open core, the second layout routed without violations.
 
 Equivalence
 ~~~~~~~~~~~
@@ -173,6 +178,7 @@ ks_ingest       equal, 2.8 min   ``make equiv-unit UNIT=ks_ingest``
 ks_mapper       equal, 2.5 min   ``make equiv-unit UNIT=ks_mapper``
 ks_dispatcher   equal, 13 s      ``make equiv-unit UNIT=ks_dispatcher``
 ks_llr_tables   equal, 22 s      ``make equiv-unit UNIT=ks_llr_tables``
+ks_slot_alloc   equal, 8 s       ``make equiv-unit UNIT=ks_slot_alloc``
 ks_seq          no answer        ``make equiv-unit UNIT=ks_seq``
 =============== ================ ===================================
 
@@ -188,6 +194,6 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_writeback, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the writeback, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run.
+- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_writeback, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the writeback, the calibration unit and ks_top were being changed and were left for a later run.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
