@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -49,7 +49,7 @@ ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_ma
 ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_dispatcher``
 ks_llr_tables   14,836    0       2                 ``make synth-unit UNIT=ks_llr_tables``
 ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_dec_core``
-ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
+ks_writeback    21,445    0       4                 ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
 ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_slot_alloc``
 ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
@@ -153,9 +153,10 @@ ks_seq          108,228 13     43,572    18,545    128.7    13.8     383.7    41
 ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       44       ``make pnr-unit UNIT=ks_dispatcher``
 ks_llr_tables   16,426  0      5,762     2,344     147.9    35.5     384.2    48.3     0, 0       87       ``make pnr-unit UNIT=ks_llr_tables``
 ks_slot_alloc   20,118  2      7,968     3,256     124.5    20.1     377.7    31.0     0, 0       87       ``make pnr-unit UNIT=ks_slot_alloc``
+ks_writeback    26,098  0      8,236     3,543     300.8    23.5     459.6    39.3     0, 0       76       ``make pnr-unit UNIT=ks_writeback``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The flow time is the sum of the stages' own times, on three threads of a loaded machine, and on two threads (PNR_CORES=2) for ks_dispatcher, ks_llr_tables and ks_slot_alloc. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
+The flow time is the sum of the stages' own times, on three threads of a loaded machine, and on two threads (PNR_CORES=2) for ks_dispatcher, ks_llr_tables, ks_slot_alloc and ks_writeback. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
@@ -179,6 +180,7 @@ ks_mapper       equal, 2.5 min   ``make equiv-unit UNIT=ks_mapper``
 ks_dispatcher   equal, 13 s      ``make equiv-unit UNIT=ks_dispatcher``
 ks_llr_tables   equal, 22 s      ``make equiv-unit UNIT=ks_llr_tables``
 ks_slot_alloc   equal, 8 s       ``make equiv-unit UNIT=ks_slot_alloc``
+ks_writeback    equal, 27 s      ``make equiv-unit UNIT=ks_writeback``
 ks_seq          no answer        ``make equiv-unit UNIT=ks_seq``
 =============== ================ ===================================
 
@@ -194,6 +196,6 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_writeback, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the writeback, the calibration unit and ks_top were being changed and were left for a later run.
+- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the calibration unit and ks_top were being changed and were left for a later run.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
