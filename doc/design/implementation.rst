@@ -160,7 +160,7 @@ The flow time is the sum of the stages' own times, on three threads of a loaded 
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
-ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit run in synthesis and met setup after routing with 147.9 ps to spare.
+ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit in synthesis, and the routed unit meets setup with 147.9 ps to spare.
 
 The first layout of ks_slot_alloc left its two macros to the macro placer, which stacked them at the left edge of the die in MY and R180, 0.3 um apart, so that the ends of their pin edges met. Detailed routing stopped with 41 violations at those pins (spacing, end-of-line and corner spacing on M4 against the supply bars), with setup and hold met (82.8 ps and 26.1 ps). With the macros set in the grid side by side, at a pitch of 43.6 um and each with its pin edge facing open core, the second layout routed without violations.
 
