@@ -23,53 +23,53 @@ The build tops are ks_large and ks_small. They have the ports of ks_top.
 Top-level ports
 ---------------
 
-============================== ===== ======== ===========================================
-port                           dir   width    meaning
-============================== ===== ======== ===========================================
-i_clk                          in    1        clock
-i_rst_n                        in    1        synchronous reset, active low
-i_csr_awvalid, o_csr_awready   in/out 1       AXI4-Lite write address
-i_csr_awaddr                   in    16       byte address, bits 1:0 ignored
-i_csr_wvalid, o_csr_wready     in/out 1       AXI4-Lite write data
-i_csr_wdata, i_csr_wstrb       in    32, 4    write data and strobes
-o_csr_bvalid, i_csr_bready     out/in 1       write response
-o_csr_bresp                    out   2        OKAY (0) or SLVERR (2)
-i_csr_arvalid, o_csr_arready   in/out 1       read address
-i_csr_araddr                   in    16
-o_csr_rvalid, i_csr_rready     out/in 1       read data
-o_csr_rdata, o_csr_rresp       out   32, 2
-o_m_awvalid, i_m_awready       out/in 1       AXI4 master write address
-o_m_awid, o_m_awaddr           out   4, 64
-o_m_awlen, o_m_awsize          out   8, 3     awsize is always 5 (32 bytes)
-o_m_awburst                    out   2        always INCR (1)
-o_m_wvalid, i_m_wready         out/in 1
-o_m_wdata, o_m_wstrb, o_m_wlast out  256, 32, 1
-i_m_bvalid, o_m_bready         in/out 1
-i_m_bid, i_m_bresp             in    4, 2
-o_m_arvalid, i_m_arready       out/in 1       AXI4 master read address
-o_m_arid, o_m_araddr           out   4, 64
-o_m_arlen, o_m_arsize          out   8, 3
-o_m_arburst                    out   2
-i_m_rvalid, o_m_rready         in/out 1
-i_m_rid, i_m_rdata             in    4, 256
-i_m_rresp, i_m_rlast           in    2, 1
-o_irq                          out   1        level interrupt
-o_freq_valid, i_freq_ready     out/in 1       flash request
-o_freq_kind                    out   1        0 sense, 1 transfer
-o_freq_id                      out   24       request id
-o_freq_channel, o_freq_die     out   8, 8     locator
-o_freq_block, o_freq_page      out   16, 16
-o_freq_offsets                 out   24       threshold offsets of a sense
-o_freq_xfer                    out   16       transfer id of a transfer
-i_fcredit                      in    1        pulse, returns one credit
-i_fresp_valid, o_fresp_ready   in/out 1       flash response
-i_fresp_id                     in    24
-i_fresp_status                 in    2        0 OK, 1 FAIL
-i_s_tvalid, o_s_tready         in/out NUM_PORTS  sense streams, one bit per port
-i_s_tdata                      in    64 x NUM_PORTS
-i_s_tlast                      in    NUM_PORTS
-i_s_tuser                      in    16 x NUM_PORTS  transfer id of the beat
-============================== ===== ======== ===========================================
+=============================== ====== ============== ===============================
+port                            dir    width          meaning
+=============================== ====== ============== ===============================
+i_clk                           in     1              clock
+i_rst_n                         in     1              synchronous reset, active low
+i_csr_awvalid, o_csr_awready    in/out 1              AXI4-Lite write address
+i_csr_awaddr                    in     16             byte address, bits 1:0 ignored
+i_csr_wvalid, o_csr_wready      in/out 1              AXI4-Lite write data
+i_csr_wdata, i_csr_wstrb        in     32, 4          write data and strobes
+o_csr_bvalid, i_csr_bready      out/in 1              write response
+o_csr_bresp                     out    2              OKAY (0) or SLVERR (2)
+i_csr_arvalid, o_csr_arready    in/out 1              read address
+i_csr_araddr                    in     16
+o_csr_rvalid, i_csr_rready      out/in 1              read data
+o_csr_rdata, o_csr_rresp        out    32, 2
+o_m_awvalid, i_m_awready        out/in 1              AXI4 master write address
+o_m_awid, o_m_awaddr            out    4, 64
+o_m_awlen, o_m_awsize           out    8, 3           awsize is always 5 (32 bytes)
+o_m_awburst                     out    2              always INCR (1)
+o_m_wvalid, i_m_wready          out/in 1
+o_m_wdata, o_m_wstrb, o_m_wlast out    256, 32, 1
+i_m_bvalid, o_m_bready          in/out 1
+i_m_bid, i_m_bresp              in     4, 2
+o_m_arvalid, i_m_arready        out/in 1              AXI4 master read address
+o_m_arid, o_m_araddr            out    4, 64
+o_m_arlen, o_m_arsize           out    8, 3
+o_m_arburst                     out    2
+i_m_rvalid, o_m_rready          in/out 1
+i_m_rid, i_m_rdata              in     4, 256
+i_m_rresp, i_m_rlast            in     2, 1
+o_irq                           out    1              level interrupt
+o_freq_valid, i_freq_ready      out/in 1              flash request
+o_freq_kind                     out    1              0 sense, 1 transfer
+o_freq_id                       out    24             request id
+o_freq_channel, o_freq_die      out    8, 8           locator
+o_freq_block, o_freq_page       out    16, 16
+o_freq_offsets                  out    24             threshold offsets of a sense
+o_freq_xfer                     out    16             transfer id of a transfer
+i_fcredit                       in     1              pulse, returns one credit
+i_fresp_valid, o_fresp_ready    in/out 1              flash response
+i_fresp_id                      in     24
+i_fresp_status                  in     2              0 OK, 1 FAIL
+i_s_tvalid, o_s_tready          in/out NUM_PORTS      sense streams, one bit per port
+i_s_tdata                       in     64 x NUM_PORTS
+i_s_tlast                       in     NUM_PORTS
+i_s_tuser                       in     16 x NUM_PORTS transfer id of the beat
+=============================== ====== ============== ===============================
 
 The AXI4 master issues INCR bursts of 32-byte beats, at most 16 beats long, never across a 4 KiB boundary. It uses ID 0 for descriptor reads, ID 1 for completion writes and ID 2 for data writes. Write data follows the order of the write addresses. A response of OKAY or EXOKAY counts as success, and SLVERR or DECERR as an error. The master accepts read data and write responses at any time (o_m_rready and o_m_bready are high outside reset). Port vectors of the streams are indexed by port, port p in bits 64p + 63 down to 64p of i_s_tdata.
 
@@ -378,16 +378,16 @@ Sense streams
 
 A transfer is delivered as one packet on one stream port. Every beat carries the transfer id in tuser: bits 15:12 the slot, bit 11 the replica, bits 10:0 the slot generation. A packet has 3 x N / 64 beats, where N is the codeword length of the code bound to the job (1,728 beats for the default code). Beat 3w + p carries word w of plane p (0 hard, 1 strobe 1, 2 strobe 2). Bit i of the beat is the plane bit of codeword bit 64w + i, as delivered by the flash, still scrambled. TLAST is set on the last beat only.
 
-================================================ ==================================================
-case                                             outcome
-================================================ ==================================================
-TLAST on the last beat, transfer open            replica delivered, syndrome weight and zero count reported
-TLAST before the last beat                       replica fails (PACKET flag), SHORT_PACKETS counted
-no TLAST on the last beat                        replica fails (PACKET flag) at that beat, which also ends the transfer for die ownership, and the rest is drained up to TLAST, LONG_PACKETS counted
-transfer id of a transfer not open (stale, closed by a timeout or failure, wrong generation, free slot)  drained, DROPPED_PACKETS counted
-transfer already received, or being received on another port  drained, DROPPED_PACKETS counted
-transfer closed by a timeout while its packet is arriving  the rest is drained, DROPPED_PACKETS counted
-================================================ ==================================================
+======================================================================================================= ===================================================================================================================================================
+case                                                                                                    outcome
+======================================================================================================= ===================================================================================================================================================
+TLAST on the last beat, transfer open                                                                   replica delivered, syndrome weight and zero count reported
+TLAST before the last beat                                                                              replica fails (PACKET flag), SHORT_PACKETS counted
+no TLAST on the last beat                                                                               replica fails (PACKET flag) at that beat, which also ends the transfer for die ownership, and the rest is drained up to TLAST, LONG_PACKETS counted
+transfer id of a transfer not open (stale, closed by a timeout or failure, wrong generation, free slot) drained, DROPPED_PACKETS counted
+transfer already received, or being received on another port                                            drained, DROPPED_PACKETS counted
+transfer closed by a timeout while its packet is arriving                                               the rest is drained, DROPPED_PACKETS counted
+======================================================================================================= ===================================================================================================================================================
 
 Drained beats are accepted at one beat a cycle. A port holds tready low only while its soft-buffer writes wait for arbitration or its syndrome accumulator is behind. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 

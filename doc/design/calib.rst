@@ -60,24 +60,24 @@ Reset clears the valid bits of the counts, CAL_FRAMES, the frames since the last
 Ports
 -----
 
-====================================================== ===== ============ ==========================================
-port                                                   dir   type         meaning
-====================================================== ===== ============ ==========================================
-i_dispatch_valid, i_dispatch                           in    decode_job_t dispatch handshake of the sequencer
-o_hold_valid, o_hold_slot                              out                pulse, a frame is claimed
-o_release_valid                                        out                pulse, the held slot can be released
-i_read_start, i_read_tag, i_read_slot, i_read_z256     in                 start of a CRC read of the writeback
-i_read_valid, i_read_column, i_read_data[LANES]        in                 one returned column of the CRC read
-i_crc_valid, i_crc_good                                in                 verdict, good when converged and matching
-o_claimed_read                                         out                the frame being read is the claimed one
-o_cal_rd_valid/i_cal_rd_ready, o_cal_rd_slot, o_cal_rd_column  out/in     soft-buffer reads
-i_cal_rd_data_valid, i_cal_rd_data[REPLICAS][PLANES]   in                 soft planes, three cycles later
-o_lock_req, i_lock_grant                               out/in             shadow-table lock
-o_wr_valid, o_wr_class, o_wr_table                     out   llr_table_t  pulse, one whole class
-o_swap_valid                                           out                pulse, swap request
-o_irq                                                  out                pulse, CALIBRATION event
-i_csr_req, o_csr_rsp                                   in/out             region 0x4
-====================================================== ===== ============ ==========================================
+============================================================= ====== ============ =========================================
+port                                                          dir    type         meaning
+============================================================= ====== ============ =========================================
+i_dispatch_valid, i_dispatch                                  in     decode_job_t dispatch handshake of the sequencer
+o_hold_valid, o_hold_slot                                     out                 pulse, a frame is claimed
+o_release_valid                                               out                 pulse, the held slot can be released
+i_read_start, i_read_tag, i_read_slot, i_read_z256            in                  start of a CRC read of the writeback
+i_read_valid, i_read_column, i_read_data[LANES]               in                  one returned column of the CRC read
+i_crc_valid, i_crc_good                                       in                  verdict, good when converged and matching
+o_claimed_read                                                out                 the frame being read is the claimed one
+o_cal_rd_valid/i_cal_rd_ready, o_cal_rd_slot, o_cal_rd_column out/in              soft-buffer reads
+i_cal_rd_data_valid, i_cal_rd_data[REPLICAS][PLANES]          in                  soft planes, three cycles later
+o_lock_req, i_lock_grant                                      out/in              shadow-table lock
+o_wr_valid, o_wr_class, o_wr_table                            out    llr_table_t  pulse, one whole class
+o_swap_valid                                                  out                 pulse, swap request
+o_irq                                                         out                 pulse, CALIBRATION event
+i_csr_req, o_csr_rsp                                          in/out              region 0x4
+============================================================= ====== ============ =========================================
 
 Verification
 ------------

@@ -22,25 +22,25 @@ region       unit   contents
 Front end (ks_front_end)
 ------------------------
 
-============================ ===== =================== ==============================================
-port                         dir   type                meaning
-============================ ===== =================== ==============================================
-i_csr_* (AXI4-Lite)          in/out                    top-level CSR slave
-o_csr_req                    out   csr_req_t           register bus to the other units
-i_csr_rsp                    in    csr_rsp_t           OR of the other units' responses
-o_config                     out   config_t            settings used by other units
-o_rd_addr_valid/ready, o_rd_addr            axi_addr_t  descriptor read bursts (host master read client)
-i_rd_data_valid/ready, i_rd_data            axi_rdata_t descriptor read data
-o_wr_addr_*, o_wr_data_*, i_wr_resp_*       axi_addr_t, axi_wdata_t, resp  completion writes (host master write client 0)
-o_job_valid/i_job_ready, o_job              job_t       accepted jobs to the sequencer
-i_cpl_valid/o_cpl_ready, i_cpl              completion_t completions from the sequencer, always ready
-i_code_current_valid[4], i_code_current_version[4]      current committed version of each code
-o_code_bind_valid, o_code_bind_code, o_code_bind_version    pulse at accept
-o_code_release_valid, o_code_release_code, o_code_release_version  pulse when the completion write is issued
-i_recipe_valid[RECIPES]      in                        recipes that exist
-i_event_irq[3:0]             in                        interrupt sources of other units (bit 0 code commit done)
-o_irq                        out                       level interrupt
-============================ ===== =================== ==============================================
+================================================================= ====== ============================= =========================================================
+port                                                              dir    type                          meaning
+================================================================= ====== ============================= =========================================================
+i_csr_* (AXI4-Lite)                                               in/out                               top-level CSR slave
+o_csr_req                                                         out    csr_req_t                     register bus to the other units
+i_csr_rsp                                                         in     csr_rsp_t                     OR of the other units' responses
+o_config                                                          out    config_t                      settings used by other units
+o_rd_addr_valid/ready, o_rd_addr                                         axi_addr_t                    descriptor read bursts (host master read client)
+i_rd_data_valid/ready, i_rd_data                                         axi_rdata_t                   descriptor read data
+o_wr_addr_*, o_wr_data_*, i_wr_resp_*                                    axi_addr_t, axi_wdata_t, resp completion writes (host master write client 0)
+o_job_valid/i_job_ready, o_job                                           job_t                         accepted jobs to the sequencer
+i_cpl_valid/o_cpl_ready, i_cpl                                           completion_t                  completions from the sequencer, always ready
+i_code_current_valid[4], i_code_current_version[4]                                                     current committed version of each code
+o_code_bind_valid, o_code_bind_code, o_code_bind_version                                               pulse at accept
+o_code_release_valid, o_code_release_code, o_code_release_version                                      pulse when the completion write is issued
+i_recipe_valid[RECIPES]                                           in                                   recipes that exist
+i_event_irq[3:0]                                                  in                                   interrupt sources of other units (bit 0 code commit done)
+o_irq                                                             out                                  level interrupt
+================================================================= ====== ============================= =========================================================
 
 The tag table (ks_tag_table) lives inside the front end. It holds the busy bit and the bound code and version of every tag. A tag is set busy at accept and freed when its completion write is issued.
 
@@ -52,133 +52,133 @@ One read client (front end) and two write clients (0: front end completions, 1: 
 Sequencer and flash port (ks_seq)
 ---------------------------------
 
-========================================== ===== ================== =================================
-port                                       dir   type               meaning
-========================================== ===== ================== =================================
-i_job_valid/o_job_ready, i_job             in    job_t              accepted jobs
-o_cpl_valid/i_cpl_ready, o_cpl             out   completion_t       completions
-o_freq_*, i_fcredit, i_fresp_*             top                      flash request, credit and response ports
-o_slot_req_valid/i_slot_req_ready, o_slot_req  out slot_request_t   slot requests, queued by the allocator
-i_slot_grant_valid, i_slot_grant           in    slot_grant_t       pulse
-o_slot_close_valid, o_slot_close_slot, o_slot_close_replica  out    pulse, closes a transfer after a timeout or failure
-o_slot_free_valid, o_slot_free_slot        out                      pulse, frees a slot whose pass will not be loaded
-i_report_valid/o_report_ready, i_report    in    ingest_report_t    packet ends from every port
-o_dispatch_valid/i_dispatch_ready, o_dispatch out decode_job_t      filled slots ready to decode
-i_result_valid/o_result_ready, i_result    in    pass_result_t      pass results from the writeback
-i_config                                   in    config_t
-i_csr_req, o_csr_rsp                       in/out                   region 0x3
-o_recipe_valid[RECIPES]                    out                      to the front end
-========================================== ===== ================== =================================
+=========================================================== ====== =============== ===================================================
+port                                                        dir    type            meaning
+=========================================================== ====== =============== ===================================================
+i_job_valid/o_job_ready, i_job                              in     job_t           accepted jobs
+o_cpl_valid/i_cpl_ready, o_cpl                              out    completion_t    completions
+o_freq_*, i_fcredit, i_fresp_*                              top                    flash request, credit and response ports
+o_slot_req_valid/i_slot_req_ready, o_slot_req               out    slot_request_t  slot requests, queued by the allocator
+i_slot_grant_valid, i_slot_grant                            in     slot_grant_t    pulse
+o_slot_close_valid, o_slot_close_slot, o_slot_close_replica out                    pulse, closes a transfer after a timeout or failure
+o_slot_free_valid, o_slot_free_slot                         out                    pulse, frees a slot whose pass will not be loaded
+i_report_valid/o_report_ready, i_report                     in     ingest_report_t packet ends from every port
+o_dispatch_valid/i_dispatch_ready, o_dispatch               out    decode_job_t    filled slots ready to decode
+i_result_valid/o_result_ready, i_result                     in     pass_result_t   pass results from the writeback
+i_config                                                    in     config_t
+i_csr_req, o_csr_rsp                                        in/out                 region 0x3
+o_recipe_valid[RECIPES]                                     out                    to the front end
+=========================================================== ====== =============== ===================================================
 
 Sense path (ks_sense_path)
 --------------------------
 
 Holds the ingest ports (ks_ingest, one per stream), the soft buffer banks with their arbitration, and the slot allocator with its slot table.
 
-========================================== ===== ================== =================================
-port                                       dir   type               meaning
-========================================== ===== ================== =================================
-i_s_tvalid/o_s_tready/i_s_tdata/i_s_tlast/i_s_tuser [NUM_PORTS]  top  sense streams
-i_slot_req_valid/o_slot_req_ready, i_slot_req in slot_request_t
-o_slot_grant_valid, o_slot_grant           out   slot_grant_t       pulse
-i_slot_close_*, i_slot_free_*              in                       from the sequencer
-o_report_valid/i_report_ready, o_report    out   ingest_report_t    merged over the ports
-i_load_rd_valid/o_load_rd_ready, i_load_rd_slot, i_load_rd_column  in   mapper reads, one column a cycle
-o_load_rd_data_valid, o_load_rd_data[REPLICAS][PLANES][LANES]  out   descrambled planes of one column
-i_load_end_valid, i_load_end_slot          in                       pulse at the end of a load, releases the slot
-o_cv_en[P], o_cv_code[P], o_cv_version[P], o_cv_index[P]  out       column-view reads, one per port
-i_cv_valid[P], i_cv_entry[P]               in    column_entry_t
-i_params[NUM_CODES*NUM_VERSIONS]           in    code_params_t
-i_cal_rd_valid/o_cal_rd_ready, i_cal_rd_slot, i_cal_rd_column  in  calibration reads, first in arbitration
-o_cal_rd_data_valid, o_cal_rd_data[REPLICAS][PLANES][LANES]  out    descrambled planes of one column
-i_csr_req, o_csr_rsp                       in/out                   region 0x5
-========================================== ===== ================== =================================
+================================================================= ====== =============== =============================================
+port                                                              dir    type            meaning
+================================================================= ====== =============== =============================================
+i_s_tvalid/o_s_tready/i_s_tdata/i_s_tlast/i_s_tuser [NUM_PORTS]   top                    sense streams
+i_slot_req_valid/o_slot_req_ready, i_slot_req                     in     slot_request_t
+o_slot_grant_valid, o_slot_grant                                  out    slot_grant_t    pulse
+i_slot_close_*, i_slot_free_*                                     in                     from the sequencer
+o_report_valid/i_report_ready, o_report                           out    ingest_report_t merged over the ports
+i_load_rd_valid/o_load_rd_ready, i_load_rd_slot, i_load_rd_column in                     mapper reads, one column a cycle
+o_load_rd_data_valid, o_load_rd_data[REPLICAS][PLANES][LANES]     out                    descrambled planes of one column
+i_load_end_valid, i_load_end_slot                                 in                     pulse at the end of a load, releases the slot
+o_cv_en[P], o_cv_code[P], o_cv_version[P], o_cv_index[P]          out                    column-view reads, one per port
+i_cv_valid[P], i_cv_entry[P]                                      in     column_entry_t
+i_params[NUM_CODES*NUM_VERSIONS]                                  in     code_params_t
+i_cal_rd_valid/o_cal_rd_ready, i_cal_rd_slot, i_cal_rd_column     in                     calibration reads, first in arbitration
+o_cal_rd_data_valid, o_cal_rd_data[REPLICAS][PLANES][LANES]       out                    descrambled planes of one column
+i_csr_req, o_csr_rsp                                              in/out                 region 0x5
+================================================================= ====== =============== =============================================
 
 Code table (ks_code_table)
 --------------------------
 
-========================================== ===== ================== =================================
-port                                       dir   type               meaning
-========================================== ===== ================== =================================
-i_csr_req, o_csr_rsp                       in/out                   region 0x1
-o_current_valid[4], o_current_version[4]   out                      current version per code
-i_bind_valid, i_bind_code, i_bind_version  in                       pulse, one more job bound
-i_release_valid, i_release_code, i_release_version  in              pulse, one job less
-o_params[NUM_CODES*NUM_VERSIONS]           out   code_params_t      index code x 2 + version
-i_cv_en[P], i_cv_code[P], i_cv_version[P], i_cv_index[P]  in        column-view reads
-o_cv_valid[P], o_cv_entry[P]               out   column_entry_t     one or two cycles later
-i_sch_en, i_sch_code, i_sch_version, i_sch_index  in                schedule reads
-o_sch_valid, o_sch_entry                   out   sched_entry_t
-o_commit_irq                               out                      pulse when a commit ends
-========================================== ===== ================== =================================
+======================================================== ====== ============== =========================
+port                                                     dir    type           meaning
+======================================================== ====== ============== =========================
+i_csr_req, o_csr_rsp                                     in/out                region 0x1
+o_current_valid[4], o_current_version[4]                 out                   current version per code
+i_bind_valid, i_bind_code, i_bind_version                in                    pulse, one more job bound
+i_release_valid, i_release_code, i_release_version       in                    pulse, one job less
+o_params[NUM_CODES*NUM_VERSIONS]                         out    code_params_t  index code x 2 + version
+i_cv_en[P], i_cv_code[P], i_cv_version[P], i_cv_index[P] in                    column-view reads
+o_cv_valid[P], o_cv_entry[P]                             out    column_entry_t one or two cycles later
+i_sch_en, i_sch_code, i_sch_version, i_sch_index         in                    schedule reads
+o_sch_valid, o_sch_entry                                 out    sched_entry_t
+o_commit_irq                                             out                   pulse when a commit ends
+======================================================== ====== ============== =========================
 
 LLR mapper (ks_mapper)
 ----------------------
 
-========================================== ===== ================== =================================
-port                                       dir   type               meaning
-========================================== ===== ================== =================================
-i_load_valid/o_load_ready, i_load          in    load_cmd_t         from the dispatcher
-o_load_rd_*, i_load_rd_data_*              out/in                   soft-buffer reads
-o_core_wr_valid, o_core_wr_core, o_core_wr_buffer, o_core_wr_column, o_core_wr_llr[LANES]  out  LLR columns to the cores
-o_load_end_valid, o_load_end_slot, o_load_end_core, o_load_end_buffer  out  pulse after the last column
-i_cal_lock_req, o_cal_lock_grant           in/out                   calibration takes the shadow tables
-i_cal_wr_valid, i_cal_wr_class, i_cal_wr_table  in  llr_table_t     pulse, one whole class into the shadow
-i_cal_swap_valid                           in                       pulse, swap request that gives the tables back
-i_csr_req, o_csr_rsp                       in/out                   region 0x2
-========================================== ===== ================== =================================
+========================================================================================= ====== =========== ==============================================
+port                                                                                      dir    type        meaning
+========================================================================================= ====== =========== ==============================================
+i_load_valid/o_load_ready, i_load                                                         in     load_cmd_t  from the dispatcher
+o_load_rd_*, i_load_rd_data_*                                                             out/in             soft-buffer reads
+o_core_wr_valid, o_core_wr_core, o_core_wr_buffer, o_core_wr_column, o_core_wr_llr[LANES] out                LLR columns to the cores
+o_load_end_valid, o_load_end_slot, o_load_end_core, o_load_end_buffer                     out                pulse after the last column
+i_cal_lock_req, o_cal_lock_grant                                                          in/out             calibration takes the shadow tables
+i_cal_wr_valid, i_cal_wr_class, i_cal_wr_table                                            in     llr_table_t pulse, one whole class into the shadow
+i_cal_swap_valid                                                                          in                 pulse, swap request that gives the tables back
+i_csr_req, o_csr_rsp                                                                      in/out             region 0x2
+========================================================================================= ====== =========== ==============================================
 
 Dispatcher (ks_dispatcher)
 --------------------------
 
-========================================== ===== ================== =================================
-port                                       dir   type               meaning
-========================================== ===== ================== =================================
-i_job_valid/o_job_ready, i_job             in    decode_job_t       from the sequencer
-i_params[...]                              in    code_params_t
-o_load_valid/i_load_ready, o_load          out   load_cmd_t
-i_load_end_*                               in                       from the mapper
-o_sch_en/code/version/index, i_sch_valid/entry  out/in             schedule reads
-o_sched_wr_valid, o_sched_wr_core, o_sched_wr_buffer, o_sched_wr_addr, o_sched_wr_entry  out  schedule copies
-o_start_valid[C], i_start_ready[C], o_start[C]  out  decode_start_t
-o_buffer_job[C][2]                         out   decode_job_t       job held by each core buffer
-i_release_valid, i_release_core, i_release_buffer  in               pulse from the writeback
-========================================== ===== ================== =================================
+======================================================================================= ====== ============== ============================
+port                                                                                    dir    type           meaning
+======================================================================================= ====== ============== ============================
+i_job_valid/o_job_ready, i_job                                                          in     decode_job_t   from the sequencer
+i_params[...]                                                                           in     code_params_t
+o_load_valid/i_load_ready, o_load                                                       out    load_cmd_t
+i_load_end_*                                                                            in                    from the mapper
+o_sch_en/code/version/index, i_sch_valid/entry                                          out/in                schedule reads
+o_sched_wr_valid, o_sched_wr_core, o_sched_wr_buffer, o_sched_wr_addr, o_sched_wr_entry out                   schedule copies
+o_start_valid[C], i_start_ready[C], o_start[C]                                          out    decode_start_t
+o_buffer_job[C][2]                                                                      out    decode_job_t   job held by each core buffer
+i_release_valid, i_release_core, i_release_buffer                                       in                    pulse from the writeback
+======================================================================================= ====== ============== ============================
 
 Decoder core (ks_dec_core)
 --------------------------
 
-========================================== ===== ================== =================================
-port                                       dir   type               meaning
-========================================== ===== ================== =================================
-i_load_valid, i_load_buffer, i_load_column, i_load_llr[LANES]  in   one column of channel LLRs a cycle
-i_sched_valid, i_sched_buffer, i_sched_addr, i_sched_entry  in      schedule copy writes
-i_start_valid/o_start_ready, i_start       in    decode_start_t
-o_done_valid/i_done_ready, o_done          out   decode_done_t
-i_unload_valid, i_unload_buffer, i_unload_column  in                hard-decision reads
-o_unload_valid, o_unload_data[LANES]       out                      unrotated hard decisions, in request order
-i_release_valid, i_release_buffer          in                       pulse, buffer back to free
-========================================== ===== ================== =================================
+============================================================= === ============== ==========================================
+port                                                          dir type           meaning
+============================================================= === ============== ==========================================
+i_load_valid, i_load_buffer, i_load_column, i_load_llr[LANES] in                 one column of channel LLRs a cycle
+i_sched_valid, i_sched_buffer, i_sched_addr, i_sched_entry    in                 schedule copy writes
+i_start_valid/o_start_ready, i_start                          in  decode_start_t
+o_done_valid/i_done_ready, o_done                             out decode_done_t
+i_unload_valid, i_unload_buffer, i_unload_column              in                 hard-decision reads
+o_unload_valid, o_unload_data[LANES]                          out                unrotated hard decisions, in request order
+i_release_valid, i_release_buffer                             in                 pulse, buffer back to free
+============================================================= === ============== ==========================================
 
 Writeback (ks_writeback)
 ------------------------
 
-========================================== ===== ================== =================================
-port                                       dir   type               meaning
-========================================== ===== ================== =================================
-i_done_valid[C]/o_done_ready[C], i_done[C] in    decode_done_t
-i_buffer_job[C][2]                         in    decode_job_t
-i_params[...]                              in    code_params_t
-o_unload_valid[C], o_unload_buffer, o_unload_column  out
-i_unload_valid[C], i_unload_data[C]        in
-o_wr_addr_*, o_wr_data_*, i_wr_resp_*      out/in                   host master write client 1
-o_result_valid/i_result_ready, o_result    out   pass_result_t
-o_release_valid, o_release_core, o_release_buffer  out              pulse to the core and the dispatcher
-o_cal_start, o_cal_tag, o_cal_slot, o_cal_z256  out                 pulse at the start of a CRC read
-o_cal_column_valid, o_cal_column, o_cal_data[LANES]  out            each returned column of the CRC read
-o_cal_crc_valid, o_cal_crc_good            out                      verdict, in the cycle the result is queued
-i_cal_claimed                              in                       the frame read is claimed by calibration
-========================================== ===== ================== =================================
+=================================================== ====== ============= ==========================================
+port                                                dir    type          meaning
+=================================================== ====== ============= ==========================================
+i_done_valid[C]/o_done_ready[C], i_done[C]          in     decode_done_t
+i_buffer_job[C][2]                                  in     decode_job_t
+i_params[...]                                       in     code_params_t
+o_unload_valid[C], o_unload_buffer, o_unload_column out
+i_unload_valid[C], i_unload_data[C]                 in
+o_wr_addr_*, o_wr_data_*, i_wr_resp_*               out/in               host master write client 1
+o_result_valid/i_result_ready, o_result             out    pass_result_t
+o_release_valid, o_release_core, o_release_buffer   out                  pulse to the core and the dispatcher
+o_cal_start, o_cal_tag, o_cal_slot, o_cal_z256      out                  pulse at the start of a CRC read
+o_cal_column_valid, o_cal_column, o_cal_data[LANES] out                  each returned column of the CRC read
+o_cal_crc_valid, o_cal_crc_good                     out                  verdict, in the cycle the result is queued
+i_cal_claimed                                       in                   the frame read is claimed by calibration
+=================================================== ====== ============= ==========================================
 
 Calibration (ks_calib, ks_cal_hold)
 -----------------------------------
