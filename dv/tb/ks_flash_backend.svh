@@ -379,6 +379,12 @@ class ks_flash_backend;
     if (xfer[15:12] >= build.slots || xfer[11] != replica[0])
       tb_error($sformatf("%s replica %0d: transfer id %h names slot %0d replica %0d", job.name(),
                          replica, xfer, xfer[15:12], xfer[11]));
+    foreach (waiting[i])
+      if (!waiting[i].settle && waiting[i].stall_at >= 0 && waiting[i].xfer[15:12] == xfer[15:12])
+        sb.hit("slot reused under a stalled packet");
+    foreach (active[p])
+      if (active[p] != null && !active[p].settle && active[p].stall_at >= 0 && active[p].xfer[15:12] == xfer[15:12])
+        sb.hit("slot reused under a stalled packet");
 
     if (plan == PLAN_TRANSFER_FAIL) begin
       ks_flash_response response = new();
@@ -436,6 +442,11 @@ class ks_flash_backend;
         packet.stall_cycles = rng.range(20, timeout / 4 < 2000 ? timeout / 4 : 2000);
       end
       PLAN_STALL_EXPIRE: begin
+        for (int step = 0; step < build.ports; step++)
+          if (port_packets((packet.port + step) % build.ports) == 0) begin
+            packet.port = (packet.port + step) % build.ports;
+            break;
+          end
         packet.stall_at = rng.range(1, length - 2);
         packet.stall_absolute = 1;
         packet.stall_until = cycle + 2 * longint'(timeout);
@@ -446,6 +457,12 @@ class ks_flash_backend;
       end
       default: ;
     endcase
+
+    // packets queued behind one stalled past its timeout would time out as well, which the
+    // scoreboard does not predict, so they take another port
+    if (plan != PLAN_STALL_EXPIRE)
+      for (int step = 0; step < build.ports && port_stalled(packet.port); step++)
+        packet.port = (packet.port + 1) % build.ports;
     waiting.push_back(packet);
 
     // an OK response to a transfer is not an answer, the block counts it as late
@@ -476,6 +493,19 @@ class ks_flash_backend;
       dropped_expected++;
       sb.hit("duplicated transfer");
     end
+  endfunction
+
+  function int port_packets(int port);
+    int count = active[port] != null;
+    foreach (waiting[i]) count += waiting[i].port == port;
+    return count;
+  endfunction
+
+  function bit port_stalled(int port);
+    if (active[port] != null && !active[port].settle && active[port].stall_at >= 0) return 1;
+    foreach (waiting[i])
+      if (waiting[i].port == port && !waiting[i].settle && waiting[i].stall_at >= 0) return 1;
+    return 0;
   endfunction
 
   // the port with the fewest packets queued or streaming, ties broken at random

@@ -261,14 +261,17 @@ class ks_tests;
     fork
       fw.reaper();
     join_none
-    for (int i = 0; i < 9; i++) jobs.push_back(env.new_job(i + 1, 1));
+
+    // more jobs than the ring and every slot can hold
+    for (int i = 0; i < fw.cq_size + env.build.slots + 1; i++) jobs.push_back(env.new_job(i + 1, 1));
     fw.submit(jobs);
     start = cycle;
-    while (sb.completions < 3 && cycle - start < 100000) @(posedge env.vif.clk);
+    while (sb.completions < fw.cq_size - 1 && cycle - start < 100000) @(posedge env.vif.clk);
     repeat (4000) @(posedge env.vif.clk);
-    if (sb.completions != 3) tb_error($sformatf("%0d completions written into a ring of 4", sb.completions));
+    if (sb.completions != fw.cq_size - 1)
+      tb_error($sformatf("%0d completions written into a ring of %0d", sb.completions, fw.cq_size));
     fw.read_ok(R_CQ_TAIL, tail);
-    if (tail != 3) tb_error($sformatf("CQ_TAIL %0d with the ring full", tail));
+    if (tail != fw.cq_size - 1) tb_error($sformatf("CQ_TAIL %0d with the ring full", tail));
     sb.hit("completion ring full");
     for (int round = 0; round < 6; round++) begin
       fw.cq_hold = round % 2;
@@ -289,9 +292,10 @@ class ks_tests;
     env.bring_up(0, 1);
     flash.die_sense_delay[2 * 8 + 3] = 700;
     flash.die_sense_delay[6 * 8 + 1] = 150;
-    for (int i = 0; i < 10; i++) begin
+    // two more jobs than slots wait on one die for replica A
+    for (int i = 0; i < env.build.slots + 6; i++) begin
       ks_job job = env.new_job(i + 10, 1);
-      if (i < 6) begin
+      if (i < env.build.slots + 2) begin
         job.channel = '{2, 10 + i % 5};
         job.die = '{3, i % 8};
       end else begin
@@ -757,14 +761,18 @@ class ks_tests;
     fw.submit_one(stalled);
     while (stalled.transfer_cycle[1] == 0) @(posedge env.vif.clk);
     repeat (2200) @(posedge env.vif.clk);
-    for (int i = 0; i < 8; i++) jobs.push_back(env.new_job(i + 2, 1));
+    for (int i = 0; i < 2 * env.build.slots; i++) jobs.push_back(env.new_job(i + 2, 1));
     fw.submit(jobs);
     env.wait_done();
     expect_status(stalled, ST_CORRECTED_SINGLE);
     foreach (jobs[i]) expect_status(jobs[i], ST_CORRECTED);
-    if (flash.waiting.size() != 0 || flash.active[0] != null || flash.active[1] != null)
-      tb_error("stalled packet still queued at the end");
-    require({"stalled packet resumed after expiry", "replica outcome OUT_TIMEOUT"});
+
+    // the stalled rest resumes 2 timeouts after its transfer, which can be after the last job
+    while (cycle < stalled.transfer_cycle[1] + 3 * 2000) @(posedge env.vif.clk);
+    if (flash.waiting.size() != 0) tb_error("stalled packet still queued at the end");
+    for (int p = 0; p < env.build.ports; p++)
+      if (flash.active[p] != null) tb_error($sformatf("packet still streaming on port %0d at the end", p));
+    require({"stalled packet resumed after expiry", "slot reused under a stalled packet", "replica outcome OUT_TIMEOUT"});
     env.check_counters();
   endtask
 
