@@ -39,7 +39,7 @@ Findings
      - A stalled packet resumes after its transfer timed out and its slot was reused, and overwrites the new job's data.
      - high
      - A timeout closes the transfer, the ingest checks the transfer id at every bank write and drains the rest, and a slot is freed only after checked writes have landed.
-     - tb_sense_path (stalled packet resumed after its slot was reused), tb_top_stall_resume
+     - tb_sense_path (stalled packet resumed after its slot was reused), tb_top_stall_resume and tb_top_large_stall_resume (the slot given to another transfer before the stalled packet resumes)
    * - 6
      - A request to a dead die at the head of an issue-order timeout queue blocks expiry of every later request.
      - high
@@ -49,12 +49,12 @@ Findings
      - A late response from a timed-out request matches the same tag's next job.
      - high
      - The request id carries a per-tag sequence count kept across jobs.
-     - tb_seq run_late_response, tb_top_late_response
+     - tb_seq run_late_response, tb_top_late_response, tb_top_large_late_response
    * - 8
      - Small build: four jobs hold the four slots and wait for senses on a die that holds a fifth job's page, which waits for a slot.
      - high
      - Dies are owned from sense to the end of their transfer and taken in pairs, the oldest waiting job reserves, and a slot is requested only after both senses settle.
-     - tb_seq run_die_contention with 32 tags and 4 slots, tb_top_die_contention on the small build
+     - tb_seq run_die_contention with 32 tags and 4 slots, tb_top_die_contention on the small build, tb_top_large_die_contention (22 jobs, 16 slots)
    * - 9
      - One replica reads erased and the other times out, and the job completes as erased with passes left.
      - high

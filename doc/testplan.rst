@@ -60,16 +60,16 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - One descriptor for each reject cause, including a busy tag held by a job with slow senses, an uncommitted code and an invalid recipe, three that fail several checks (the first cause must win) and a valid descriptor after a rejected one with the same tag.
      - status 4 and causes 1 to 8
    * - cq_full
-     - A completion ring of 4 entries that firmware leaves full for 4,000 cycles and then frees in steps. No completion may be written into the full ring and CQ_TAIL stays at 3.
+     - A completion ring of 4 entries that firmware leaves full for 4,000 cycles and then frees in steps, with NUM_SLOTS + 5 jobs, more than the ring and the slots hold together (9 on the small build). No completion may be written into the full ring and CQ_TAIL stays at 3.
      - completion ring full, completion ring wrap (twice)
    * - die_contention
-     - Ten jobs in the small build whose replicas share two dies, one with slow senses, so that jobs wait for dies while others hold slots.
+     - NUM_SLOTS + 6 jobs (10 on the small build) whose replicas share two dies, one with slow senses. NUM_SLOTS + 2 of them read replica A from one die, so that jobs wait for dies while others hold slots.
      - die shared by jobs in flight
    * - dup_short
      - A duplicated packet on each replica, short packets, a long packet, a stalled packet that resumes in time, and a 2-pass job whose first pass loses both replicas to packet errors. SHORT_PACKETS, LONG_PACKETS and DROPPED_PACKETS are compared.
      - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
    * - random_init
-     - Eight jobs after a reset from a random two-state start of the build.
+     - Eight jobs after a reset from a random two-state start of the build (ks_small or ks_large).
      - status 0
    * - timeout
      - TIMEOUT of 2,000. Replica B is never answered: the job must complete from A between 1 and 1.25 timeouts plus 1,500 cycles after the sense. The next job on that die sees it blocked, DIE_UNBLOCK frees it, a lost packet blocks another die, and that block must end by itself after 5.25 timeouts.
@@ -93,8 +93,8 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - Reset with six jobs in flight while flash inputs toggle, then in the first cycle after reset a CSR read and write, a stale flash response and a stale packet. FLASH_CREDITS, CTRL, CODE_STATUS, LATE_RESPONSES and DROPPED_PACKETS are checked, then the block is brought up again and runs four jobs.
      - job dropped by reset
    * - stall_resume
-     - TIMEOUT of 2,000. The packet of replica B stalls until 2 timeouts after its transfer, while eight more jobs reuse the slots. The stalled rest must be drained and counted, and no later job may see its data.
-     - stalled packet resumed after expiry, outcome timeout
+     - TIMEOUT of 2,000. The packet of replica B stalls until 2 timeouts after its transfer, while 2 x NUM_SLOTS more jobs (8 on the small build) reuse the slots, and one of them must be given the stalled packet's slot before it resumes. Other packets are streamed on other ports, because the block times out any packet queued behind the stalled one. The stalled rest must be drained and counted, and no later job may see its data.
+     - stalled packet resumed after expiry, slot reused under a stalled packet, outcome timeout
    * - code_swap
      - A new version of code 1 with another length is committed while six jobs are bound to the first. Writes to the bound version get SLVERR, the old jobs finish on the old code and new jobs on the new one.
      - status 0
@@ -122,6 +122,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_reset
      - The test reset on the large build.
      - job dropped by reset
+   * - large_crc_fail, large_reject, large_cq_full, large_die_contention, large_random_init, large_late_response, large_flash_errors, large_host_errors, large_stall_resume
+     - The test of the same name without the prefix, on the large build. cq_full runs 21 jobs, die_contention 22 and stall_resume 33, and random_init starts ks_large from a random two-state start.
+     - those of the test
    * - large_tags_full
      - A completion ring of 8 entries that firmware leaves full, 128 jobs on every tag, and then a job on each tag freed by the 7 completions in the ring, so that all 128 tags are busy while the ring is full. A descriptor for a busy tag follows. JOBS_ACCEPTED, CQ_TAIL and STATUS are read in that state, then firmware frees the ring and every job must complete.
      - all tags in flight with the completion ring full, reject cause 2, completion ring wrap
@@ -216,4 +219,4 @@ derived         3.83            22 of 24
 Not covered yet
 ---------------
 
-A completion write error with HALT_CLEAR bit 1, and ring base and size writes while enabled are not exercised by these tests. The tests crc_fail, reject, cq_full, die_contention, random_init, late_response, flash_errors, host_errors and stall_resume run on the small build only.
+A completion write error with HALT_CLEAR bit 1, and ring base and size writes while enabled are not exercised by these tests.
