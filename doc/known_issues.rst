@@ -15,7 +15,7 @@ Verification gaps
 
 - In the load tests the flash back end streams a port at no more than 0.9 beats a cycle, so the run at a realistic SNR is held to about 960 cycles a codeword by the streams and does not show what the block would take from faster channel controllers. No port held tready low under a valid beat in any load run.
 - Every slot stays held in the load tests, because the flash back end fills slots faster than the cores empty them and loaded slots wait for a core. The runs show that the cores do not wait for slots, but not how few slots the full rate needs.
-- The flash back end never queues a packet behind one stalled past its transfer timeout, because it does not predict that the block then times out the queued packets as well. The timeouts of packets held behind another on their port are therefore not compared with the model. A first large-build run of stall_resume, before this rule, showed such timeouts on the block's side.
+- The flash back end never queues a packet behind one stalled past its transfer timeout, because it does not predict that the block then times out the queued packets as well. The timeouts of packets held behind another on their port are therefore not compared with the model. A large-build run of stall_resume without this rule failed on seed 1, because the block timed out the packets that the flash back end had queued on the stalled port, as the specification's timeout requires, and the scoreboard had predicted them delivered.
 - The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - ``make formal`` runs in CI, but each proof task has a wall-clock limit of 600 s, so a machine loaded by other work can fail it by time-out alone. The proof helpers (h\_) have no simulator form.
