@@ -39,6 +39,14 @@ if ! gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" -o "$out_dir/in/
   exit 1
 fi
 
+# The stages instantiate the macros by name and define them nowhere, and eqcheck leaves out a
+# ladder it cannot read, so each stage gets the box definitions of the reference.
+if [ -s "$out_dir/in/ref.v.boxes" ]; then
+  for stage in "$out_dir"/in/stages/*.v; do
+    cat "$out_dir/in/ref.v.boxes" >> "$stage"
+  done
+fi
+
 libs=$(ls "$platform_dir"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* \
   | sed "s/.*/'&'/" | paste -sd, -)
 
