@@ -35,14 +35,14 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
 =============== ========= ======= ================= ===============================
 ks_front_end    16,457    2       1                 ``make synth-unit UNIT=ks_front_end``
 ks_host_master  4,369     0       104               ``make synth-unit UNIT=ks_host_master``
-ks_seq          92,141    13      5                 ``make synth-unit UNIT=ks_seq``
+ks_seq          92,497    13      9                 ``make synth-unit UNIT=ks_seq``
 ks_sense_path   270,776   98      1                 ``make synth-unit UNIT=ks_sense_path``
 ks_code_table   3,656     9       8                 ``make synth-unit UNIT=ks_code_table``
 ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_mapper``
@@ -64,7 +64,7 @@ unit            latest path                                                   lo
 =============== ============================================================= ============================================
 ks_front_end    i_wr_resp to jobs_completed_r                                 completed-job counter on a write response
 ks_host_master  order_queue rd_ptr_r to o_wr0_data_ready                      write order queue head to a ready output
-ks_seq          engine.s2_event_r to engine.s3_r                              event stage of the pass engine
+ks_seq          flash_port.requests read data to flash_port.dones.stored_r    request lookup to the done queue count  
 ks_sense_path   port engine.pair_r to engine.chunk_r                          syndrome weight count of a row pair
 ks_code_table   image_addr_r to rdata_r                                       register read multiplexer
 ks_mapper       i_rst_n to o_csr_rsp                                          reset gate on the register response
@@ -140,15 +140,15 @@ All units below were synthesized and laid out by ``make pnr-unit UNIT=<module>``
 unit            cells   macros die (um2) cells     setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
                                          (um2)
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
-ks_front_end    21,394  2      8,016     3,474     209.6    21.9     426.0    33.8     0, 0       312      ``make pnr-unit UNIT=ks_front_end``
-ks_code_table   5,650   9      78,588    31,164    154.7    10.0     667.6    60.5     0, 0       213      ``make pnr-unit UNIT=ks_code_table``
-ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       167      ``make pnr-unit UNIT=ks_host_master``
-ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       443      ``make pnr-unit UNIT=ks_ingest``
-ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30.6     0, 0       793      ``make pnr-unit UNIT=ks_mapper``
-ks_seq          108,228 13     43,572    18,545    128.7    13.8     383.7    41.0     0, 0       519      ``make pnr-unit UNIT=ks_seq``
+ks_front_end    21,394  2      8,016     3,474     209.6    21.9     426.0    33.8     0, 0       79       ``make pnr-unit UNIT=ks_front_end``
+ks_code_table   5,650   9      78,588    31,164    154.7    10.0     667.6    60.5     0, 0       62       ``make pnr-unit UNIT=ks_code_table``
+ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       28       ``make pnr-unit UNIT=ks_host_master``
+ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       168      ``make pnr-unit UNIT=ks_ingest``
+ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30.6     0, 0       282      ``make pnr-unit UNIT=ks_mapper``
+ks_seq          109,118 13     43,596    18,598    137.4    16.0     395.4    33.9     0, 0       280      ``make pnr-unit UNIT=ks_seq``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The flow time is the sum of the stages' own times, on three threads of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
+The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
@@ -162,11 +162,11 @@ Equivalence
 =============== ================ ===================================
 unit            result           measured by
 =============== ================ ===================================
-ks_front_end    equal, 37 s      ``make equiv-unit UNIT=ks_front_end``
-ks_code_table   equal, 8 s       ``make equiv-unit UNIT=ks_code_table``
-ks_host_master  equal, 23 s      ``make equiv-unit UNIT=ks_host_master``
-ks_ingest       equal, 2.8 min   ``make equiv-unit UNIT=ks_ingest``
-ks_mapper       equal, 2.5 min   ``make equiv-unit UNIT=ks_mapper``
+ks_front_end    equal, 14 s      ``make equiv-unit UNIT=ks_front_end``
+ks_code_table   equal, 9 s       ``make equiv-unit UNIT=ks_code_table``
+ks_host_master  equal, 11 s      ``make equiv-unit UNIT=ks_host_master``
+ks_ingest       equal, 81 s      ``make equiv-unit UNIT=ks_ingest``
+ks_mapper       equal, 63 s      ``make equiv-unit UNIT=ks_mapper``
 ks_seq          no answer        ``make equiv-unit UNIT=ks_seq``
 =============== ================ ===================================
 

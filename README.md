@@ -80,7 +80,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_host_master: setup slack at WC, hold slack at BC, router violations | 363.0 ps, 21.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_host_master` (outside CI) |
 | routed ks_ingest: setup slack at WC, hold slack at BC, router violations | 253.1 ps, 32.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_ingest` (outside CI) |
 | routed ks_mapper: setup slack at WC, hold slack at BC, router violations | 323.2 ps, 27.3 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_mapper` (outside CI) |
-| routed ks_seq: setup slack at WC, hold slack at BC, router violations | 128.7 ps, 13.8 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_seq` (outside CI) |
+| routed ks_seq: setup slack at WC, hold slack at BC, router violations | 137.4 ps, 16.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_seq` (outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,800 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 39 of 39 (3 by proof) | every row, at most 2 waived | `make mutants` |
 
