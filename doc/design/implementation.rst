@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_ingest, ks_calib, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -50,6 +50,7 @@ ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_di
 ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_dec_core``
 ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
+ks_calib        46,191    12      22                ``make synth-unit UNIT=ks_calib``
 ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
 ks_large        1,222,140 1,290   -13               ``make synth``
 ks_small        477,192   330     9                 ``make synth-unit UNIT=ks_small``
@@ -64,7 +65,7 @@ unit            latest path                                                   lo
 =============== ============================================================= ============================================
 ks_front_end    i_wr_resp to jobs_completed_r                                 completed-job counter on a write response
 ks_host_master  order_queue rd_ptr_r to o_wr0_data_ready                      write order queue head to a ready output
-ks_seq          flash_port.requests read data to flash_port.dones.stored_r    request lookup to the done queue count  
+ks_seq          flash_port.requests read data to flash_port.dones stored_r    request lookup to the done queue count
 ks_sense_path   port engine.pair_r to engine.chunk_r                          syndrome weight count of a row pair
 ks_code_table   image_addr_r to rdata_r                                       register read multiplexer
 ks_mapper       i_rst_n to o_csr_rsp                                          reset gate on the register response
@@ -72,6 +73,7 @@ ks_dispatcher   g_cores[3].g_buffers[0].state_r to o_start                    bu
 ks_dec_core     u_qfifo read data register to u_write.p4_r                    write phase of the layer pipeline
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
+ks_calib        derive.row_r to derive.quarter_r                              quarter sum of a count row in a derivation
 ks_soft_buffer  i_cal_rd_valid to o_wr_grant                                  calibration read against the write grants
 ks_large        u_seq.flash_port.pending_r to owners read data                expired die picked for the owner table read
 ks_small        i_rst_n to u_seq.flash_port.sequence_counts read data         reset gate on the sequence count table
@@ -96,7 +98,7 @@ Every valid and ready output keeps its reset gate, so no port takes a transfer w
 Layout
 ------
 
-Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another, which are the six units of the table below. ks_soft_buffer is left out of that list, as it does not finish. The flow runs on three threads (PNR_CORES). Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI.
+Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another, which are the seven units of the table below. ks_soft_buffer is left out of that list, as it does not finish. The flow runs on three threads (PNR_CORES). Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI.
 
 The check of ``make pnr-check UNIT=<module>`` reads the final layout (``6_final.odb``) with its extracted parasitics (``6_final.spef``) at the slow corner (WC, SS cells) and the fast corner (BC, FF cells), and writes ``signoff.rpt`` beside the flow's reports. ``syn/pnr_check.py`` fails the unit on a missing report, a missing figure or any of the following.
 
@@ -146,9 +148,10 @@ ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14
 ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       168      ``make pnr-unit UNIT=ks_ingest``
 ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30.6     0, 0       282      ``make pnr-unit UNIT=ks_mapper``
 ks_seq          109,118 13     43,596    18,598    137.4    16.0     395.4    33.9     0, 0       280      ``make pnr-unit UNIT=ks_seq``
+ks_calib        52,787  12     18,362    7,656     140.7    12.5     425.2    47.6     0, 0       146      ``make pnr-unit UNIT=ks_calib``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow.
+The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master), as it was for ks_dispatcher, so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed at the first attempt with the common settings and no block of its own in ``syn/config.mk``.
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
@@ -167,10 +170,11 @@ ks_code_table   equal, 9 s       ``make equiv-unit UNIT=ks_code_table``
 ks_host_master  equal, 11 s      ``make equiv-unit UNIT=ks_host_master``
 ks_ingest       equal, 81 s      ``make equiv-unit UNIT=ks_ingest``
 ks_mapper       equal, 63 s      ``make equiv-unit UNIT=ks_mapper``
-ks_seq          no answer        ``make equiv-unit UNIT=ks_seq``
+ks_seq          equal, 90 s      ``make equiv-unit UNIT=ks_seq``
+ks_calib        equal, 181 s     ``make equiv-unit UNIT=ks_calib``
 =============== ================ ===================================
 
-The times are those of the checker alone, after the reference was written. The check of ks_seq (108,228 cells and 13 macros, without hints since it has macros) was still searching after 26 minutes when it was stopped, so it has not passed.
+The times are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros, and an earlier check of ks_seq (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -182,7 +186,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run.
+- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc and ks_top, and of ks_large and ks_small. The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator and ks_top were being changed and were left for a later run.
 - A rerun of ks_dispatcher with the current flow settings. Its figures are from an earlier flow and an earlier RTL.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
