@@ -174,7 +174,7 @@ ks_seq          equal, 90 s      ``make equiv-unit UNIT=ks_seq``
 ks_calib        equal, 181 s     ``make equiv-unit UNIT=ks_calib``
 =============== ================ ===================================
 
-The times are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros, and an earlier check of ks_seq (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped.
+The times are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
