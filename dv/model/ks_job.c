@@ -393,17 +393,26 @@ unsigned int ks_cal_total(int die_class) {
   return total;
 }
 
-unsigned int ks_cal_derive(void) {
+int ks_cal_derive_start(void) {
+  cal_frames_since = 0;
+  return 0;
+}
+
+unsigned int ks_cal_derive_tables(void) {
   registers_init();
   uint32_t minimum = (uint32_t)registers[KS_REG_CAL_MIN_COUNT];
   int scale = registers[KS_REG_CAL_SCALE] & 0xFF;
   uint32_t derived = 0;
 
-  cal_frames_since = 0;
   for (int c = 0; c < KS_DIE_CLASSES; c++) {
     if (ks_cal_total(c) < minimum) continue;
     for (int p = 0; p < 8; p++) ks_llr_table_set(c, p, ks_cal_entry(cal_counts[c][p][0], cal_counts[c][p][1], scale));
     derived |= 1u << c;
   }
   return derived;
+}
+
+unsigned int ks_cal_derive(void) {
+  ks_cal_derive_start();
+  return ks_cal_derive_tables();
 }

@@ -268,6 +268,9 @@ unsigned int ks_cal_total(int die_class);
 int ks_cal_log2(unsigned int x);
 int ks_cal_entry(unsigned int count0, unsigned int count1, int scale);
 unsigned int ks_cal_derive(void);
+/* the two steps of ks_cal_derive, for a derivation that waits between its start and its walk */
+int ks_cal_derive_start(void);
+unsigned int ks_cal_derive_tables(void);
 
 /* prng */
 unsigned int ks_random(unsigned int seed, unsigned int index);
