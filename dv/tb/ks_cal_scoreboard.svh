@@ -6,6 +6,8 @@ import "DPI-C" function int unsigned ks_cal_frames();
 import "DPI-C" function int unsigned ks_cal_frames_since();
 import "DPI-C" function int unsigned ks_cal_total(int die_class);
 import "DPI-C" function int unsigned ks_cal_derive();
+import "DPI-C" function int ks_cal_derive_start();
+import "DPI-C" function int unsigned ks_cal_derive_tables();
 import "DPI-C" function int ks_dec_crc_ok(int handle);
 
 localparam int KS_REG_CAL_FRAME_THRESHOLD = 9;

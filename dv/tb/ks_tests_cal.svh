@@ -8,6 +8,7 @@ class ks_tests_cal;
 
   // weak patterns as sure as strong ones, which the TLC channel punishes
   int poor_table[8] = '{12, 0, 10, -10, 10, -10, 0, -12};
+  int reset_table[8] = '{12, 0, 3, -3, 3, -3, 0, -12};
 
   function new(ks_env env_value);
     env = env_value;
@@ -20,7 +21,8 @@ class ks_tests_cal;
 
   function bit handles(string name);
     return name inside {"cal_swap", "cal_lock", "cal_crc_fail", "cal_excluded", "cal_code_swap",
-                        "cal_reset_count", "cal_reset_derive", "cal_full_slots", "cal_threshold"};
+                        "cal_reset_count", "cal_reset_derive", "cal_full_slots", "cal_threshold",
+                        "cal_during_derive", "cal_clear", "cal_busy_settings"};
   endfunction
 
   task run(string name);
@@ -34,6 +36,9 @@ class ks_tests_cal;
       "cal_reset_derive": reset_test(1);
       "cal_full_slots": full_slots_test();
       "cal_threshold": threshold_test();
+      "cal_during_derive": during_derive_test();
+      "cal_clear": clear_test();
+      "cal_busy_settings": busy_settings_test();
       default: tb_error($sformatf("unknown calibration test %s", name));
     endcase
   endtask
@@ -171,9 +176,10 @@ class ks_tests_cal;
   endtask
 
   // a derivation already started: its interrupt, the end of BUSY and the swap
-  task finish_derivation(int irqs_before, string when);
+  task wait_derivation_end(int irqs_before, string when, output bit ended);
     bit [31:0] status;
     longint unsigned start = cycle;
+    ended = 0;
     do begin
       fw.read_ok(R_CAL_STATUS, status);
       yield_csr();
@@ -186,7 +192,13 @@ class ks_tests_cal;
     if (fw.irq_seen[4] == irqs_before) tb_error($sformatf("%s: no CALIBRATION interrupt", when));
     else sb.hit("cal interrupt");
     wait_llr_idle(when);
-    check_tables(when);
+    ended = 1;
+  endtask
+
+  task finish_derivation(int irqs_before, string when);
+    bit ended;
+    wait_derivation_end(irqs_before, when, ended);
+    if (ended) check_tables(when);
   endtask
 
   task derive(string when, output int unsigned derived);
@@ -777,5 +789,476 @@ class ks_tests_cal;
     check_counts("after a job following CLEAR");
     require({"cal frame threshold", "cal clear", "cal interrupt"});
     env.check_counters();
+  endtask
+  // derivations that meet counts, CLEAR and register writes
+
+  function void save_tables(output int tables[32][8]);
+    foreach (tables[c, e]) tables[c][e] = ks_llr_table_get(c, e);
+  endfunction
+
+  function void restore_tables(int tables[32][8]);
+    foreach (tables[c, e]) void'(ks_llr_table_set(c, e, tables[c][e]));
+  endfunction
+
+  function bit tables_differ(int first[32][8], int second[32][8]);
+    foreach (first[c, e]) if (first[c][e] != second[c][e]) return 1;
+    return 0;
+  endfunction
+
+  // the model's tables if a derivation took the tables now, with the model left as it was
+  function void tables_if_derived(output int tables[32][8]);
+    int kept[32][8];
+    save_tables(kept);
+    void'(ks_cal_derive_tables());
+    save_tables(tables);
+    restore_tables(kept);
+  endfunction
+
+  // the model's count of a flagged frame, as the scoreboard makes it at the completion
+  function void model_count(ks_job job);
+    if (ks_cal_count_frame(job.code_slot, job.frame, ks_job_field(job.model, KS_JF_DIE_CLASS_A),
+                           ks_job_field(job.model, KS_JF_WEIGHT_A), ks_job_field(job.model, KS_JF_DIE_CLASS_B),
+                           ks_job_field(job.model, KS_JF_WEIGHT_B)) < 0)
+      tb_error($sformatf("%s: model refused to count the frame", job.name()));
+  endfunction
+
+  // one fixed frame of the test code on the dies of class_job, so every copy decodes alike
+  function ks_job fixed_class_job(int tag);
+    ks_job job = class_job(tag, 9000);
+    job.block = '{300, 400};
+    job.page = '{11, 11};
+    job.seed = 32'h4B53_0D01;
+    return job;
+  endfunction
+
+  task claim_duration(ks_job job, string what, output longint unsigned duration);
+    longint unsigned rise;
+    fw.submit_one(job);
+    claim_window(job, 0, rise, duration);
+    env.wait_done();
+    if (!job.calibrated || duration == 0) tb_error($sformatf("the timed %s was not claimed and counted", what));
+    $display("calibration: the %s is claimed for %0d cycles", what, duration);
+  endtask
+
+  task wait_tables_taken(string when, output bit taken);
+    bit [31:0] status;
+    longint unsigned start = cycle;
+    do fw.read_ok(R_LLR_STATUS, status); while (!status[1] && cycle - start < 2000);
+    taken = status[1];
+    if (!taken) tb_error($sformatf("%s: calibration never seen holding the shadow tables", when));
+  endtask
+
+  task start_waiting_derivation(string when);
+    bit [31:0] status;
+    fw.write_ok(R_LLR_LOCK, 1);
+    fw.expect_reg(R_LLR_LOCK, 1, {"LLR_LOCK taken by firmware ", when});
+    fw.write_ok(R_CAL_CTRL, CAL_DERIVE | cal.enabled);
+    void'(ks_cal_derive_start());
+    sb.hit("cal derive");
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error($sformatf("%s: CAL_STATUS %h, no derivation waiting for firmware's lock", when, status));
+    if (status[31:16] != ks_cal_frames_since())
+      tb_error($sformatf("%s: CAL_STATUS %h, frames since the derivation started %0d, model %0d", when, status,
+                         status[31:16], ks_cal_frames_since()));
+  endtask
+
+  // A derivation waiting for firmware's lock takes the tables lead cycles before the measured end
+  // of the fixed frame's claim, so the frame's CRC passes while the derivation walks. The frame
+  // counts as held once its data is written while calibration still holds the tables and
+  // CAL_FRAMES had not moved when the tables were taken. A clear_after of 0 or more writes CLEAR
+  // that many cycles after the take. Reads are judged only while LLR_STATUS still shows the tables
+  // held after them, and, where a second derivation can follow at once, only within judge_for
+  // cycles of the take, because the gap between the two can fall between two polls.
+  task derive_over_frame(ks_job job, longint unsigned duration, int clear_after, longint unsigned judge_for,
+                         string when, output bit held, output bit cleared, output longint unsigned hold);
+    bit [31:0] status;
+    bit [31:0] frames;
+    bit [31:0] value;
+    bit [31:0] frames_read;
+    bit [31:0] status_read;
+    bit taken;
+    bit written;
+    int lead = duration > 500 ? 250 : int'(duration / 2);
+    int since;
+    longint unsigned rise;
+    longint unsigned elapsed;
+    longint unsigned take;
+    held = 0;
+    cleared = 0;
+    hold = 0;
+
+    fw.submit_one(job);
+    claim_window(job, duration - lead, rise, elapsed);
+    if (rise == 0 || job.completed) begin
+      tb_error($sformatf("%s: the fixed frame completed before the derivation could take the tables", when));
+      return;
+    end
+    fw.read_ok(R_CAL_FRAMES, frames);
+    fw.read_ok(R_CAL_STATUS, status);
+    since = status[31:16];
+    fw.write_ok(R_LLR_LOCK, 0);
+    wait_tables_taken(when, taken);
+    if (!taken) return;
+    take = cycle;
+    fw.read_ok(R_CAL_FRAMES, value);
+    if (value != frames) begin
+      tb_error($sformatf("%s: CAL_FRAMES %0d once the tables were taken, %0d just before (claim at %0d, take at %0d)",
+                         when, value, frames, rise, take));
+      return;
+    end
+    if (job.completed) tb_error($sformatf("%s: the fixed frame completed before the derivation took the tables", when));
+    void'(ks_cal_derive_tables());
+
+    // nothing of the frame may show while the tables are held
+    while (cycle - take < 5000) begin
+      bit in_window;
+      written = job.written_bytes != 0;
+      fw.read_ok(R_LLR_STATUS, status);
+      if (!status[1]) break;
+      hold = cycle - take;
+      in_window = judge_for == 0 || cycle - take < judge_for;
+      if (written && !held && in_window) begin
+        held = 1;
+        sb.hit("cal frame held by a derivation");
+      end
+      if (clear_after >= 0 && !cleared && cycle - take >= clear_after) begin
+        fw.write_ok(R_CAL_CTRL, CAL_CLEAR | cal.enabled);
+        fw.read_ok(R_CAL_STATUS, status);
+        if (!status[0]) begin
+          tb_error($sformatf("%s: derivation no longer busy when CLEAR was written", when));
+          return;
+        end
+        cleared = 1;
+        frames = 0;
+        since = 0;
+        sb.hit("cal clear during a derivation");
+      end
+      fw.read_ok(R_CAL_FRAMES, frames_read);
+      fw.read_ok(R_CAL_STATUS, status_read);
+      fw.read_ok(R_LLR_STATUS, status);
+      if (!status[1]) break;
+      hold = cycle - take;
+      if (judge_for == 0 || cycle - take < judge_for) begin
+        if (frames_read != frames)
+          tb_error($sformatf("%s: CAL_FRAMES %0d while the derivation holds the tables, expected %0d", when,
+                             frames_read, frames));
+        if (status_read[31:16] != since)
+          tb_error($sformatf("%s: frames since the last derivation %0d while the tables are held, expected %0d",
+                             when, status_read[31:16], since));
+      end
+      yield_csr();
+    end
+    if (!held)
+      tb_error($sformatf("%s: the frame was not written while the derivation held the tables (claim at %0d, take at %0d)",
+                         when, rise, take));
+    if (clear_after >= 0 && !cleared) tb_error($sformatf("%s: the derivation ended before CLEAR was due", when));
+    env.wait_done();
+    if (!job.calibrated) tb_error($sformatf("%s: %s claimed and corrected, but not CALIBRATED", when, job.name()));
+  endtask
+
+  // frames held by a derivation, and the frame threshold they reach
+  task during_derive_test();
+    ks_job job;
+    int first[32][8];
+    int second[32][8];
+    int irqs;
+    int reached;
+    bit held;
+    bit cleared;
+    longint unsigned hold;
+    longint unsigned duration;
+    longint unsigned start;
+    bit [31:0] status;
+    bring_up();
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 6);
+    set_min_count(2048);
+    set_scale(9);
+    set_enable(1);
+    for (int i = 0; i < 3; i++) run_alone(class_job(i, 9000));
+    claim_duration(fixed_class_job(3), "fixed test-code frame", duration);
+    check_counts("before the derivations");
+
+    // one frame held, no threshold
+    start_waiting_derivation("first derivation");
+    irqs = fw.irq_seen[4];
+    job = fixed_class_job(4);
+    derive_over_frame(job, duration, -1, 0, "first derivation", held, cleared, hold);
+    if (hold < 120) tb_error($sformatf("the first derivation was seen holding the tables for %0d cycles, too few to judge the second", hold));
+    save_tables(first);
+    tables_if_derived(second);
+    if (!tables_differ(first, second))
+      tb_error("the held frame does not change the derived tables, so the test cannot tell it was left out");
+    finish_derivation(irqs, "derivation over a held frame");
+    check_counts("after the derivation over a held frame");
+
+    // a frame counted while the derivation waits, then a held one that reaches the threshold
+    claim_duration(fixed_class_job(8), "fixed test-code frame with the derived tables", duration);
+    start_waiting_derivation("second derivation");
+    set_frame_threshold(2);
+    irqs = fw.irq_seen[4];
+    job = class_job(5, 9000);
+    run_alone(job);
+    if (!job.calibrated) tb_error("the frame run while the derivation waits was not counted");
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error($sformatf("CAL_STATUS %h, derivation no longer waiting for firmware", status));
+    check_counts("a frame counted while the derivation waits");
+    sb.hit("cal count while a derivation waits");
+
+    reached = cal.threshold_reached;
+    job = fixed_class_job(6);
+    derive_over_frame(job, duration, -1, hold - 60, "derivation before the threshold", held, cleared, hold);
+    save_tables(first);
+    if (cal.threshold_reached != reached + 1)
+      tb_error("the held frame does not reach the frame threshold in the model");
+    void'(ks_cal_derive_tables());
+    save_tables(second);
+    if (!tables_differ(first, second))
+      tb_error("the derivation started by the held frame gives the tables of the one before it");
+
+    // the two derivations may run back to back with BUSY set throughout
+    start = cycle;
+    while (fw.irq_seen[4] < irqs + 2 && cycle - start < 20000) @(posedge env.vif.clk);
+    if (fw.irq_seen[4] >= irqs + 2) sb.hit("cal derivation started by a held frame");
+    $display("calibration: %0d CALIBRATION interrupts after the held frame reached the threshold",
+             fw.irq_seen[4] - irqs);
+    finish_derivation(irqs, "derivation started by the held frame");
+    check_counts("after the derivation started by the held frame");
+
+    set_frame_threshold(0);
+    run_alone(class_job(7, 9000));
+    check_counts("after the threshold is cleared");
+    require({"cal derive", "cal frame held by a derivation", "cal count while a derivation waits",
+             "cal derivation started by a held frame", "cal interrupt"});
+    env.check_counters();
+  endtask
+
+  // each class of a derivation met by CLEAR holds either table, and the model follows the one read
+  task check_either_tables(int previous[32][8], int derived[32][8], string when);
+    bit [31:0] value;
+    bit [31:0] word;
+    int choice[32];
+    for (int c = 0; c < 32; c++) begin
+      choice[c] = -1;
+      for (int copy = 1; copy >= 0; copy--) begin
+        int agree = 0;
+        fw.write_ok(R_LLR_READ_SELECT, c | (copy << 8));
+        for (int option = 0; option < 2; option++) begin
+          bit same = 1;
+          for (int half = 0; half < 2; half++) begin
+            fw.read_ok(half ? R_LLR_READ1 : R_LLR_READ0, value);
+            word = 0;
+            for (int e = 0; e < 4; e++)
+              word[8*e+:7] = 7'(option ? derived[c][4*half+e] : previous[c][4*half+e]);
+            if (value != word) same = 0;
+          end
+          if (same) agree |= 1 << option;
+        end
+        if (agree == 0)
+          tb_error($sformatf("%s: %s table of class %0d is neither its table before the derivation nor the one derived before CLEAR",
+                             when, copy ? "shadow" : "active", c));
+        else if (agree != 3) begin
+          int option = agree == 2;
+          if (choice[c] >= 0 && choice[c] != option)
+            tb_error($sformatf("%s: shadow and active tables of class %0d differ after the swap", when, c));
+          choice[c] = option;
+        end
+      end
+      if (choice[c] == 1) begin
+        sb.hit("cal class derived from counts before CLEAR");
+        for (int e = 0; e < 8; e++) void'(ks_llr_table_set(c, e, derived[c][e]));
+      end else begin
+        if (choice[c] == 0) sb.hit("cal class kept after CLEAR");
+        for (int e = 0; e < 8; e++) void'(ks_llr_table_set(c, e, previous[c][e]));
+      end
+    end
+  endtask
+
+  // CLEAR during the count of a claimed frame and during derivations
+  task clear_test();
+    int lead[3] = '{24, 60, 120};
+    int clear_after[3] = '{20, 200, 350};
+    int previous[32][8];
+    int derived[32][8];
+    ks_job job;
+    bit held;
+    bit cleared;
+    int irqs;
+    longint unsigned hold;
+    longint unsigned duration;
+    longint unsigned rise;
+    longint unsigned elapsed;
+    bit [31:0] status;
+    bit [31:0] frames;
+    bring_up(1);
+    fw.set_die_class(2, 1, 2);
+    fw.set_die_class(6, 3, 29);
+    set_min_count(2048);
+    set_scale(9);
+    set_enable(1);
+
+    // the claim of a default-code frame lasts as long as it did when timed
+    run_alone(class_job(0, 9000));
+    job = default_frame_job(1);
+    claim_duration(job, "default-code frame", duration);
+    check_counts("before CLEAR during a count");
+    foreach (lead[i]) begin
+      run_alone(class_job(2, 9000));
+      job = default_frame_job(3);
+      fw.submit_one(job);
+      claim_window(job, duration - lead[i], rise, elapsed);
+      fw.read_ok(R_CAL_STATUS, status);
+      if (!status[1] || job.completed) begin
+        tb_error($sformatf("the default-code frame is no longer claimed %0d cycles before its measured end", lead[i]));
+        continue;
+      end
+      fw.write_ok(R_CAL_CTRL, CAL_CLEAR | CAL_ENABLE);
+      sb.hit("cal clear while a frame is claimed");
+      env.wait_done();
+      if (!job.calibrated) tb_error($sformatf("%s: claimed and corrected across CLEAR, but not CALIBRATED", job.name()));
+      void'(ks_cal_clear());
+      fw.read_ok(R_CAL_FRAMES, frames);
+      if (frames == 1) begin
+        model_count(job);
+        sb.hit("cal clear before the frame's counts were added");
+      end else if (frames == 0) sb.hit("cal clear after the frame's counts were added");
+      check_counts($sformatf("after CLEAR %0d cycles before the end of a count", lead[i]));
+    end
+
+    // CLEAR at three points of derivations over a held frame of the test code, whose claim is
+    // timed again each time because the derived tables change its decode
+    fw.write_ok(R_CAL_CTRL, CAL_CLEAR | CAL_ENABLE);
+    void'(ks_cal_clear());
+    foreach (clear_after[i]) begin
+      run_alone(class_job(5, 9000));
+      claim_duration(fixed_class_job(4), "fixed test-code frame", duration);
+      check_counts($sformatf("before derivation %0d", i));
+      save_tables(previous);
+      tables_if_derived(derived);
+      if (!tables_differ(previous, derived)) tb_error("the derivation would change no table, so CLEAR cannot be seen");
+      start_waiting_derivation($sformatf("derivation %0d", i));
+      irqs = fw.irq_seen[4];
+      job = fixed_class_job(7);
+      derive_over_frame(job, duration, clear_after[i], 0, $sformatf("CLEAR %0d cycles into a derivation", clear_after[i]),
+                        held, cleared, hold);
+      finish_derivation_either(irqs, previous, derived, $sformatf("CLEAR %0d cycles into a derivation", clear_after[i]));
+
+      // the held frame is added after the CLEAR
+      void'(ks_cal_clear());
+      if (held) begin
+        model_count(job);
+        sb.hit("cal frame held over CLEAR");
+      end
+      check_counts($sformatf("after CLEAR %0d cycles into a derivation", clear_after[i]));
+
+      // tables derived from two frames can fail the next decode, so the reset table returns
+      fw.set_llr_class(2, reset_table);
+      fw.set_llr_class(29, reset_table);
+    end
+    require({"cal clear while a frame is claimed", "cal clear during a derivation", "cal frame held over CLEAR",
+             "cal class derived from counts before CLEAR", "cal class kept after CLEAR"});
+    env.check_counters();
+  endtask
+
+  task finish_derivation_either(int irqs_before, int previous[32][8], int derived[32][8], string when);
+    bit ended;
+    wait_derivation_end(irqs_before, when, ended);
+    if (ended) check_either_tables(previous, derived, when);
+  endtask
+
+  // CAL_SCALE and CAL_MIN_COUNT written while BUSY, before and after the tables are taken
+  task busy_settings_test();
+    int previous[32][8];
+    int expected[32][8];
+    int other[32][8];
+    int irqs;
+    bit taken;
+    bit [31:0] status;
+    bring_up();
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 6);
+    set_min_count(2048);
+    set_enable(1);
+    for (int i = 0; i < 3; i++) run_alone(class_job(i, 9000));
+    check_counts("before the derivations");
+
+    // CAL_SCALE while the derivation waits is used by it
+    start_waiting_derivation("scale written while waiting");
+    irqs = fw.irq_seen[4];
+    tables_if_derived(other);
+    set_scale(12);
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error("derivation no longer waiting when CAL_SCALE was written");
+    else sb.hit("cal scale written while waiting");
+    fw.write_ok(R_LLR_LOCK, 0);
+    void'(ks_cal_derive_tables());
+    save_tables(expected);
+    if (!tables_differ(expected, other)) tb_error("scales 6 and 12 derive the same tables, so the test cannot tell them apart");
+    finish_derivation(irqs, "derivation with CAL_SCALE written while waiting");
+
+    // CAL_SCALE written once the tables are taken waits for the next derivation
+    set_scale(5);
+    irqs = fw.irq_seen[4];
+    fw.write_ok(R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE);
+    void'(ks_cal_derive_start());
+    sb.hit("cal derive");
+    wait_tables_taken("scale written while deriving", taken);
+    void'(ks_cal_derive_tables());
+    save_tables(expected);
+    set_scale(14);
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error("derivation no longer busy when CAL_SCALE was written");
+    else if (taken) sb.hit("cal scale written while deriving");
+    tables_if_derived(other);
+    if (!tables_differ(expected, other)) tb_error("scales 5 and 14 derive the same tables, so the test cannot tell them apart");
+    finish_derivation(irqs, "derivation with CAL_SCALE written while deriving");
+
+    irqs = fw.irq_seen[4];
+    derive_now("derivation after CAL_SCALE was written while deriving", irqs);
+
+    // CAL_MIN_COUNT while the derivation waits: no class passes
+    set_scale(3);
+    save_tables(previous);
+    tables_if_derived(other);
+    if (!tables_differ(previous, other)) tb_error("scales 14 and 3 derive the same tables, so the test cannot tell them apart");
+    start_waiting_derivation("minimum written while waiting");
+    irqs = fw.irq_seen[4];
+    set_min_count(32'hFFFF_FFFF);
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error("derivation no longer waiting when CAL_MIN_COUNT was written");
+    else sb.hit("cal min count written while waiting");
+    fw.write_ok(R_LLR_LOCK, 0);
+    if (ks_cal_derive_tables() != 0) tb_error("the model derives a class at the largest CAL_MIN_COUNT");
+    finish_derivation(irqs, "derivation with CAL_MIN_COUNT written while waiting");
+
+    // CAL_MIN_COUNT written once the tables are taken waits for the next derivation
+    irqs = fw.irq_seen[4];
+    fw.write_ok(R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE);
+    void'(ks_cal_derive_start());
+    sb.hit("cal derive");
+    wait_tables_taken("minimum written while deriving", taken);
+    void'(ks_cal_derive_tables());
+    set_min_count(2048);
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error("derivation no longer busy when CAL_MIN_COUNT was written");
+    else if (taken) sb.hit("cal min count written while deriving");
+    finish_derivation(irqs, "derivation with CAL_MIN_COUNT written while deriving");
+
+    irqs = fw.irq_seen[4];
+    derive_now("derivation after CAL_MIN_COUNT was written while deriving", irqs);
+    require({"cal scale written while waiting", "cal scale written while deriving", "cal min count written while waiting",
+             "cal min count written while deriving", "cal interrupt"});
+    env.check_counters();
+  endtask
+
+  task derive_now(string when, int irqs);
+    bit [31:0] status;
+    fw.write_ok(R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE);
+    void'(ks_cal_derive());
+    sb.hit("cal derive");
+    fw.read_ok(R_CAL_STATUS, status);
+    if (status[31:16] != 0) tb_error($sformatf("%s: CAL_STATUS %h, frames since the derivation not 0", when, status));
+    finish_derivation(irqs, when);
+    check_counts(when);
   endtask
 endclass
