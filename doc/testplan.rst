@@ -171,6 +171,15 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - cal_threshold
      - CAL_FRAME_THRESHOLD of 3, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. Seven jobs alone must start exactly two derivations, with no interrupt and no table change below the threshold. CLEAR must then zero every count and CAL_FRAMES and keep the tables.
      - cal frame threshold, cal clear, cal interrupt
+   * - cal_during_derive
+     - Classes 5 and 6, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. The claim of a fixed test-code frame is timed, and firmware's LLR_LOCK holds back a derivation until shortly before the same frame's claim ends again, so that its CRC passes while the derivation holds the tables. CAL_FRAMES and the frame field of CAL_STATUS must not move until the tables are given back, the frame must be flagged, and the tables must be derived without it while the counts include it afterwards. A second derivation waits for the lock while another frame is counted at once, and its held frame then reaches a CAL_FRAME_THRESHOLD of 2, so a third derivation must follow and derive the tables with that frame.
+     - cal derive, cal frame held by a derivation, cal count while a derivation waits, cal derivation started by a held frame, cal interrupt
+   * - cal_clear
+     - CLEAR is written 24, 60 and 120 cycles before the measured end of a default-code frame's claim, over the counts of earlier frames, and the counts must then be either that frame's alone with CAL_FRAMES of 1, or zero. CLEAR is then written 20, 200 and 350 cycles after a derivation over classes 2 and 29 (CAL_MIN_COUNT of 2,048) has taken the tables while a test-code frame is held. Each class must then hold either its earlier table or the one derived from the counts before CLEAR, CAL_FRAMES and the frame field must read 0 while the tables are held, and the held frame must be the only one counted afterwards.
+     - cal clear while a frame is claimed, cal clear during a derivation, cal frame held over CLEAR, cal class derived from counts before CLEAR, cal class kept after CLEAR
+   * - cal_busy_settings
+     - CAL_SCALE is written while a derivation waits for firmware's lock (6 to 12), which it must use, and once a derivation holds the tables (5 to 14), which only the next derivation may use. CAL_MIN_COUNT is then written to 0xFFFFFFFF while a derivation waits, so that no class changes, and back to 2,048 once the next one holds the tables, which again changes no class until the derivation after it. The model confirms that each pair of values gives different tables.
+     - cal scale written while waiting, cal scale written while deriving, cal min count written while waiting, cal min count written while deriving, cal interrupt
 
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.
