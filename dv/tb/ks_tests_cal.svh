@@ -862,13 +862,10 @@ class ks_tests_cal;
                          status[31:16], ks_cal_frames_since()));
   endtask
 
-  // A derivation waiting for firmware's lock takes the tables lead cycles before the measured end
-  // of the fixed frame's claim, so the frame's CRC passes while the derivation walks. The frame
-  // counts as held once its data is written while calibration still holds the tables and
-  // CAL_FRAMES had not moved when the tables were taken. A clear_after of 0 or more writes CLEAR
-  // that many cycles after the take. Reads are judged only while LLR_STATUS still shows the tables
-  // held after them, and, where a second derivation can follow at once, only within judge_for
-  // cycles of the take, because the gap between the two can fall between two polls.
+  // Firmware's lock holds the derivation back until lead cycles before the measured end of the
+  // fixed frame's claim, so the frame's CRC passes while the tables are held. A read is judged only
+  // if LLR_STATUS still shows the tables held after it, and only within judge_for cycles of the take
+  // where a second derivation can follow the first too closely for polling to see the gap.
   task derive_over_frame(ks_job job, longint unsigned duration, int clear_after, longint unsigned judge_for,
                          string when, output bit held, output bit cleared, output longint unsigned hold);
     bit [31:0] status;
@@ -917,10 +914,13 @@ class ks_tests_cal;
       if (!status[1]) break;
       hold = cycle - take;
       in_window = judge_for == 0 || cycle - take < judge_for;
+
+      // data written while the tables are still held means the CRC passed after the take
       if (written && !held && in_window) begin
         held = 1;
         sb.hit("cal frame held by a derivation");
       end
+
       if (clear_after >= 0 && !cleared && cycle - take >= clear_after) begin
         fw.write_ok(R_CAL_CTRL, CAL_CLEAR | cal.enabled);
         fw.read_ok(R_CAL_STATUS, status);
@@ -933,6 +933,7 @@ class ks_tests_cal;
         since = 0;
         sb.hit("cal clear during a derivation");
       end
+
       fw.read_ok(R_CAL_FRAMES, frames_read);
       fw.read_ok(R_CAL_STATUS, status_read);
       fw.read_ok(R_LLR_STATUS, status);
@@ -984,7 +985,9 @@ class ks_tests_cal;
     irqs = fw.irq_seen[4];
     job = fixed_class_job(4);
     derive_over_frame(job, duration, -1, 0, "first derivation", held, cleared, hold);
-    if (hold < 120) tb_error($sformatf("the first derivation was seen holding the tables for %0d cycles, too few to judge the second", hold));
+    if (hold < 120)
+      tb_error($sformatf("the first derivation was seen holding the tables for %0d cycles, too few to judge the second",
+                         hold));
     save_tables(first);
     tables_if_derived(second);
     if (!tables_differ(first, second))
@@ -1055,8 +1058,8 @@ class ks_tests_cal;
           if (same) agree |= 1 << option;
         end
         if (agree == 0)
-          tb_error($sformatf("%s: %s table of class %0d is neither its table before the derivation nor the one derived before CLEAR",
-                             when, copy ? "shadow" : "active", c));
+          tb_error($sformatf("%s: %s table of class %0d is neither its earlier table nor the one derived before CLEAR", when,
+                             copy ? "shadow" : "active", c));
         else if (agree != 3) begin
           int option = agree == 2;
           if (choice[c] >= 0 && choice[c] != option)
@@ -1090,6 +1093,7 @@ class ks_tests_cal;
     longint unsigned elapsed;
     bit [31:0] status;
     bit [31:0] frames;
+    string when;
     bring_up(1);
     fw.set_die_class(2, 1, 2);
     fw.set_die_class(6, 3, 29);
@@ -1125,8 +1129,7 @@ class ks_tests_cal;
       check_counts($sformatf("after CLEAR %0d cycles before the end of a count", lead[i]));
     end
 
-    // CLEAR at three points of derivations over a held frame of the test code, whose claim is
-    // timed again each time because the derived tables change its decode
+    // CLEAR at three points of a derivation that holds a test-code frame
     fw.write_ok(R_CAL_CTRL, CAL_CLEAR | CAL_ENABLE);
     void'(ks_cal_clear());
     foreach (clear_after[i]) begin
@@ -1139,9 +1142,9 @@ class ks_tests_cal;
       start_waiting_derivation($sformatf("derivation %0d", i));
       irqs = fw.irq_seen[4];
       job = fixed_class_job(7);
-      derive_over_frame(job, duration, clear_after[i], 0, $sformatf("CLEAR %0d cycles into a derivation", clear_after[i]),
-                        held, cleared, hold);
-      finish_derivation_either(irqs, previous, derived, $sformatf("CLEAR %0d cycles into a derivation", clear_after[i]));
+      when = $sformatf("CLEAR %0d cycles into a derivation", clear_after[i]);
+      derive_over_frame(job, duration, clear_after[i], 0, when, held, cleared, hold);
+      finish_derivation_either(irqs, previous, derived, when);
 
       // the held frame is added after the CLEAR
       void'(ks_cal_clear());
@@ -1193,7 +1196,7 @@ class ks_tests_cal;
     fw.write_ok(R_LLR_LOCK, 0);
     void'(ks_cal_derive_tables());
     save_tables(expected);
-    if (!tables_differ(expected, other)) tb_error("scales 6 and 12 derive the same tables, so the test cannot tell them apart");
+    if (!tables_differ(expected, other)) tb_error("scales 6 and 12 derive the same tables, the test cannot tell them apart");
     finish_derivation(irqs, "derivation with CAL_SCALE written while waiting");
 
     // CAL_SCALE written once the tables are taken waits for the next derivation
@@ -1210,7 +1213,7 @@ class ks_tests_cal;
     if (!status[0]) tb_error("derivation no longer busy when CAL_SCALE was written");
     else if (taken) sb.hit("cal scale written while deriving");
     tables_if_derived(other);
-    if (!tables_differ(expected, other)) tb_error("scales 5 and 14 derive the same tables, so the test cannot tell them apart");
+    if (!tables_differ(expected, other)) tb_error("scales 5 and 14 derive the same tables, the test cannot tell them apart");
     finish_derivation(irqs, "derivation with CAL_SCALE written while deriving");
 
     irqs = fw.irq_seen[4];
@@ -1220,7 +1223,7 @@ class ks_tests_cal;
     set_scale(3);
     save_tables(previous);
     tables_if_derived(other);
-    if (!tables_differ(previous, other)) tb_error("scales 14 and 3 derive the same tables, so the test cannot tell them apart");
+    if (!tables_differ(previous, other)) tb_error("scales 14 and 3 derive the same tables, the test cannot tell them apart");
     start_waiting_derivation("minimum written while waiting");
     irqs = fw.irq_seen[4];
     set_min_count(32'hFFFF_FFFF);
