@@ -1118,6 +1118,8 @@ class ks_tests_cal;
       end
       fw.write_ok(R_CAL_CTRL, CAL_CLEAR | CAL_ENABLE);
       sb.hit("cal clear while a frame is claimed");
+      fw.read_ok(R_CAL_FRAMES, frames);
+      if (frames > 1) tb_error($sformatf("CAL_FRAMES %0d right after CLEAR during a count", frames));
       env.wait_done();
       if (!job.calibrated) tb_error($sformatf("%s: claimed and corrected across CLEAR, but not CALIBRATED", job.name()));
       void'(ks_cal_clear());
