@@ -337,7 +337,7 @@ A claimed frame is counted only if its decode converged and its CRC matched. For
 
 A derivation starts on a write of DERIVE, or when the frames since the last derivation reach a nonzero CAL_FRAME_THRESHOLD, and starting it resets the frames since the last derivation to 0. It waits (BUSY) until firmware does not hold the shadow tables and no swap is pending, then takes them (LLR_STATUS bit 1). It computes the entries of every class whose total count (the sum of its 16 counts, saturating) is at least CAL_MIN_COUNT, by the design document's section "Calibration derivation", and writes each such class whole into the shadow tables. A class below CAL_MIN_COUNT is not written and keeps its entries. The derivation uses CAL_SCALE and CAL_MIN_COUNT as they are when it takes the tables, and the counts as they are then unless CLEAR is written during it (below). It does not clear the counts. It then requests a swap, which gives the tables back, sets the CALIBRATION interrupt and ends BUSY. A derivation in which no class passes still requests the swap and raises the interrupt. The swap takes effect between two loads, as a firmware swap does.
 
-A frame whose CRC passes while a derivation holds the shadow tables is flagged at once, and its counts and CAL_FRAMES are updated when the derivation ends. Such frames add to the frames since the last derivation when they are added, so they can start the next derivation by CAL_FRAME_THRESHOLD as soon as the current one has ended.
+A frame whose CRC passes while a derivation holds the shadow tables is flagged at once, and its counts and CAL_FRAMES are updated when the derivation ends. Such frames add to the frames since the last derivation when they are added, so they can start the next derivation by CAL_FRAME_THRESHOLD as soon as the current one has ended. Likewise, frames counted while a derivation waits for the tables add to the frames since the last derivation at once, and if they reach CAL_FRAME_THRESHOLD the next derivation starts as soon as the current one has ended.
 
 A write of CLEAR takes effect at once, also during a derivation. The derivation reads the counts of each class once, at a point of its walk that firmware cannot see, so after a CLEAR during a derivation each class is derived either from its counts before the CLEAR or from zero counts, which a nonzero CAL_MIN_COUNT does not pass. Counts of frames held while a derivation runs are added after such a CLEAR. A write of CAL_SCALE or CAL_MIN_COUNT while BUSY is stored at once and used by the derivations that take the tables after it.
 
