@@ -32,6 +32,11 @@ ifeq ($(DESIGN_NAME),ks_soft_buffer)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
 endif
 
+# the decoder core's 291 register files are set in columns
+ifeq ($(DESIGN_NAME),ks_dec_core)
+export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_columns.tcl
+endif
+
 # the macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 
