@@ -32,9 +32,12 @@ ifeq ($(DESIGN_NAME),ks_soft_buffer)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
 endif
 
-# the decoder core's 291 register files are set in columns
+# The decoder core's 291 register files are set in columns. At 40% utilization and the
+# platform's density of 0.60, global routing fell far short of tracks around one dense cluster.
 ifeq ($(DESIGN_NAME),ks_dec_core)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_columns.tcl
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.40
 endif
 
 # the macros have no layout of their own
