@@ -39,13 +39,15 @@ if ! gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" -o "$out_dir/in/
   exit 1
 fi
 
+# The macros come from their Liberty files rather than from ref.v.boxes, which eqcheck refuses
+# beside them, because the stages name the macros by those cells and are left out without them.
 libs=$(ls "$platform_dir"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* \
-  | sed "s/.*/'&'/" | paste -sd, -)
+  "$platform_dir"/lib/NLDM/{fakeram7,fakeregfile}_*.lib | sed "s/.*/'&'/" | paste -sd, -)
 
 cat > "$out_dir/job.yaml" <<JOB
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - 'in/ref.v'
+  - 'in/net.v'
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
@@ -55,7 +57,8 @@ coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']
 report_json: 'report.json'
-budget_wall_s: 3000
+budget_wall_s: ${EQUIV_WALL_S:-3000}
+threads: ${EQUIV_THREADS:-2}
 JOB
 
 cd "$out_dir" && eqcheck --config job.yaml > eqcheck.log 2>&1
