@@ -34,10 +34,11 @@ Implementation
 --------------
 
 - ks_soft_buffer has not been laid out. With the flow's macro placer its 96 macros took 19 minutes to place and the power grid failed on two rail segments between macros. With the macros set in a grid the power grid was built, but global placement had not converged after 26 minutes and the run was stopped. The best figure is its synthesis estimate (+48 ps). It is left out of the units of ``make pnr``.
-- The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top have not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole. The dispatcher's layout is from an earlier RTL and flow.
+- ks_dec_core has not been laid out. Both attempts of ``make pnr-unit UNIT=ks_dec_core`` placed the 224,100 cells and 291 macros and built the clock tree, and global routing then failed with congestion around the forwarding stage, where the posterior memory and four write stages, each 2,048 bits wide, meet the shifter. The better attempt, with the macro columns cut by streets, 25% utilization and a placement density of 0.40, ended with 344,026 tracks of overflow and 9.7% of the die above what detailed routing can fill. Its best timing figure is a setup slack of +23.3 ps at WC after the clock tree, on estimated wires. It is left out of ``make pnr``, and no equivalence check of a routed decoder core was run.
+- The LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top have not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole. The dispatcher's layout is from an earlier RTL and flow.
 - Timing of ks_large is not closed. The latest synthesis estimate at the slow corner, after the calibration unit and the decoder bypass were added and the flash port's pick of an expired die was registered, misses the 600 MHz clock by 59 ps (``make synth``). Its latest path runs from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path, because the reset is timed as an input with 30% of the period and reaches about 328,000 registers. Earlier estimates were +5 ps and -13 ps, the latter with the flash port's pick as the latest path. A reset that is registered near its registers would shorten this path, but it would delay the first cycle after reset in which the ports accept a transfer, which the interface specification fixes, so it was not done. ks_small gave +9 ps before these changes (``make synth-unit UNIT=ks_small``). The estimate moves by tens of picoseconds between runs.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
-- Equivalence checking runs without the inner stages of synthesis as hints on units with macros, because the stages name the macros by their Liberty cells and the job compares them as black boxes. The proofs of the routed front end and code table passed without them in under a minute, but that of ks_seq was still searching after 26 minutes and was stopped, so the routed ks_seq has not been proved equal to its RTL.
+- Equivalence checking ran without the inner stages of synthesis as hints on units with macros, because the stages name the macros by their Liberty cells and the job compared them as black boxes. The proofs of the routed front end and code table passed without them in under a minute, but that of ks_seq was still searching after 26 minutes and was stopped, so the routed ks_seq has not been proved equal to its RTL. The job now loads the macro Liberty files, so the stages are read, but ks_seq has not been checked again with it.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 - The block is not released. A release needs every unit laid out by ``make pnr`` without violations and with no negative slack, each routed netlist proved equal to its RTL, and timing closed, and the lines above show that none of these holds yet.
 

@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_dec_core, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -47,7 +47,7 @@ ks_sense_path   270,776   98      1                 ``make synth-unit UNIT=ks_se
 ks_code_table   3,656     9       8                 ``make synth-unit UNIT=ks_code_table``
 ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_mapper``
 ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_dispatcher``
-ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_dec_core``
+ks_dec_core     224,100   291     4                 ``make synth-unit UNIT=ks_dec_core``
 ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
 ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
@@ -152,6 +152,23 @@ The flow time is the sum of the stages' own times, on three threads of a loaded 
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
+ks_dec_core (224,100 cells after synthesis and 291 register-file macros, 196 fakeregfile_128x64 and 95 fakeregfile_32x46) did not finish in two attempts of ``make pnr-unit UNIT=ks_dec_core`` on two threads. Its macros are set by ``syn/macro_columns.tcl`` in columns of one macro size each, in order of name, all in R0 with the pin edge facing a channel of standard cells on its left. Macros within a column are 2.16 um apart, so no row lies between them. In both attempts the floorplan, the power grid, placement and clock tree synthesis finished, and global routing then failed with congestion (GRT-0116). The worst region lay around the forwarding stage (ks_dec_forward), which selects every read among the posterior memory and four stages of the write pipeline, each a vector of 2,048 bits, and feeds the shifter. After placement in the second attempt, about half of the named cells of the forwarding stage lay in one region of 150 by 175 um that holds the worst spot of global routing, with parts of the posterior, shifter and write logic. Only M6 crosses a macro column from side to side.
+
+======================================= ======================================== ========================================
+figure                                  first attempt                            second attempt
+======================================= ======================================== ========================================
+core area (um2), utilization            244,802, 40%                             391,836, 25%
+placement density                       0.60                                     0.40
+macro columns                           full height, channels of 16.0 um         cut into blocks by streets of 12 um, channels of 22.3 um
+global placement                        748 s                                    331 s
+setup slack at WC after the clock tree  +30.3 ps (estimated wires)               +23.3 ps (estimated wires)
+hold buffers added                      24,030                                   26,953
+global routing                          885,111 tracks of overflow after 9 of    344,026 tracks of overflow at the end, 9.7% of the die above what detailed routing can fill, 175% at the worst spot (145.9, 302.1)
+                                        30 repair passes, when it was stopped
+======================================= ======================================== ========================================
+
+The first attempt was stopped during the repair passes of global routing, as its overflow fell by about 1% a pass. The power grid of the second attempt has 187 M2 rail segments beside macros, most of them in the streets, with no via up within two strap pitches (PDN-0257, a warning), against 16 in the first. The settings of the second attempt are kept in ``syn/config.mk``, and ks_dec_core is left out of PNR_UNITS. The forwarding stage split by lane group and placed next to the macros of its lanes, or a region for each group of lanes, would be the next step.
+
 ks_dispatcher was laid out in an earlier round, from an earlier RTL, with the platform's power grid and without ``make pnr``. It routed without violations, met setup by 368.3 ps at the slow corner and 495.3 ps at the fast one and hold by 16.4 ps and 31.4 ps, and its routed netlist was proved equal to its RTL.
 
 Equivalence
@@ -170,7 +187,7 @@ ks_mapper       equal, 2.5 min   ``make equiv-unit UNIT=ks_mapper``
 ks_seq          no answer        ``make equiv-unit UNIT=ks_seq``
 =============== ================ ===================================
 
-The times are those of the checker alone, after the reference was written. The check of ks_seq (108,228 cells and 13 macros, without hints since it has macros) was still searching after 26 minutes when it was stopped, so it has not passed.
+The times are those of the checker alone, after the reference was written. The job now reads the stages as hints on units with macros too, as the document "Tools" describes, and the proofs in the table were made before that change. The check of ks_seq (108,228 cells and 13 macros, without hints since it has macros) was still searching after 26 minutes when it was stopped, so it has not passed.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -182,7 +199,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer (see above), ks_sense_path as a whole, ks_dec_core, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run.
+- Layout of ks_soft_buffer and ks_dec_core to the end (see above), and of ks_sense_path as a whole, ks_llr_tables, ks_writeback, ks_dispatcher, ks_slot_alloc, the calibration unit and ks_top, and of ks_large and ks_small. The LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top were being changed and were left for a later run.
 - A rerun of ks_dispatcher with the current flow settings. Its figures are from an earlier flow and an earlier RTL.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.

@@ -84,7 +84,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,800 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 39 of 39 (3 by proof) | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Six units were laid out whole by `make pnr-unit` (ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper and ks_seq), each routed without violations and met setup at the slow corner and hold at the fast one. All but ks_seq were proved equal to their RTL by `make equiv-unit`, and the proof of ks_seq did not finish. The soft buffer did not finish, and the decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and the top level were not laid out. The design document's section on implementation gives every figure of the layouts and says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.8% of lines and 99.3% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
+The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Six units were laid out whole by `make pnr-unit` (ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper and ks_seq), each routed without violations and met setup at the slow corner and hold at the fast one. All but ks_seq were proved equal to their RTL by `make equiv-unit`, and the proof of ks_seq did not finish. The soft buffer and the decoder core did not finish, the latter because global routing ran short of tracks, and the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and the top level were not laid out. The design document's section on implementation gives every figure of the layouts and says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.8% of lines and 99.3% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
 
 ## Layout
 
