@@ -152,7 +152,7 @@ The flow time is the sum of the stages' own times, on three threads of a loaded 
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
-ks_dec_core (224,100 cells after synthesis and 291 register-file macros, 196 fakeregfile_128x64 and 95 fakeregfile_32x46) did not finish in two attempts of ``make pnr-unit UNIT=ks_dec_core`` on two threads. Its macros are set by ``syn/macro_columns.tcl`` in columns of one macro size each, in order of name, all in R0 with the pin edge facing a channel of standard cells on its left. Macros within a column are 2.16 um apart, so no row lies between them. In both attempts the floorplan, the power grid, placement and clock tree synthesis finished, and global routing then failed with congestion (GRT-0116). The worst region lay around the forwarding stage (ks_dec_forward), which selects every read among the posterior memory and four stages of the write pipeline, each a vector of 2,048 bits, and feeds the shifter. After placement in the second attempt, about half of the named cells of the forwarding stage lay in one region of 150 by 175 um that holds the worst spot of global routing, with parts of the posterior, shifter and write logic. Only M6 crosses a macro column from side to side.
+ks_dec_core (224,100 cells after synthesis and 291 register-file macros, 196 fakeregfile_128x64 and 95 fakeregfile_32x46) did not finish in two attempts of ``make pnr-unit UNIT=ks_dec_core`` on two threads. Its macros are set by ``syn/macro_columns.tcl`` in columns of one macro size each, in order of name, all in R0 with the pin edge facing a channel of standard cells on its left. Macros within a column are 2.16 um apart, so no row lies between them. In both attempts the floorplan, the power grid, placement and clock tree synthesis finished, and global routing then failed with congestion. The worst region lay around the forwarding stage (ks_dec_forward), which selects every read among the posterior memory and four stages of the write pipeline, each a vector of 2,048 bits, and feeds the shifter. After placement in the second attempt, about half of the named cells of the forwarding stage lay in one region of 150 by 175 um that holds the worst spot of global routing, with parts of the posterior, shifter and write logic. Only M6 crosses a macro column from side to side.
 
 ======================================= ======================================== ========================================
 figure                                  first attempt                            second attempt
@@ -167,7 +167,7 @@ global routing                          885,111 tracks of overflow after 9 of   
                                         30 repair passes, when it was stopped
 ======================================= ======================================== ========================================
 
-The first attempt was stopped during the repair passes of global routing, as its overflow fell by about 1% a pass. The power grid of the second attempt has 187 M2 rail segments beside macros, most of them in the streets, with no via up within two strap pitches (PDN-0257, a warning), against 16 in the first. The settings of the second attempt are kept in ``syn/config.mk``, and ks_dec_core is left out of PNR_UNITS. The forwarding stage split by lane group and placed next to the macros of its lanes, or a region for each group of lanes, would be the next step.
+The first attempt was stopped during the repair passes of global routing, as its overflow fell by about 1% a pass. The power grid of the second attempt has 187 M2 rail segments beside macros, most of them in the streets, with no via up within two strap pitches, which the router reports as a warning, against 16 in the first. The settings of the second attempt are kept in ``syn/config.mk``, and ks_dec_core is left out of PNR_UNITS. The forwarding stage split by lane group and placed next to the macros of its lanes, or a region for each group of lanes, would be the next step.
 
 ks_dispatcher was laid out in an earlier round, from an earlier RTL, with the platform's power grid and without ``make pnr``. It routed without violations, met setup by 368.3 ps at the slow corner and 495.3 ps at the fast one and hold by 16.4 ps and 31.4 ps, and its routed netlist was proved equal to its RTL.
 
