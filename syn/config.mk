@@ -33,7 +33,8 @@ export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
 endif
 
 # The decoder core's 291 register files are set in columns. At 40% utilization and the
-# platform's density of 0.60, global routing fell far short of tracks around one dense cluster.
+# platform's density of 0.60, global routing fell far short of tracks around one dense cluster,
+# and it still falls short at the values below.
 ifeq ($(DESIGN_NAME),ks_dec_core)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_columns.tcl
 export CORE_UTILIZATION = 25
