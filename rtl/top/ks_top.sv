@@ -89,6 +89,44 @@ module ks_top
 
   localparam int NUM_PARAMS = NUM_CODES * NUM_VERSIONS;
 
+  // The units are reset from a register, so the reset has a whole cycle to reach their registers.
+  // The port handshakes are gated with i_rst_n itself to keep every port quiet in the first cycle
+  // of a reset, when the units are not yet in reset.
+  logic rst_n_r;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  // unit side of the port handshakes
+  logic                 csr_awready;
+  logic                 csr_wready;
+  logic                 csr_bvalid;
+  logic                 csr_arready;
+  logic                 csr_rvalid;
+  logic                 m_awvalid;
+  logic                 m_wvalid;
+  logic                 m_bready;
+  logic                 m_arvalid;
+  logic                 m_rready;
+  logic                 irq;
+  logic                 freq_valid;
+  logic                 fresp_ready;
+  logic [NUM_PORTS-1:0] s_tready;
+
+  assign o_csr_awready = csr_awready && i_rst_n;
+  assign o_csr_wready  = csr_wready && i_rst_n;
+  assign o_csr_bvalid  = csr_bvalid && i_rst_n;
+  assign o_csr_arready = csr_arready && i_rst_n;
+  assign o_csr_rvalid  = csr_rvalid && i_rst_n;
+  assign o_m_awvalid   = m_awvalid && i_rst_n;
+  assign o_m_wvalid    = m_wvalid && i_rst_n;
+  assign o_m_bready    = m_bready && i_rst_n;
+  assign o_m_arvalid   = m_arvalid && i_rst_n;
+  assign o_m_rready    = m_rready && i_rst_n;
+  assign o_irq         = irq && i_rst_n;
+  assign o_freq_valid  = freq_valid && i_rst_n;
+  assign o_fresp_ready = fresp_ready && i_rst_n;
+  assign o_s_tready    = s_tready & {NUM_PORTS{i_rst_n}};
+
   // register bus
   csr_req_t csr_req;
   csr_rsp_t csr_rsp_code;
@@ -262,22 +300,22 @@ module ks_top
     .NUM_SLOTS(NUM_SLOTS)
   ) u_front_end (
     .i_clk                 (i_clk),
-    .i_rst_n               (i_rst_n),
-    .i_csr_awvalid         (i_csr_awvalid),
-    .o_csr_awready         (o_csr_awready),
+    .i_rst_n               (rst_n_r),
+    .i_csr_awvalid         (i_csr_awvalid && i_rst_n),
+    .o_csr_awready         (csr_awready),
     .i_csr_awaddr          (i_csr_awaddr),
-    .i_csr_wvalid          (i_csr_wvalid),
-    .o_csr_wready          (o_csr_wready),
+    .i_csr_wvalid          (i_csr_wvalid && i_rst_n),
+    .o_csr_wready          (csr_wready),
     .i_csr_wdata           (i_csr_wdata),
     .i_csr_wstrb           (i_csr_wstrb),
-    .o_csr_bvalid          (o_csr_bvalid),
-    .i_csr_bready          (i_csr_bready),
+    .o_csr_bvalid          (csr_bvalid),
+    .i_csr_bready          (i_csr_bready && i_rst_n),
     .o_csr_bresp           (o_csr_bresp),
-    .i_csr_arvalid         (i_csr_arvalid),
-    .o_csr_arready         (o_csr_arready),
+    .i_csr_arvalid         (i_csr_arvalid && i_rst_n),
+    .o_csr_arready         (csr_arready),
     .i_csr_araddr          (i_csr_araddr),
-    .o_csr_rvalid          (o_csr_rvalid),
-    .i_csr_rready          (i_csr_rready),
+    .o_csr_rvalid          (csr_rvalid),
+    .i_csr_rready          (i_csr_rready && i_rst_n),
     .o_csr_rdata           (o_csr_rdata),
     .o_csr_rresp           (o_csr_rresp),
     .o_csr_req             (csr_req),
@@ -314,12 +352,12 @@ module ks_top
     .o_code_release_version(code_release_version),
     .i_recipe_valid        (recipe_valid),
     .i_event_irq           ({2'b00, cal_irq, code_commit_irq}),
-    .o_irq                 (o_irq)
+    .o_irq                 (irq)
   );
 
   ks_host_master u_host_master (
     .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
+    .i_rst_n           (rst_n_r),
     .i_rd_addr_valid   (fetch_addr_valid),
     .o_rd_addr_ready   (fetch_addr_ready),
     .i_rd_addr         (fetch_addr),
@@ -344,31 +382,31 @@ module ks_top
     .o_wr1_resp_valid  (dma_resp_valid),
     .i_wr1_resp_ready  (dma_resp_ready),
     .o_wr1_resp        (dma_resp),
-    .o_m_awvalid       (o_m_awvalid),
-    .i_m_awready       (i_m_awready),
+    .o_m_awvalid       (m_awvalid),
+    .i_m_awready       (i_m_awready && i_rst_n),
     .o_m_awid          (o_m_awid),
     .o_m_awaddr        (o_m_awaddr),
     .o_m_awlen         (o_m_awlen),
     .o_m_awsize        (o_m_awsize),
     .o_m_awburst       (o_m_awburst),
-    .o_m_wvalid        (o_m_wvalid),
-    .i_m_wready        (i_m_wready),
+    .o_m_wvalid        (m_wvalid),
+    .i_m_wready        (i_m_wready && i_rst_n),
     .o_m_wdata         (o_m_wdata),
     .o_m_wstrb         (o_m_wstrb),
     .o_m_wlast         (o_m_wlast),
-    .i_m_bvalid        (i_m_bvalid),
-    .o_m_bready        (o_m_bready),
+    .i_m_bvalid        (i_m_bvalid && i_rst_n),
+    .o_m_bready        (m_bready),
     .i_m_bid           (i_m_bid),
     .i_m_bresp         (i_m_bresp),
-    .o_m_arvalid       (o_m_arvalid),
-    .i_m_arready       (i_m_arready),
+    .o_m_arvalid       (m_arvalid),
+    .i_m_arready       (i_m_arready && i_rst_n),
     .o_m_arid          (o_m_arid),
     .o_m_araddr        (o_m_araddr),
     .o_m_arlen         (o_m_arlen),
     .o_m_arsize        (o_m_arsize),
     .o_m_arburst       (o_m_arburst),
-    .i_m_rvalid        (i_m_rvalid),
-    .o_m_rready        (o_m_rready),
+    .i_m_rvalid        (i_m_rvalid && i_rst_n),
+    .o_m_rready        (m_rready),
     .i_m_rid           (i_m_rid),
     .i_m_rdata         (i_m_rdata),
     .i_m_rresp         (i_m_rresp),
@@ -381,15 +419,15 @@ module ks_top
     .FLASH_CREDITS(FLASH_CREDITS)
   ) u_seq (
     .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
+    .i_rst_n           (rst_n_r),
     .i_job_valid       (job_valid),
     .o_job_ready       (job_ready),
     .i_job             (job),
     .o_cpl_valid       (cpl_valid),
     .i_cpl_ready       (cpl_ready),
     .o_cpl             (cpl),
-    .o_freq_valid      (o_freq_valid),
-    .i_freq_ready      (i_freq_ready),
+    .o_freq_valid      (freq_valid),
+    .i_freq_ready      (i_freq_ready && i_rst_n),
     .o_freq_kind       (o_freq_kind),
     .o_freq_id         (o_freq_id),
     .o_freq_channel    (o_freq_channel),
@@ -398,9 +436,9 @@ module ks_top
     .o_freq_page       (o_freq_page),
     .o_freq_offsets    (o_freq_offsets),
     .o_freq_xfer       (o_freq_xfer),
-    .i_fcredit         (i_fcredit),
-    .i_fresp_valid     (i_fresp_valid),
-    .o_fresp_ready     (o_fresp_ready),
+    .i_fcredit         (i_fcredit && i_rst_n),
+    .i_fresp_valid     (i_fresp_valid && i_rst_n),
+    .o_fresp_ready     (fresp_ready),
     .i_fresp_id        (i_fresp_id),
     .i_fresp_status    (i_fresp_status),
     .o_slot_req_valid  (slot_req_valid),
@@ -432,7 +470,7 @@ module ks_top
     .NUM_PORTS(NUM_PORTS)
   ) u_code_table (
     .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
+    .i_rst_n          (rst_n_r),
     .i_csr_req        (csr_req),
     .o_csr_rsp        (csr_rsp_code),
     .o_current_valid  (code_current_valid),
@@ -465,9 +503,9 @@ module ks_top
     .NUM_TAGS (NUM_TAGS)
   ) u_sense_path (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_s_tvalid          (i_s_tvalid),
-    .o_s_tready          (o_s_tready),
+    .i_rst_n             (rst_n_r),
+    .i_s_tvalid          (i_s_tvalid & {NUM_PORTS{i_rst_n}}),
+    .o_s_tready          (s_tready),
     .i_s_tdata           (i_s_tdata),
     .i_s_tlast           (i_s_tlast),
     .i_s_tuser           (i_s_tuser),
@@ -514,7 +552,7 @@ module ks_top
     .NUM_SLOTS(NUM_SLOTS)
   ) u_dispatcher (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_r),
     .i_job_valid     (dispatch_valid),
     .o_job_ready     (dispatch_ready),
     .i_job           (dispatch),
@@ -547,7 +585,7 @@ module ks_top
 
   ks_mapper u_mapper (
     .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
+    .i_rst_n             (rst_n_r),
     .i_load_valid        (load_valid),
     .o_load_ready        (load_ready),
     .i_load              (load),
@@ -579,7 +617,7 @@ module ks_top
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     ks_dec_core u_core (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_load_valid   (core_wr_valid && (core_wr_core == core_t'(core))),
       .i_load_buffer  (core_wr_buffer),
       .i_load_column  (core_wr_column),
@@ -608,7 +646,7 @@ module ks_top
     .NUM_CORES(NUM_CORES)
   ) u_writeback (
     .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
+    .i_rst_n          (rst_n_r),
     .i_done_valid     (done_valid),
     .o_done_ready     (done_ready),
     .i_done           (done),
@@ -648,7 +686,7 @@ module ks_top
 
   ks_calib u_calib (
     .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
+    .i_rst_n            (rst_n_r),
     .i_dispatch_valid   (dispatch_valid && dispatch_ready),
     .i_dispatch         (dispatch),
     .o_hold_valid       (cal_hold_valid),
@@ -684,7 +722,7 @@ module ks_top
   // the claimed slot goes back to the allocator after its count
   ks_cal_hold u_cal_hold (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_r),
     .i_hold_valid    (cal_hold_valid),
     .i_hold_slot     (cal_hold_slot),
     .i_release_valid (cal_release_valid),
@@ -697,7 +735,7 @@ module ks_top
   // regions without a unit
   ks_csr_absent u_csr_absent (
     .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
+    .i_rst_n  (rst_n_r),
     .i_csr_req(csr_req),
     .o_csr_rsp(csr_rsp_none)
   );
@@ -706,8 +744,14 @@ module ks_top
       csr_rsp_none;
 
 `ifndef SYNTHESIS
+  quiet_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_csr_awready && !o_csr_wready && !o_csr_bvalid && !o_csr_arready &&
+    !o_csr_rvalid && !o_m_awvalid && !o_m_wvalid && !o_m_bready && !o_m_arvalid && !o_m_rready &&
+    !o_irq && !o_freq_valid && !o_fresp_ready && o_s_tready == '0);
+
   response_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
     $onehot0({csr_rsp_code.ack, csr_rsp_mapper.ack, csr_rsp_seq.ack, csr_rsp_sense.ack,
               csr_rsp_cal.ack, csr_rsp_none.ack}));
 
@@ -719,7 +763,7 @@ module ks_top
   gen_t                 claim_gen_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       slot_live_r <= '0;
     end else begin
       if (alloc_release_valid) slot_live_r[alloc_release_slot] <= 1'b0;
@@ -734,7 +778,7 @@ module ks_top
   end
 
   cal_reads_held_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
     cal_rd_valid |-> cal_rd_slot == claim_slot_r && slot_live_r[cal_rd_slot] &&
     slot_gen_r[cal_rd_slot] == claim_gen_r);
 `endif
