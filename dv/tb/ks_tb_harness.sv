@@ -191,7 +191,7 @@ module ks_tb_harness #(
 
   // nothing is offered or accepted while in reset
   property p_quiet_in_reset;
-    @(posedge clk) !bus.rst_n && $past(!bus.rst_n) |->
+    @(posedge clk) !bus.rst_n |->
       !bus.csr_awready && !bus.csr_wready && !bus.csr_bvalid && !bus.csr_arready &&
       !bus.csr_rvalid && !bus.m_awvalid && !bus.m_wvalid && !bus.m_bready && !bus.m_arvalid &&
       !bus.m_rready && !bus.irq && !bus.freq_valid && !bus.fresp_ready && s_tready == '0;
@@ -199,9 +199,9 @@ module ks_tb_harness #(
   a_quiet_in_reset: assert property (p_quiet_in_reset)
     else tb_error("a ready or valid output is high in reset");
 
-  // responses and read data are taken at any time outside reset
+  // responses and read data are taken from the second cycle after reset
   a_always_ready: assert property (@(posedge clk) disable iff (!out_of_start)
-    bus.rst_n |-> bus.m_rready && bus.m_bready && bus.fresp_ready)
+    bus.rst_n && $past(bus.rst_n) |-> bus.m_rready && bus.m_bready && bus.fresp_ready)
     else tb_error("rready, bready or fresp_ready low outside reset");
 
   // payloads hold while valid waits for ready

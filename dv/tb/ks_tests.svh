@@ -602,7 +602,32 @@ class ks_tests;
     env.check_counters();
   endtask
 
-  // reset with jobs in flight, then an access in the first cycle after it
+  // a transfer on every port, as if the other side had not seen the reset yet
+  function void offer_all();
+    env.vif.csr_awvalid <= 1;
+    env.vif.csr_wvalid <= 1;
+    env.vif.csr_bready <= 1;
+    env.vif.csr_arvalid <= 1;
+    env.vif.csr_rready <= 1;
+    env.vif.m_awready <= 1;
+    env.vif.m_wready <= 1;
+    env.vif.m_bvalid <= 1;
+    env.vif.m_arready <= 1;
+    env.vif.m_rvalid <= 1;
+    env.vif.freq_ready <= 1;
+    env.vif.fresp_valid <= 1;
+    env.vif.s_tvalid <= '1;
+  endfunction
+
+  function bit any_handshake_ready();
+    return env.vif.csr_awready || env.vif.csr_wready || env.vif.csr_bvalid || env.vif.csr_arready ||
+        env.vif.csr_rvalid || env.vif.m_awvalid || env.vif.m_wvalid || env.vif.m_bready ||
+        env.vif.m_arvalid || env.vif.m_rready || env.vif.irq || env.vif.freq_valid ||
+        env.vif.fresp_ready || env.vif.s_tready != 0;
+  endfunction
+
+  // reset with jobs in flight, offered transfers in its first cycle, then an access in the first
+  // cycle after it that is taken in the second
   task reset_traffic();
     ks_job jobs[$];
     bit [31:0] value;
@@ -621,8 +646,10 @@ class ks_tests;
     mem.paused = 1;
     $display("[%0d] reset with %0d jobs in flight", cycle, sb.active.num());
     env.vif.rst_n <= 0;
+    offer_all();
     for (int c = 0; c < 12; c++) begin
       @(posedge env.vif.clk);
+      if (c == 0 && any_handshake_ready()) tb_error("a port takes a transfer in the first cycle of reset");
       env.drive_idle();
       env.vif.fcredit <= 1;
       env.vif.fresp_valid <= 1;
@@ -664,11 +691,13 @@ class ks_tests;
       env.vif.s_tlast[0] <= 0;
       for (int c = 0; c < 200 && !(ar_done && r_done && aw_done && w_done && b_done && resp_done && beats == 4); c++) begin
         @(posedge env.vif.clk);
-        if (c == 0) begin
-          if (!env.vif.fresp_ready) tb_error("flash response not accepted in the first cycle after reset");
-          if (!env.vif.m_bready || !env.vif.m_rready) tb_error("host master not ready in the first cycle after reset");
-          if (env.vif.csr_arready) sb.hit("csr read accepted in the first cycle");
-          if (env.vif.s_tready[0]) sb.hit("stream beat accepted in the first cycle");
+        if (c == 0 && any_handshake_ready()) tb_error("a port takes a transfer in the first cycle after reset");
+        if (c == 1) begin
+          if (!env.vif.fresp_ready) tb_error("flash response not accepted in the second cycle after reset");
+          if (!env.vif.m_bready || !env.vif.m_rready) tb_error("host master not ready in the second cycle after reset");
+          if (!env.vif.csr_arready || !env.vif.csr_awready || !env.vif.csr_wready)
+            tb_error("csr access not accepted in the second cycle after reset");
+          if (!env.vif.s_tready[0]) tb_error("stream beat not accepted in the second cycle after reset");
         end
         if (env.vif.csr_arvalid && env.vif.csr_arready) begin
           ar_done = 1;
@@ -717,7 +746,7 @@ class ks_tests;
     flash.late_responses_sent = 1;
     flash.short_sent = 0;
     flash.long_sent = 0;
-    fw.expect_reg(R_IRQ_ENABLE, 1, "IRQ_ENABLE written in the first cycle after reset");
+    fw.expect_reg(R_IRQ_ENABLE, 1, "IRQ_ENABLE written after reset");
     fw.expect_reg(R_FLASH_CREDITS, env.build.credits, "FLASH_CREDITS after reset");
     fw.expect_reg(R_CTRL, 0, "CTRL after reset");
     fw.expect_reg(R_JOBS_COMPLETED, 0, "JOBS_COMPLETED after reset");

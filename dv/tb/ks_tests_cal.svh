@@ -537,7 +537,8 @@ class ks_tests_cal;
     env.check_counters();
   endtask
 
-  // reset, then a write of ENABLE and a read of CAL_FRAMES in the first cycle after it
+  // reset, then a write of ENABLE and a read of CAL_FRAMES from the first cycle after it, taken in
+  // the second
   task reset_with_access();
     bit ar_done = 0;
     bit r_done = 0;
@@ -568,7 +569,10 @@ class ks_tests_cal;
     env.vif.csr_bready <= 1;
     for (int c = 0; c < 100 && !(r_done && b_done); c++) begin
       @(posedge env.vif.clk);
-      if (c == 0 && env.vif.csr_arready && env.vif.csr_awready) sb.hit("cal access in the first cycle");
+      if (c == 0 && (env.vif.csr_arready || env.vif.csr_awready || env.vif.csr_wready))
+        tb_error("cal access taken in the first cycle after reset");
+      if (c == 1 && !(env.vif.csr_arready && env.vif.csr_awready && env.vif.csr_wready))
+        tb_error("cal access not taken in the second cycle after reset");
       if (env.vif.csr_arvalid && env.vif.csr_arready) begin
         ar_done = 1;
         env.vif.csr_arvalid <= 0;
@@ -577,7 +581,7 @@ class ks_tests_cal;
         r_done = 1;
         env.vif.csr_rready <= 0;
         if (env.vif.csr_rdata != 0 || env.vif.csr_rresp != RESP_OKAY)
-          tb_error($sformatf("CAL_FRAMES in the first cycle after reset reads %h (response %0d)",
+          tb_error($sformatf("CAL_FRAMES read after reset reads %h (response %0d)",
                              env.vif.csr_rdata, env.vif.csr_rresp));
       end
       if (env.vif.csr_awvalid && env.vif.csr_awready) begin
@@ -591,7 +595,7 @@ class ks_tests_cal;
       if (env.vif.csr_bvalid && env.vif.csr_bready) begin
         b_done = 1;
         env.vif.csr_bready <= 0;
-        if (env.vif.csr_bresp != RESP_OKAY) tb_error("CAL_CTRL write in the first cycle after reset refused");
+        if (env.vif.csr_bresp != RESP_OKAY) tb_error("CAL_CTRL write after reset refused");
       end
     end
     if (!(ar_done && r_done && aw_done && w_done && b_done))
@@ -614,7 +618,7 @@ class ks_tests_cal;
 
   task check_after_reset();
     ks_job job;
-    fw.expect_reg(R_CAL_CTRL, CAL_ENABLE, "CAL_CTRL written in the first cycle after reset");
+    fw.expect_reg(R_CAL_CTRL, CAL_ENABLE, "CAL_CTRL written after reset");
     fw.expect_reg(R_CAL_STATUS, 0, "CAL_STATUS after reset");
     fw.expect_reg(R_CAL_MIN_COUNT, 4096, "CAL_MIN_COUNT after reset");
     fw.expect_reg(R_CAL_SCALE, 6, "CAL_SCALE after reset");
