@@ -90,7 +90,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - A data write error gives status HOST_ERROR. A descriptor read error halts the fetch with FETCH_ERROR, SQ_HALTED, FETCH_ERR_INDEX and SQ_HEAD at the failed entry, and HALT_CLEAR resumes it.
      - data write error, status 5, fetch halted and resumed
    * - reset
-     - Reset with six jobs in flight while flash inputs toggle, then in the first cycle after reset a CSR read and write, a stale flash response and a stale packet. FLASH_CREDITS, CTRL, CODE_STATUS, LATE_RESPONSES and DROPPED_PACKETS are checked, then the block is brought up again and runs four jobs.
+     - Reset with six jobs in flight while flash inputs toggle, with a transfer offered on every port in the first cycle of the reset, which no port may take. In the first cycle after reset a CSR read and write, a stale flash response and a stale packet are presented, which must be refused in that cycle and taken in the next. FLASH_CREDITS, CTRL, CODE_STATUS, LATE_RESPONSES and DROPPED_PACKETS are checked, then the block is brought up again and runs four jobs.
      - job dropped by reset
    * - stall_resume
      - TIMEOUT of 2,000. The packet of replica B stalls until 2 timeouts after its transfer, while eight more jobs reuse the slots. The stalled rest must be drained and counted, and no later job may see its data.
@@ -160,7 +160,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - Calibration is enabled while a new version of code 1 with 1,536 information bits is committed over six jobs bound to the first version with 1,024. Frames of both versions must be counted with their own lengths.
      - cal count of the old code, cal count of the new code
    * - cal_reset_count
-     - The claim of one fixed default-code frame is timed by polling CAL_STATUS. The same frame is then run three times and reset 24, 60 and 120 cycles before the measured end of its claim, which lies in its count. In the first cycle after each reset a write of ENABLE and a read of CAL_FRAMES are presented, then counts, CAL_FRAMES, CAL_STATUS, LLR_LOCK, LLR_STATUS and both copies of every table are read, the lock is taken and given back, and the first job after the rings are set up must be counted.
+     - The claim of one fixed default-code frame is timed by polling CAL_STATUS. The same frame is then run three times and reset 24, 60 and 120 cycles before the measured end of its claim, which lies in its count. In the first cycle after each reset a write of ENABLE and a read of CAL_FRAMES are presented, which must be taken in the second cycle and not in the first, then counts, CAL_FRAMES, CAL_STATUS, LLR_LOCK, LLR_STATUS and both copies of every table are read, the lock is taken and given back, and the first job after the rings are set up must be counted.
      - cal reset while counting, cal claim, cal count
    * - cal_reset_derive
      - The same checks after a reset while a derivation of all 32 classes (CAL_MIN_COUNT of 0) waits for firmware's lock, and again after a reset two cycles after DERIVE with the tables free.

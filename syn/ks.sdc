@@ -14,6 +14,7 @@ set_input_delay -clock i_clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock i_clk -max $output_max [all_outputs]
 set_output_delay -clock i_clk -min $output_min [all_outputs]
 
-# The reset is synchronous, so i_rst_n ends only at data pins and is timed with the other inputs,
-# before placement as well. No register has a reset pin, so there is no recovery check to leave
-# out while the reset net is still unbuffered, and no exception is needed.
+# The reset is synchronous. i_rst_n ends at one register, which resets the units, and at the gates
+# of the port handshakes, so it is timed with the other inputs, before placement as well. No
+# register has a reset pin, so there is no recovery check to leave out while the reset net is
+# still unbuffered, and no exception is needed.
