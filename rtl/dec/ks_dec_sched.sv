@@ -123,18 +123,19 @@ module ks_dec_sched
   );
 
   // entries waiting for issue
-  queued_t               queue_r[QUEUE_DEPTH];
+  queued_t               queue_r  [QUEUE_DEPTH];
   logic    [QUEUE_W-1:0] head_r;
   logic    [QUEUE_W-1:0] tail_r;
+  queued_t               arriving;
 
-  always_ff @(posedge i_clk) begin
-    if (arrive) begin
-      queue_r[tail_r] <= '{
+  assign arriving = '{
           entry: rd_data,
           address: arrive_address,
           wrap: (CIRC_W + 1)'(arrive_address) + 1'b1 == i_count
       };
-    end
+
+  always_ff @(posedge i_clk) begin
+    if (arrive) queue_r[tail_r] <= arriving;
     if (!i_rst_n || i_start) begin
       head_r <= '0;
       tail_r <= '0;
@@ -146,16 +147,34 @@ module ks_dec_sched
     end
   end
 
+  // The head entry is kept in a register of its own, so the issue decision starts from a flop
+  // and not from the queue multiplexer. Both candidates for the next head are formed ahead, so
+  // the pop only selects between them.
+  queued_t               head_entry_r;
+  queued_t               head_stay;
+  queued_t               head_next;
+  logic    [QUEUE_W-1:0] head_after;
+
+  assign head_after = head_r + 1'b1;
+  assign head_stay  = arrive && tail_r == head_r ? arriving : queue_r[head_r];
+  assign head_next  = arrive && tail_r == head_after ? arriving : queue_r[head_after];
+
+  always_ff @(posedge i_clk) head_entry_r <= pop ? head_next : head_stay;
+
   assign o_head_valid   = queue_count_r != '0;
-  assign o_head_entry   = queue_r[head_r].entry;
-  assign o_head_address = queue_r[head_r].address;
-  assign o_head_wrap    = queue_r[head_r].wrap;
-  assign o_head_degree  = degree_r[i_buffer][queue_r[head_r].entry.row];
+  assign o_head_entry   = head_entry_r.entry;
+  assign o_head_address = head_entry_r.address;
+  assign o_head_wrap    = head_entry_r.wrap;
+  assign o_head_degree  = degree_r[i_buffer][head_entry_r.entry.row];
 
 `ifndef SYNTHESIS
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_count_r + flight_count <= QUEUE_FULL);
+
+  a_head_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_head_valid |-> head_entry_r == queue_r[head_r]);
 
   a_arrive_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
