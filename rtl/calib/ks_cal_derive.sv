@@ -38,7 +38,9 @@ module ks_cal_derive
   count_row_t                  row_r;
 
   // class total
+  logic        [    COUNT_W:0] pair_r            [           8];
   logic        [  COUNT_W+1:0] quarter_r         [           4];
+  logic        [  COUNT_W+2:0] half_r            [           2];
   logic        [  TOTAL_W-1:0] total_r;
   logic                        passes_r;
 
@@ -100,14 +102,19 @@ module ks_cal_derive
     if (state_r == WALK_LOAD) row_r <= i_row;
   end
 
-  // class total in two steps, compared in a third
+  // Class total as a tree of two-input adders, one level a cycle, compared in a fifth cycle.
+  // passes_r is read in WALK_WRITE, at least PATTERNS + ENTRY_STAGES cycles after WALK_LOAD.
   always_ff @(posedge i_clk) begin
-    for (int quarter = 0; quarter < 4; quarter++) begin
-      quarter_r[quarter] <= (COUNT_W + 2)'(row_r[4*quarter]) + (COUNT_W + 2)'(row_r[4*quarter+1]) +
-          (COUNT_W + 2)'(row_r[4*quarter+2]) + (COUNT_W + 2)'(row_r[4*quarter+3]);
+    for (int pair = 0; pair < 8; pair++) begin
+      pair_r[pair] <= (COUNT_W + 1)'(row_r[2*pair]) + (COUNT_W + 1)'(row_r[2*pair+1]);
     end
-    total_r  <= TOTAL_W'(quarter_r[0]) + TOTAL_W'(quarter_r[1]) + TOTAL_W'(quarter_r[2]) +
-        TOTAL_W'(quarter_r[3]);
+    for (int quarter = 0; quarter < 4; quarter++) begin
+      quarter_r[quarter] <= (COUNT_W + 2)'(pair_r[2*quarter]) + (COUNT_W + 2)'(pair_r[2*quarter+1]);
+    end
+    for (int half = 0; half < 2; half++) begin
+      half_r[half] <= (COUNT_W + 3)'(quarter_r[2*half]) + (COUNT_W + 3)'(quarter_r[2*half+1]);
+    end
+    total_r  <= TOTAL_W'(half_r[0]) + TOTAL_W'(half_r[1]);
     passes_r <= total_r >= TOTAL_W'(min_count_r);
   end
 
