@@ -46,7 +46,7 @@ WALK_DRAIN    waits for the eighth entry
 WALK_WRITE    writes the class whole into the shadow tables if its total passes, then goes to the next class
 ============= ==========================================================================
 
-The entry pipeline has three stages: the counts plus one and their zero flags, the two leading-one logarithms, and the difference with its sign and magnitude. The scaled magnitude is rounded, saturated and negated as it is written into the class table. The class total is summed in two stages (four sums of four counts, then their sum, 36 bits wide so that it never wraps) and compared with the minimum in a third, which is done before the eighth entry. A walk takes 15 cycles a class, about 480 cycles in all.
+The entry pipeline has three stages: the counts plus one and their zero flags, the two leading-one logarithms, and the difference with its sign and magnitude. The scaled magnitude is rounded, saturated and negated as it is written into the class table. The class total is summed by a tree of two-input adders in four stages (36 bits wide at the end, so that it never wraps) and compared with the minimum in a fifth, which is done before the class is written. A walk takes 15 cycles a class, about 480 cycles in all.
 
 After class 31, calibration drops its request and sends the swap pulse, which gives the tables back, and raises the CALIBRATION event of the front end. The swap itself is applied by the mapper between two loads.
 

@@ -61,7 +61,7 @@ Stages are named by the cycle after issue (I0) for the read phase and after the 
 ===== ==================================================================================================
 stage work
 ===== ==================================================================================================
-I0    issue decision on the head of the schedule queue: scoreboard, forward source, hand-off rule, budget
+I0    issue decision on the head of the schedule queue, which is held in a register: scoreboard, forward source, hand-off rule, budget
 I1    posterior and rotation state read of the column, or capture of a forwarded posterior
 I2    source select, shift difference (layer shift minus stored rotation, modulo Z), shifter input register
 I3-I6 cyclic shifter, two of its eight levels a stage; sign and check-state reads in I4
