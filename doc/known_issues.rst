@@ -35,7 +35,7 @@ Implementation
 
 - ks_soft_buffer has not been laid out. With the flow's macro placer its 96 macros took 19 minutes to place and the power grid failed on two rail segments between macros. With the macros set in a grid the power grid was built, but global placement had not converged after 26 minutes and the run was stopped. The best figure is its synthesis estimate (+48 ps). It is left out of the units of ``make pnr``.
 - The decoder core, the LLR tables, the writeback, the dispatcher, the slot allocator, the calibration unit and ks_top have not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole. The dispatcher's layout is from an earlier RTL and flow.
-- Timing of ks_large is not closed. The latest synthesis estimate at the slow corner, after the calibration unit and the decoder bypass were added and the flash port's pick of an expired die was registered, misses the 600 MHz clock by 59 ps (``make synth``). Its latest path runs from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path, because the reset is timed as an input with 30% of the period and reaches about 328,000 registers. Earlier estimates were +5 ps and -13 ps, the latter with the flash port's pick as the latest path. A reset that is registered near its registers would shorten this path, but it would delay the first cycle after reset in which the ports accept a transfer, which the interface specification fixes, so it was not done. ks_small gave +9 ps before these changes (``make synth-unit UNIT=ks_small``). The estimate moves by tens of picoseconds between runs.
+- Timing of ks_small is not closed. On the current RTL the synthesis estimate at the slow corner meets the 600 MHz clock in ks_large with 34 ps to spare (``make synth``), its latest path being the first adder level of the calibration class total, but misses it in ks_small by 31 ps (``make synth-unit UNIT=ks_small``) on the second level of the same adder tree. The estimate report of ks_small also gives -6 ps on the path from the reset register of ks_top through the reset gate of the front end to o_csr_awready. Before the reset was registered in ks_top, ks_large missed by 59 ps on the path from i_rst_n through the reset fanout, and with only the reset registered it missed by 91 ps on the path from the head of the decoder schedule queue to the issue counters, which is now cut by a register. Each of these figures is from one run, and the estimate moves by tens of picoseconds between runs.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - Equivalence checking runs without the inner stages of synthesis as hints on units with macros, because the stages name the macros by their Liberty cells and the job compares them as black boxes. The proofs of the routed front end and code table passed without them in under a minute, but that of ks_seq was still searching after 26 minutes and was stopped, so the routed ks_seq has not been proved equal to its RTL.
 - The macro Liberty files have a typical corner only, which stands in for both corners.

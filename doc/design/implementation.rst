@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_ingest, ks_soft_buffer, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_code_table, ks_mapper, ks_ingest and ks_soft_buffer are from the runs behind the layouts below, the rows of ks_large and ks_small from the current RTL, and the other rows from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -51,13 +51,13 @@ ks_dec_core     200,024   292     12                ``make synth-unit UNIT=ks_de
 ks_writeback    21,453    0       39                ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
 ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
-ks_large        1,222,140 1,290   -13               ``make synth``
-ks_small        477,192   330     9                 ``make synth-unit UNIT=ks_small``
+ks_large        1,406,277 1,298   34                ``make synth``
+ks_small        563,790   341     -31               ``make synth-unit UNIT=ks_small``
 =============== ========= ======= ================= ===============================
 
-The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 805 fakeregfile_128x64 and 380 fakeregfile_32x46, most of them in the four decoder cores.
+The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 801 fakeregfile_128x64 and 392 fakeregfile_32x46, most of them in the four decoder cores.
 
-The latest path of each unit is listed below. A run of ks_large before the calibration unit was merged missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. That pick is now registered a cycle ahead of the read. The last run, with calibration and the decoder bypass in, misses by 59 ps on the path from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path, and the flash port no longer appears among the latest paths. An earlier run gave +5 ps, and the latest path moves from run to run.
+The latest path of each unit is listed below. A run of ks_large before the calibration unit was merged missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. That pick is now registered a cycle ahead of the read. A later run, with calibration and the decoder bypass in, missed by 59 ps on the path from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path. With the reset registered in ks_top it missed by 91 ps, on the path from the head of the decoder schedule queue through the scoreboard lookup to the iteration counter of the issue stage, and the class total of the calibration derivation was at -20 ps in the estimate report. The queue head is now a register of its own and the class total is a tree of two-input adders, one level a cycle. The last run of ks_large meets the clock with 34 ps to spare, its latest path being the first adder level of the class total. ks_small, run on the same RTL, misses by 31 ps on the second level of that tree, and its estimate report also gives -6 ps from the reset register through the reset gate of the front end to o_csr_awready. The figures move by tens of picoseconds from run to run.
 
 =============== ============================================================= ============================================
 unit            latest path                                                   logic
@@ -73,8 +73,8 @@ ks_dec_core     u_qfifo read data register to u_write.p4_r                    wr
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
 ks_soft_buffer  i_cal_rd_valid to o_wr_grant                                  calibration read against the write grants
-ks_large        u_seq.flash_port.pending_r to owners read data                expired die picked for the owner table read
-ks_small        i_rst_n to u_seq.flash_port.sequence_counts read data         reset gate on the sequence count table
+ks_large        u_calib.derive.row_r to derive.pair_r                         first adder level of the class total
+ks_small        u_calib.derive.pair_r to derive.quarter_r                     second adder level of the class total
 =============== ============================================================= ============================================
 
 Timing measures in the RTL
@@ -89,6 +89,9 @@ reset to the completion address skid register   The completion ring addresses of
 load slot to the soft-buffer macro addresses    The macro enables and addresses decode the raw read and write requests. The arbitration outcome reaches only the write grants to the ports, since a refused load or write always targets a slot that is read anyway. The read latency stays at three cycles.
 reset to the done valid of a decoder core       Every ks_fifo registers its pop valid, so reset reaches an output through one gate beside one flop. The internal push and pop leave reset out, as reset clears the count and pointers they move.
 next page of the writeback DMA                  The page after the current one is summed in two 26-bit halves over two cycles. The first burst of a task waits two cycles for it, and later page crossings are at least eight bursts apart.
+i_rst_n through the reset fanout                ks_top registers i_rst_n once and resets the units from that register, and gates only the port handshakes with i_rst_n itself. The first transfer after reset moves to the second cycle.
+schedule queue head to the issue counters       The head entry of the decoder schedule queue is a register of its own. Both candidates for the next head are formed a cycle ahead and the pop selects one.
+calibration class total                         The 16 counts of a class are summed by a tree of two-input adders, one level a cycle, and compared in a fifth cycle, long before the class is written.
 =============================================== ============================================================
 
 Every valid and ready output of a unit keeps its gate on the internal reset, and ks_top adds the gate on i_rst_n at the ports (see Constraints).

@@ -74,7 +74,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
-| setup slack of ks_large at the slow corner, synthesis estimate | -59 ps (latest path from i_rst_n through the reset fanout) | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_large at the slow corner, synthesis estimate | 34 ps (latest path in the adder tree of the calibration class total) | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_small at the slow corner, synthesis estimate | -31 ps (latest path in the adder tree of the calibration class total) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | routed ks_front_end: setup slack at WC, hold slack at BC, router violations | 209.6 ps, 21.9 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_front_end` (outside CI) |
 | routed ks_code_table: setup slack at WC, hold slack at BC, router violations | 154.7 ps, 10.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_code_table` (outside CI) |
 | routed ks_host_master: setup slack at WC, hold slack at BC, router violations | 363.0 ps, 21.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_host_master` (outside CI) |
