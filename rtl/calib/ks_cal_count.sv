@@ -127,7 +127,7 @@ module ks_cal_count
   a_no_start_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
   a_idle_after_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) && i_rst_n |-> !o_busy);
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !o_busy);
 `endif
 
 endmodule
