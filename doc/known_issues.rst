@@ -24,6 +24,7 @@ Verification gaps
 - The top-level tests cal_during_derive, cal_clear and cal_busy_settings, which passed on both builds under both simulators, run a frame whose CRC passes while a derivation holds the shadow tables, a frame counted while a derivation waits for firmware's lock, a frame threshold reached by a held frame, CLEAR during a count and during a derivation, and writes of CAL_SCALE and CAL_MIN_COUNT while BUSY, before and after the tables are taken. The testbench cannot see a CRC verdict, so a frame is taken as held when its data is written while calibration holds the tables and CAL_FRAMES had not moved when they were taken. Not exercised are a threshold reached by frames counted while a derivation waits for the lock (the specification now says that the next derivation then starts when the current one ends), more than one frame held by one derivation, because a held frame stays claimed (CAL_STATUS bit 1) until it is added, and CLEAR or a register write in the cycle of a count's addition or of the take, where the order is free. CLEAR during a count was only seen to act before the frame's counts were added, never after.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
+- tb_top_random_init runs with seed 1 in ``make test``. Run by hand under the simulator with seeds 2 to 5 of the random initial state, it passed with seeds 2 to 4, and with seed 5 the writeback assertion a_returns_expected fails from cycle 108 on (457 assertion errors, while the test's own checks pass). The RTL before the reset was registered in ks_top fails in the same way with that seed, and the cause has not been found.
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - The Verilator builds of the two top-level testbenches dominate CI. Two runs of ``.ci/run`` on an otherwise idle machine with 8 cores took 32 and 23 minutes in all. In the first, the build of tb_top_small took 17 minutes and that of tb_top_large 19, while the unit builds took 1 to 4 minutes each. A machine with 2 cores will take several times as long.
@@ -36,7 +37,7 @@ Implementation
 - ks_soft_buffer has not been laid out. With the flow's macro placer its 96 macros took 19 minutes to place and the power grid failed on two rail segments between macros. With the macros set in a grid the power grid was built, but global placement had not converged after 26 minutes and the run was stopped. The best figure is its synthesis estimate (+48 ps). It is left out of the units of ``make pnr``.
 - ks_dec_core has not been laid out. Both attempts of ``make pnr-unit UNIT=ks_dec_core`` placed the 224,100 cells and 291 macros and built the clock tree, and global routing then failed with congestion around the forwarding stage, where the posterior memory and four write stages, each 2,048 bits wide, meet the shifter. The better attempt, with the macro columns cut by streets, 25% utilization and a placement density of 0.40, ended with 344,026 tracks of overflow and 9.7% of the die above what detailed routing can fill. Its best timing figure is a setup slack of +23.3 ps at WC after the clock tree, on estimated wires. It is left out of ``make pnr``, and no equivalence check of a routed decoder core was run.
 - ks_top has not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole.
-- Timing of ks_large is not closed. The latest synthesis estimate at the slow corner, after the calibration unit and the decoder bypass were added and the flash port's pick of an expired die was registered, misses the 600 MHz clock by 59 ps (``make synth``). Its latest path runs from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path, because the reset is timed as an input with 30% of the period and reaches about 328,000 registers. Earlier estimates were +5 ps and -13 ps, the latter with the flash port's pick as the latest path. A reset that is registered near its registers would shorten this path, but it would delay the first cycle after reset in which the ports accept a transfer, which the interface specification fixes, so it was not done. ks_small gave +9 ps before these changes (``make synth-unit UNIT=ks_small``). The estimate moves by tens of picoseconds between runs.
+- Timing of ks_small is not closed. On the current RTL the synthesis estimate at the slow corner meets the 600 MHz clock in ks_large with 34 ps to spare (``make synth``), its latest path being the first adder level of the calibration class total, but misses it in ks_small by 31 ps (``make synth-unit UNIT=ks_small``) on the second level of the same adder tree. The estimate report of ks_small also gives -6 ps on the path from the reset register of ks_top through the reset gate of the front end to o_csr_awready. Before the reset was registered in ks_top, ks_large missed by 59 ps on the path from i_rst_n through the reset fanout, and with only the reset registered it missed by 91 ps on the path from the head of the decoder schedule queue to the issue counters, which is now cut by a register. Each of these figures is from one run, and the estimate moves by tens of picoseconds between runs.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 - The block is not released. A release needs every unit laid out by ``make pnr`` without violations and with no negative slack, each routed netlist proved equal to its RTL, and timing closed, and the lines above show that none of these holds yet.

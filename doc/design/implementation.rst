@@ -19,7 +19,7 @@ output delay, maximum           500.0 ps     30% of the period outside the block
 output delay, minimum           -83.3 ps     outputs must hold for 5% of the period
 =============================== ============ ==========================================
 
-The reset i_rst_n is synchronous and reaches only the data pins of registers, so it is timed like any other input, before placement as well. No register has a reset pin, so there is no recovery check to leave out while the reset net is still unbuffered. The constraints have no timing exception.
+The reset i_rst_n is synchronous and reaches only the data pins of registers. ks_top registers it once and resets every unit from that register, because i_rst_n as an input keeps only 70% of the period and its fanout of about 330,000 registers in ks_large did not fit into that. The internal reset has a whole cycle and ends one cycle after i_rst_n rises. ks_top also gates every ready and valid output, o_irq and every handshake and credit input with i_rst_n itself, so no port takes a transfer in the first cycle of a reset, while the units are not yet in reset. At power-up the reset register holds an arbitrary value until the first clock edge, so the units can run one cycle from their power-up state before they are reset. The ports are gated by i_rst_n in that cycle, and the reset that follows clears every control state. No register has a reset pin, so there is no recovery check to leave out while the reset net is still unbuffered. The constraints have no timing exception.
 
 A unit that is synthesized alone gets the same budget at its own ports. Inside ks_large many of these ports face a register of the neighbouring unit, so the budget of a unit run is tighter than its place in the block for those ports.
 
@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_ingest, ks_soft_buffer, ks_dec_core, ks_large and ks_small are from the runs behind the layouts below, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_ingest, ks_soft_buffer and ks_dec_core are from the runs behind the layouts below (for ks_dec_core, before its schedule queue head was registered), the rows of ks_large and ks_small from the current RTL, and the other rows are from the RTL of an earlier state of the design. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -54,13 +54,13 @@ ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_in
 ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_slot_alloc``
 ks_calib        46,191    12      22                ``make synth-unit UNIT=ks_calib``
 ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
-ks_large        1,222,140 1,290   -13               ``make synth``
-ks_small        477,192   330     9                 ``make synth-unit UNIT=ks_small``
+ks_large        1,406,277 1,298   34                ``make synth``
+ks_small        563,790   341     -31               ``make synth-unit UNIT=ks_small``
 =============== ========= ======= ================= ===============================
 
-The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 805 fakeregfile_128x64 and 380 fakeregfile_32x46, most of them in the four decoder cores.
+The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 801 fakeregfile_128x64 and 392 fakeregfile_32x46, most of them in the four decoder cores.
 
-The latest path of each unit is listed below. A run of ks_large before the calibration unit was merged missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. That pick is now registered a cycle ahead of the read. The last run, with calibration and the decoder bypass in, misses by 59 ps on the path from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path, and the flash port no longer appears among the latest paths. An earlier run gave +5 ps, and the latest path moves from run to run.
+The latest path of each unit is listed below. A run of ks_large before the calibration unit was merged missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. That pick is now registered a cycle ahead of the read. A later run, with calibration and the decoder bypass in, missed by 59 ps on the path from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path. With the reset registered in ks_top it missed by 91 ps, on the path from the head of the decoder schedule queue through the scoreboard lookup to the iteration counter of the issue stage, and the class total of the calibration derivation was at -20 ps in the estimate report. The queue head is now a register of its own and the class total is a tree of two-input adders, one level a cycle. The last run of ks_large meets the clock with 34 ps to spare, its latest path being the first adder level of the class total. ks_small, run on the same RTL, misses by 31 ps on the second level of that tree, and its estimate report also gives -6 ps from the reset register through the reset gate of the front end to o_csr_awready. The figures move by tens of picoseconds from run to run.
 
 =============== ============================================================= ============================================
 unit            latest path                                                   logic
@@ -79,8 +79,8 @@ ks_ingest       engine.pair_r to engine.chunk_r                               sy
 ks_slot_alloc   i_wr_xfer to o_wr_ok                                          transfer check of an ingest write
 ks_calib        derive.row_r to derive.quarter_r                              quarter sum of a count row in a derivation
 ks_soft_buffer  i_cal_rd_valid to o_wr_grant                                  calibration read against the write grants
-ks_large        u_seq.flash_port.pending_r to owners read data                expired die picked for the owner table read
-ks_small        i_rst_n to u_seq.flash_port.sequence_counts read data         reset gate on the sequence count table
+ks_large        u_calib.derive.row_r to derive.pair_r                         first adder level of the class total
+ks_small        u_calib.derive.pair_r to derive.quarter_r                     second adder level of the class total
 =============== ============================================================= ============================================
 
 Timing measures in the RTL
@@ -95,9 +95,12 @@ reset to the completion address skid register   The completion ring addresses of
 load slot to the soft-buffer macro addresses    The macro enables and addresses decode the raw read and write requests. The arbitration outcome reaches only the write grants to the ports, since a refused load or write always targets a slot that is read anyway. The read latency stays at three cycles.
 reset to the done valid of a decoder core       Every ks_fifo registers its pop valid, so reset reaches an output through one gate beside one flop. The internal push and pop leave reset out, as reset clears the count and pointers they move.
 next page of the writeback DMA                  The page after the current one is summed in two 26-bit halves over two cycles. The first burst of a task waits two cycles for it, and later page crossings are at least eight bursts apart.
+i_rst_n through the reset fanout                ks_top registers i_rst_n once and resets the units from that register, and gates only the port handshakes with i_rst_n itself. The first transfer after reset moves to the second cycle.
+schedule queue head to the issue counters       The head entry of the decoder schedule queue is a register of its own. Both candidates for the next head are formed a cycle ahead and the pop selects one.
+calibration class total                         The 16 counts of a class are summed by a tree of two-input adders, one level a cycle, and compared in a fifth cycle, long before the class is written.
 =============================================== ============================================================
 
-Every valid and ready output keeps its reset gate, so no port takes a transfer while i_rst_n is low, including the first cycle of a reset.
+Every valid and ready output of a unit keeps its gate on the internal reset, and ks_top adds the gate on i_rst_n at the ports (see Constraints).
 
 Layout
 ------
