@@ -24,7 +24,6 @@ Verification gaps
 - The top-level tests cal_during_derive, cal_clear and cal_busy_settings, which passed on both builds under both simulators, run a frame whose CRC passes while a derivation holds the shadow tables, a frame counted while a derivation waits for firmware's lock, a frame threshold reached by a held frame, CLEAR during a count and during a derivation, and writes of CAL_SCALE and CAL_MIN_COUNT while BUSY, before and after the tables are taken. The testbench cannot see a CRC verdict, so a frame is taken as held when its data is written while calibration holds the tables and CAL_FRAMES had not moved when they were taken. Not exercised are a threshold reached by frames counted while a derivation waits for the lock (the specification now says that the next derivation then starts when the current one ends), more than one frame held by one derivation, because a held frame stays claimed (CAL_STATUS bit 1) until it is added, and CLEAR or a register write in the cycle of a count's addition or of the take, where the order is free. CLEAR during a count was only seen to act before the frame's counts were added, never after.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
-- tb_top_random_init runs with seed 1 in ``make test``. Run by hand under the simulator with seeds 2 to 5 of the random initial state, it passed with seeds 2 to 4, and with seed 5 the writeback assertion a_returns_expected fails from cycle 108 on (457 assertion errors, while the test's own checks pass). The RTL before the reset was registered in ks_top fails in the same way with that seed, and the cause has not been found.
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - The Verilator builds of the two top-level testbenches dominate CI. Two runs of ``.ci/run`` on an otherwise idle machine with 8 cores took 32 and 23 minutes in all. In the first, the build of tb_top_small took 17 minutes and that of tb_top_large 19, while the unit builds took 1 to 4 minutes each. A machine with 2 cores will take several times as long.

@@ -224,7 +224,7 @@ The table gives the results of ``make mutants`` on the current RTL and tests, wh
      - killed
    * - M029
      - wb
-     - rtl/wb/ks_writeback.sv:441
+     - rtl/wb/ks_writeback.sv:447
      - ``.i_pop_ready (record_pop && record_head.dma),``
      - ``.i_pop_ready (record_pop),``
      - tb_writeback

@@ -240,9 +240,15 @@ module ks_writeback
     end
   end
 
+  // core_r selects a core's unload valid, so it is reset. In a build with one core its value
+  // out of reset could otherwise index past the valid vector.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) core_r <= '0;
+    else if (finished_pop) core_r <= finished_head.core;
+  end
+
   always_ff @(posedge i_clk) begin
     if (finished_pop) begin
-      core_r       <= finished_head.core;
       buffer_r     <= finished_head.done.buffer;
       converged_r  <= finished_head.done.converged;
       iterations_r <= finished_head.done.iterations;
@@ -466,6 +472,8 @@ module ks_writeback
   a_columns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == READ_CRC |-> columns_r != '0 && columns_r < COL_W'(unsigned'(NB_MAX)));
+  a_core_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(core_r) < NUM_CORES);
   a_returns_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       returned_valid_r |-> return_column_r < read_column_r);
