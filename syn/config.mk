@@ -29,8 +29,9 @@ export PDN_TCL = $(CURDIR)/syn/pdn.tcl
 
 # The soft buffer's 96 equal macros are set in a grid. So are the two of the slot allocator,
 # which the macro placer stacks 0.3 um apart with the ends of their pin edges facing, where the
-# router leaves violations at the pins.
-ifneq ($(filter ks_soft_buffer ks_slot_alloc,$(DESIGN_NAME)),)
+# router leaves violations at the pins, and the 12 of the calibration unit, between which the
+# macro placer left a rail segment that no strap reached.
+ifneq ($(filter ks_soft_buffer ks_slot_alloc ks_calib,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
 endif
 
