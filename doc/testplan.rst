@@ -183,6 +183,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - cal_busy_settings
      - CAL_SCALE is written while a derivation waits for firmware's lock (6 to 12), which it must use, and once a derivation holds the tables (5 to 14), which only the next derivation may use. CAL_MIN_COUNT is then written to 0xFFFFFFFF while a derivation waits, so that no class changes, and back to 2,048 once the next one holds the tables, which again changes no class until the derivation after it. The model confirms that each pair of values gives different tables.
      - cal scale written while waiting, cal scale written while deriving, cal min count written while waiting, cal min count written while deriving, cal interrupt
+   * - cal_wait_threshold
+     - Classes 5 and 6, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. Firmware's LLR_LOCK holds back a derivation while two frames are counted, and CAL_FRAMES and the frame field of CAL_STATUS must move with each of them at once. With a CAL_FRAME_THRESHOLD of 2 the field reads 2 until the lock is given back. The derivation must use the counts with both frames, and CAL_SCALE is then written to 12 while it holds the tables. A second derivation must follow by itself, with BUSY set and the frame field at 0 once the first has raised its interrupt, while the active tables of classes 5 and 6 still hold the first one's entries. Its own tables must be derived at scale 12 over the same counts. With a threshold of 3, the two frames counted during the wait start nothing, and the next frame must then start a derivation. The model confirms that the frames change the derived tables and that the two scales give different tables.
+     - cal count while a derivation waits, cal threshold reached while a derivation waits, cal derivation started after a waiting one, cal no derivation after frames below the threshold, cal threshold reached with frames counted while waiting, cal interrupt
 
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.

@@ -22,7 +22,7 @@ class ks_tests_cal;
   function bit handles(string name);
     return name inside {"cal_swap", "cal_lock", "cal_crc_fail", "cal_excluded", "cal_code_swap",
                         "cal_reset_count", "cal_reset_derive", "cal_full_slots", "cal_threshold",
-                        "cal_during_derive", "cal_clear", "cal_busy_settings"};
+                        "cal_during_derive", "cal_clear", "cal_busy_settings", "cal_wait_threshold"};
   endfunction
 
   task run(string name);
@@ -39,6 +39,7 @@ class ks_tests_cal;
       "cal_during_derive": during_derive_test();
       "cal_clear": clear_test();
       "cal_busy_settings": busy_settings_test();
+      "cal_wait_threshold": wait_threshold_test();
       default: tb_error($sformatf("unknown calibration test %s", name));
     endcase
   endtask
@@ -105,14 +106,17 @@ class ks_tests_cal;
 
   // readback against the model
 
-  task check_counts(string when);
+  // since overrides the model's frames since the last derivation, which the model clears as soon as
+  // a frame reaches the threshold, also while a derivation still waits
+  task check_counts(string when, int since = -1);
     bit [31:0] value;
     int wrong = 0;
+    int expected_since = since >= 0 ? since : ks_cal_frames_since();
     fw.read_ok(R_CAL_STATUS, value);
     if (value[1]) tb_error($sformatf("%s: CAL_STATUS %h shows a claimed frame with no job in flight", when, value));
-    if (value[31:16] != ks_cal_frames_since())
-      tb_error($sformatf("%s: CAL_STATUS frames since the last derivation %0d, model %0d", when,
-                         value[31:16], ks_cal_frames_since()));
+    if (value[31:16] != expected_since)
+      tb_error($sformatf("%s: CAL_STATUS frames since the last derivation %0d, expected %0d", when,
+                         value[31:16], expected_since));
     fw.read_ok(R_CAL_FRAMES, value);
     if (value != ks_cal_frames())
       tb_error($sformatf("%s: CAL_FRAMES %0d, model %0d", when, value, ks_cal_frames()));
@@ -1265,5 +1269,147 @@ class ks_tests_cal;
     if (status[31:16] != 0) tb_error($sformatf("%s: CAL_STATUS %h, frames since the derivation not 0", when, status));
     finish_derivation(irqs, when);
     check_counts(when);
+  endtask
+
+  // one frame counted while firmware's lock holds a derivation back
+  task count_while_waiting(ks_job job, int since, int irqs, string when);
+    bit [31:0] status;
+    run_alone(job);
+    if (!job.calibrated) tb_error($sformatf("%s: %s was not counted", when, job.name()));
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error($sformatf("%s: CAL_STATUS %h, the derivation no longer waits", when, status));
+    fw.expect_reg(R_LLR_STATUS, 0, {"LLR_STATUS ", when});
+    if (fw.irq_seen[4] != irqs) tb_error($sformatf("%s: CALIBRATION interrupt while the derivation waits", when));
+    check_counts(when, since);
+    sb.hit("cal count while a derivation waits");
+  endtask
+
+  task expect_active(int tables[32][8], int die_class, string when);
+    bit [31:0] value;
+    bit [31:0] word;
+    fw.write_ok(R_LLR_READ_SELECT, die_class);
+    for (int half = 0; half < 2; half++) begin
+      word = 0;
+      for (int e = 0; e < 4; e++) word[8*e+:7] = 7'(tables[die_class][4*half+e]);
+      fw.read_ok(half ? R_LLR_READ1 : R_LLR_READ0, value);
+      if (value != word)
+        tb_error($sformatf("%s: active table of class %0d, LLR_READ%0d %h, model %h", when, die_class, half, value, word));
+    end
+  endtask
+
+  // frames counted while a derivation waits for the lock, reaching the frame threshold and below it
+  task wait_threshold_test();
+    int without[32][8];
+    int first[32][8];
+    int second[32][8];
+    int irqs;
+    int reached;
+    bit taken;
+    bit [31:0] status;
+    longint unsigned take;
+    longint unsigned start;
+    bring_up();
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 6);
+    set_min_count(2048);
+    set_scale(9);
+    set_enable(1);
+    for (int i = 0; i < 3; i++) run_alone(class_job(i, 9000));
+    check_counts("before the derivations");
+
+    // two frames reach a threshold of 2 while the derivation waits
+    start_waiting_derivation("derivation held by the lock");
+    irqs = fw.irq_seen[4];
+    set_frame_threshold(2);
+    tables_if_derived(without);
+    reached = cal.threshold_reached;
+    count_while_waiting(class_job(3, 9000), 1, irqs, "first frame while the derivation waits");
+    count_while_waiting(class_job(4, 9000), 2, irqs, "second frame while the derivation waits");
+    if (cal.threshold_reached != reached + 1)
+      tb_error("the frames counted while the derivation waits do not reach the threshold in the model");
+    else sb.hit("cal threshold reached while a derivation waits");
+
+    void'(ks_cal_derive_tables());
+    save_tables(first);
+    if (!tables_differ(first, without))
+      tb_error("the frames counted while waiting do not change the derived tables, so the test cannot tell they were used");
+
+    // the scale written while the first holds the tables is used by the second alone
+    fw.write_ok(R_LLR_LOCK, 0);
+    wait_tables_taken("derivation held by the lock", taken);
+    if (!taken) return;
+    take = cycle;
+    set_scale(12);
+    if (cycle - take > 300 || fw.irq_seen[4] != irqs)
+      tb_error($sformatf("CAL_SCALE written %0d cycles after the take, too late to be sure the first derivation still ran",
+                         cycle - take));
+    void'(ks_cal_derive_start());
+    void'(ks_cal_derive_tables());
+    save_tables(second);
+    if (!tables_differ(first, second)) tb_error("scales 9 and 12 derive the same tables, the test cannot tell the derivations apart");
+
+    // the second derivation follows the first by itself
+    start = cycle;
+    while (fw.irq_seen[4] == irqs && cycle - start < 20000) @(posedge env.vif.clk);
+    if (fw.irq_seen[4] != irqs + 1) begin
+      tb_error($sformatf("%0d CALIBRATION interrupts where the derivation held by the lock should have raised one",
+                         fw.irq_seen[4] - irqs));
+      return;
+    end
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0]) tb_error($sformatf("CAL_STATUS %h, no derivation follows the one whose wait reached the threshold", status));
+    else sb.hit("cal derivation started after a waiting one");
+    if (status[31:16] != 0)
+      tb_error($sformatf("CAL_STATUS %h, frames since the derivation not 0 once the next one has started", status));
+
+    // the first derivation's swap, read before the second swaps
+    do fw.read_ok(R_LLR_STATUS, status); while (status[0] && cycle - start < 20000);
+    expect_active(first, 5, "tables of the derivation held by the lock");
+    expect_active(first, 6, "tables of the derivation held by the lock");
+    fw.read_ok(R_CAL_STATUS, status);
+    if (!status[0] || fw.irq_seen[4] != irqs + 1)
+      tb_error("the second derivation ended before the tables of the first were read");
+
+    finish_derivation(irqs + 1, "derivation started after the wait");
+    repeat (2000) @(posedge env.vif.clk);
+    if (fw.irq_seen[4] != irqs + 2)
+      tb_error($sformatf("%0d CALIBRATION interrupts from the derivation held by the lock and the one after it",
+                         fw.irq_seen[4] - irqs));
+    check_counts("after the derivation started after the wait");
+
+    // two frames below a threshold of 3 start nothing, but count towards the next derivation
+    set_frame_threshold(3);
+    start_waiting_derivation("derivation with frames below the threshold");
+    irqs = fw.irq_seen[4];
+    tables_if_derived(without);
+    reached = cal.threshold_reached;
+    count_while_waiting(class_job(5, 9000), 1, irqs, "first frame below the threshold");
+    count_while_waiting(class_job(6, 9000), 2, irqs, "second frame below the threshold");
+    if (cal.threshold_reached != reached) tb_error("the model reaches a threshold of 3 with two frames");
+    tables_if_derived(first);
+    if (!tables_differ(first, without))
+      tb_error("the frames counted below the threshold do not change the derived tables, so the test cannot tell they were used");
+    fw.write_ok(R_LLR_LOCK, 0);
+    void'(ks_cal_derive_tables());
+    finish_derivation(irqs, "derivation with frames below the threshold");
+    repeat (2000) @(posedge env.vif.clk);
+    fw.read_ok(R_CAL_STATUS, status);
+    if (status[0] || fw.irq_seen[4] != irqs + 1)
+      tb_error($sformatf("CAL_STATUS %h and %0d CALIBRATION interrupts, a derivation followed frames below the threshold",
+                         status, fw.irq_seen[4] - irqs));
+    else sb.hit("cal no derivation after frames below the threshold");
+    check_counts("after the derivation with frames below the threshold");
+
+    irqs = fw.irq_seen[4];
+    run_alone(class_job(7, 9000));
+    if (cal.threshold_reached != reached + 1) tb_error("the model does not reach the threshold with the third frame");
+    void'(ks_cal_derive_tables());
+    finish_derivation(irqs, "derivation started by the third frame");
+    if (fw.irq_seen[4] > irqs) sb.hit("cal threshold reached with frames counted while waiting");
+    check_counts("after the derivation started by the third frame");
+    require({"cal count while a derivation waits", "cal threshold reached while a derivation waits",
+             "cal derivation started after a waiting one", "cal no derivation after frames below the threshold",
+             "cal threshold reached with frames counted while waiting", "cal interrupt"});
+    env.check_counters();
   endtask
 endclass
