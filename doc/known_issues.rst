@@ -22,7 +22,7 @@ Verification gaps
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts is checked by reading only.
 - The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration. Against the calibration unit as last merged, the nine small-build tests passed under both simulators and the nine large-build tests under the simulator.
 - The top-level tests cal_during_derive, cal_clear and cal_busy_settings, which passed on both builds under both simulators, run a frame whose CRC passes while a derivation holds the shadow tables, a frame counted while a derivation waits for firmware's lock, a frame threshold reached by a held frame, CLEAR during a count and during a derivation, and writes of CAL_SCALE and CAL_MIN_COUNT while BUSY, before and after the tables are taken. The testbench cannot see a CRC verdict, so a frame is taken as held when its data is written while calibration holds the tables and CAL_FRAMES had not moved when they were taken. Not exercised are more than one frame held by one derivation, because a held frame stays claimed (CAL_STATUS bit 1) until it is added, and CLEAR or a register write in the cycle of a count's addition or of the take, where the order is free. CLEAR during a count was only seen to act before the frame's counts were added, never after.
-- The top-level test cal_wait_threshold counts two frames while firmware's lock holds a derivation back, once reaching a CAL_FRAME_THRESHOLD of 2 and once below a threshold of 3, on both builds. It does not count a frame in the cycle in which the derivation takes the tables, and it reads the active tables of the first of two back-to-back derivations only for the two classes it derives, because the second derivation swaps about 480 cycles later. The model clears the frames since the last derivation as soon as a frame reaches the threshold, so while the derivation still waits the test expects the field to read the threshold, as the specification has it.
+- The top-level test cal_wait_threshold, which passed on both builds under both simulators (``make test-one TB="tb_top_cal_wait_threshold tb_top_large_cal_wait_threshold"``), counts two frames while firmware's lock holds a derivation back, once reaching a CAL_FRAME_THRESHOLD of 2 and once below a threshold of 3, on both builds. It does not count a frame in the cycle in which the derivation takes the tables, and it reads the active tables of the first of two back-to-back derivations only for the two classes it derives, because the second derivation swaps about 480 cycles later. The model clears the frames since the last derivation as soon as a frame reaches the threshold, so while the derivation still waits the test expects the field to read the threshold, as the specification has it.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
