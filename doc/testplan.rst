@@ -69,7 +69,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - A duplicated packet on each replica, short packets, a long packet, a stalled packet that resumes in time, and a 2-pass job whose first pass loses both replicas to packet errors. SHORT_PACKETS, LONG_PACKETS and DROPPED_PACKETS are compared.
      - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
    * - random_init
-     - Eight jobs after a reset from a random two-state start of the build (ks_small or ks_large), with seed 1. tb_top_random_init_seed5 runs the small build from the start of seed 5, which left the writeback's core select at a value past the one core until the writeback's core register was reset.
+     - Eight jobs after a reset from a random two-state start of the build (ks_small or ks_large), with seed 1. random_init_seed5 runs the same jobs on the small build from the start of seed 5, which left the writeback's core select at a value past the one core until the writeback's core register was reset.
      - status 0
    * - timeout
      - TIMEOUT of 2,000. Replica B is never answered: the job must complete from A between 1 and 1.25 timeouts plus 1,500 cycles after the sense. The next job on that die sees it blocked, DIE_UNBLOCK frees it, a lost packet blocks another die, and that block must end by itself after 5.25 timeouts.

@@ -20,7 +20,7 @@ class ks_tests;
     case (name)
       "single": single();
       "many": many(40, 1);
-      "random_init": many(8, 0);
+      "random_init", "random_init_seed5": many(8, 0);
       "crc_fail": crc_fail();
       "reject": reject();
       "cq_full": cq_full();
