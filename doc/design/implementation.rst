@@ -52,7 +52,7 @@ ks_dec_core     224,100   291     4                 ``make synth-unit UNIT=ks_de
 ks_writeback    21,445    0       4                 ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
 ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_slot_alloc``
-ks_calib        46,191    12      22                ``make synth-unit UNIT=ks_calib``
+ks_calib        46,947    12      17                ``make synth-unit UNIT=ks_calib``
 ks_soft_buffer  111,874   96      48                ``make synth-unit UNIT=ks_soft_buffer``
 ks_large        1,406,277 1,298   34                ``make synth``
 ks_small        563,790   341     -31               ``make synth-unit UNIT=ks_small``
@@ -77,7 +77,7 @@ ks_dec_core     u_qfifo read data register to u_write.p4_r                    wr
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
 ks_slot_alloc   i_wr_xfer to o_wr_ok                                          transfer check of an ingest write
-ks_calib        derive.row_r to derive.quarter_r                              quarter sum of a count row in a derivation
+ks_calib        derive.row_r to derive.pair_r                                 first adder level of a class total
 ks_soft_buffer  i_cal_rd_valid to o_wr_grant                                  calibration read against the write grants
 ks_large        u_calib.derive.row_r to derive.pair_r                         first adder level of the class total
 ks_small        u_calib.derive.pair_r to derive.quarter_r                     second adder level of the class total
@@ -127,7 +127,7 @@ Macro pins and the power grid
 
 Every fakeram7 and fakeregfile macro has its signal pins on M4 along one short edge, 24 nm wide and between the ends of its M4 supply bars, and nothing on M5 above them. Where an M5 routing track happens to lie over that pin edge, the router reaches the pins with vias from M5, and the stacked accesses short one another and come too close to the supply bars. Whether a track lies there depends only on where the macro lands on the 48 nm M5 track pitch, so the same unit can route clean in one placement and fail in the next. This fits the earlier failure of the front end with the platform's grid (568 violations at the pins of one macro), which could not be rerun as it was.
 
-``syn/pdn.tcl`` gives every macro a grid of its own. One of its M5 ground straps is centred on the pin edge (on the left in R0 and MX, on the right in MY and R180), so no M5 track over the pins is free and every pin is reached on M4 from the side. Further straps follow at the core pitch of 5.4 um and take the macro's M4 supply bars up to M6. The halo of 2 um keeps the core straps off the macro. Each macro is placed by the flow's macro placer with a halo of 2 um, except in ks_soft_buffer and ks_slot_alloc, whose macros ``syn/macro_grid.tcl`` sets in a grid in R0.
+``syn/pdn.tcl`` gives every macro a grid of its own. One of its M5 ground straps is centred on the pin edge (on the left in R0 and MX, on the right in MY and R180), so no M5 track over the pins is free and every pin is reached on M4 from the side. Further straps follow at the core pitch of 5.4 um and take the macro's M4 supply bars up to M6. The halo of 2 um keeps the core straps off the macro. Each macro is placed by the flow's macro placer with a halo of 2 um, except in ks_soft_buffer, ks_slot_alloc and ks_calib, whose macros ``syn/macro_grid.tcl`` sets in a grid in R0, and ks_dec_core, whose macros ``syn/macro_columns.tcl`` sets in columns.
 
 The front end was placed twice more with both macros set by hand on a free M5 track (R0 and MY), to test the grid against this case.
 
@@ -155,14 +155,14 @@ ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14
 ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       168      ``make pnr-unit UNIT=ks_ingest``
 ks_mapper       67,803  0      18,741    8,546     323.2    27.3     471.1    30.6     0, 0       282      ``make pnr-unit UNIT=ks_mapper``
 ks_seq          109,118 13     43,596    18,598    137.4    16.0     395.4    33.9     0, 0       280      ``make pnr-unit UNIT=ks_seq``
-ks_calib        52,787  12     18,362    7,656     140.7    12.5     425.2    47.6     0, 0       146      ``make pnr-unit UNIT=ks_calib``
+ks_calib        53,638  12     18,707    7,800     143.7    11.6     424.1    50.4     0, 0       102      ``make pnr-unit UNIT=ks_calib``
 ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       44       ``make pnr-unit UNIT=ks_dispatcher``
 ks_llr_tables   16,426  0      5,762     2,344     147.9    35.5     384.2    48.3     0, 0       87       ``make pnr-unit UNIT=ks_llr_tables``
 ks_slot_alloc   20,118  2      7,968     3,256     124.5    20.1     377.7    31.0     0, 0       87       ``make pnr-unit UNIT=ks_slot_alloc``
 ks_writeback    26,098  0      8,236     3,543     300.8    23.5     459.6    39.3     0, 0       76       ``make pnr-unit UNIT=ks_writeback``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed at the first attempt with the common settings and no block of its own in ``syn/config.mk``.
+The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine, and on three for ks_calib. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed.
 
 ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die of about 705,000 um2 at 40% utilization) did not finish in two attempts. With the flow's macro placer, the placement of the macros took 19 minutes and the power grid then failed, because two M2 rail segments in narrow gaps between macros had no strap within reach. With the macros set in a grid with channels of 12 um (``syn/macro_grid.tcl``), the floorplan and the power grid were built without error, but global placement had not converged after 26 minutes, at a wire length of about 4e7 um, and the run was stopped. A smaller die, or the soft buffer laid out as one slot with its macros and repeated, would be the next step.
 
@@ -201,7 +201,7 @@ ks_host_master  equal, 11 s      ``make equiv-unit UNIT=ks_host_master``
 ks_ingest       equal, 81 s      ``make equiv-unit UNIT=ks_ingest``
 ks_mapper       equal, 63 s      ``make equiv-unit UNIT=ks_mapper``
 ks_seq          equal, 90 s      ``make equiv-unit UNIT=ks_seq``
-ks_calib        equal, 181 s     ``make equiv-unit UNIT=ks_calib``
+ks_calib        equal, 133 s     ``make equiv-unit UNIT=ks_calib``
 ks_dispatcher   equal, 13 s      ``make equiv-unit UNIT=ks_dispatcher``
 ks_llr_tables   equal, 22 s      ``make equiv-unit UNIT=ks_llr_tables``
 ks_slot_alloc   equal, 8 s       ``make equiv-unit UNIT=ks_slot_alloc``

@@ -82,7 +82,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_ingest: setup slack at WC, hold slack at BC, router violations | 253.1 ps, 32.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_ingest` (outside CI) |
 | routed ks_mapper: setup slack at WC, hold slack at BC, router violations | 323.2 ps, 27.3 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_mapper` (outside CI) |
 | routed ks_seq: setup slack at WC, hold slack at BC, router violations | 137.4 ps, 16.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_seq` (outside CI) |
-| routed ks_calib: setup slack at WC, hold slack at BC, router violations | 140.7 ps, 12.5 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_calib` (outside CI) |
+| routed ks_calib: setup slack at WC, hold slack at BC, router violations | 143.7 ps, 11.6 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_calib` (outside CI) |
 | routed ks_dispatcher: setup slack at WC, hold slack at BC, router violations | 363.1 ps, 29.4 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dispatcher` (outside CI) |
 | routed ks_llr_tables: setup slack at WC, hold slack at BC, router violations | 147.9 ps, 35.5 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_llr_tables` (outside CI) |
 | routed ks_slot_alloc: setup slack at WC, hold slack at BC, router violations | 124.5 ps, 20.1 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_slot_alloc` (outside CI) |
