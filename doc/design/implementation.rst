@@ -213,7 +213,7 @@ The times are those of the checker alone, after the reference was written. The i
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-``make netsim`` runs the top-level test tb_top_single on the synthesized netlist of ks_small (477,192 cells and 330 macros) with the platform's cell models, without their timing, and the macro models of the RTL. Every register and macro word starts unknown. The test's own checks run together with the testbench's assertion that no ready or valid output is high in reset, and with a check bound into the netlist (``dv/gate``) that every valid, ready and interrupt output is known on every cycle out of reset, and wlast on every write beat. The run passed with one job accepted and completed in 19,810 cycles, and the control outputs known on all 19,800 cycles out of reset. It took about 8 minutes on a loaded machine.
+``make netsim`` runs the top-level test tb_top_single on the synthesized netlist of ks_small (563,790 cells and 341 macros, with the reset registered in ks_top) with the platform's cell models, without their timing, and the macro models of the RTL. Every register and macro word starts unknown. The test's own checks run together with the testbench's assertion that no ready or valid output is high in reset, and with a check bound into the netlist (``dv/gate``) that every valid, ready and interrupt output is known on every cycle out of reset, and wlast on every write beat. The run passed with one job accepted and completed in 19,810 cycles, and the control outputs known on all 19,800 cycles out of reset. It took about 8 minutes on a loaded machine.
 
 A first run of the same check that took o_m_wlast as a control output failed, because wlast is unknown out of reset until the first write beat. AXI only needs it known while wvalid is high, as the check now requires.
 
