@@ -49,7 +49,7 @@ ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_ma
 ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_dispatcher``
 ks_llr_tables   14,836    0       2                 ``make synth-unit UNIT=ks_llr_tables``
 ks_dec_core     224,100   291     4                 ``make synth-unit UNIT=ks_dec_core``
-ks_writeback    21,445    0       4                 ``make synth-unit UNIT=ks_writeback``
+ks_writeback    21,455    0       7                 ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
 ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_slot_alloc``
 ks_calib        46,947    12      17                ``make synth-unit UNIT=ks_calib``
@@ -159,7 +159,7 @@ ks_calib        53,638  12     18,707    7,800     143.7    11.6     424.1    50
 ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       44       ``make pnr-unit UNIT=ks_dispatcher``
 ks_llr_tables   16,426  0      5,762     2,344     147.9    35.5     384.2    48.3     0, 0       87       ``make pnr-unit UNIT=ks_llr_tables``
 ks_slot_alloc   20,118  2      7,968     3,256     124.5    20.1     377.7    31.0     0, 0       87       ``make pnr-unit UNIT=ks_slot_alloc``
-ks_writeback    26,098  0      8,236     3,543     300.8    23.5     459.6    39.3     0, 0       76       ``make pnr-unit UNIT=ks_writeback``
+ks_writeback    25,905  0      8,237     3,540     305.0    25.0     464.9    39.9     0, 0       82       ``make pnr-unit UNIT=ks_writeback``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
 The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine, and on three for ks_calib. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed.
@@ -205,7 +205,7 @@ ks_calib        equal, 133 s     ``make equiv-unit UNIT=ks_calib``
 ks_dispatcher   equal, 13 s      ``make equiv-unit UNIT=ks_dispatcher``
 ks_llr_tables   equal, 22 s      ``make equiv-unit UNIT=ks_llr_tables``
 ks_slot_alloc   equal, 8 s       ``make equiv-unit UNIT=ks_slot_alloc``
-ks_writeback    equal, 27 s      ``make equiv-unit UNIT=ks_writeback``
+ks_writeback    equal, 17 s      ``make equiv-unit UNIT=ks_writeback``
 =============== ================ ===================================
 
 The times are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.

@@ -86,7 +86,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_dispatcher: setup slack at WC, hold slack at BC, router violations | 363.1 ps, 29.4 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dispatcher` (outside CI) |
 | routed ks_llr_tables: setup slack at WC, hold slack at BC, router violations | 147.9 ps, 35.5 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_llr_tables` (outside CI) |
 | routed ks_slot_alloc: setup slack at WC, hold slack at BC, router violations | 124.5 ps, 20.1 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_slot_alloc` (outside CI) |
-| routed ks_writeback: setup slack at WC, hold slack at BC, router violations | 300.8 ps, 23.5 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_writeback` (outside CI) |
+| routed ks_writeback: setup slack at WC, hold slack at BC, router violations | 305.0 ps, 25.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_writeback` (outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,800 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 39 of 39 (3 by proof) | every row, at most 2 waived | `make mutants` |
 
