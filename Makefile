@@ -136,7 +136,7 @@ PNR_OUT := build/pnr
 PNR_RESULTS = $(PNR_OUT)/results/asap7/$(1)/base
 PNR_REPORTS = $(PNR_OUT)/reports/asap7/$(1)/base
 PNR_UNITS ?= ks_front_end ks_code_table ks_host_master ks_ingest ks_mapper ks_seq ks_calib ks_dispatcher \
-	ks_llr_tables ks_slot_alloc ks_writeback
+	ks_llr_tables ks_slot_alloc ks_writeback ks_cal_hold ks_csr_absent
 EQUIV_OUT := build/equiv
 
 .PHONY: pnr pnr-unit pnr-check equiv equiv-unit

@@ -36,11 +36,11 @@ Implementation
 
 - ks_soft_buffer has not been laid out. With the flow's macro placer its 96 macros took 19 minutes to place and the power grid failed on two rail segments between macros. With the macros set in a grid the power grid was built, but global placement had not converged after 26 minutes and the run was stopped. The best figure is its synthesis estimate (+48 ps). It is left out of the units of ``make pnr``.
 - ks_dec_core has not been laid out. Both attempts of ``make pnr-unit UNIT=ks_dec_core`` placed the 224,100 cells and 291 macros and built the clock tree, and global routing then failed with congestion around the forwarding stage, where the posterior memory and four write stages, each 2,048 bits wide, meet the shifter. The better attempt, with the macro columns cut by streets, 25% utilization and a placement density of 0.40, ended with 344,026 tracks of overflow and 9.7% of the die above what detailed routing can fill. Its best timing figure is a setup slack of +23.3 ps at WC after the clock tree, on estimated wires. It is left out of ``make pnr``, and no equivalence check of a routed decoder core was run.
-- ks_top has not been laid out with ``make pnr``, nor has ks_large or ks_small as a whole.
+- The logic of ks_top around its units (the reset register, the port gates and the OR of the register responses) has not been laid out on its own, nor has ks_large or ks_small as a whole.
 - Timing of ks_small is not closed. On the current RTL the synthesis estimate at the slow corner meets the 600 MHz clock in ks_large with 34 ps to spare (``make synth``), its latest path being the first adder level of the calibration class total, but misses it in ks_small by 31 ps (``make synth-unit UNIT=ks_small``) on the second level of the same adder tree. The estimate report of ks_small also gives -6 ps on the path from the reset register of ks_top through the reset gate of the front end to o_csr_awready. Before the reset was registered in ks_top, ks_large missed by 59 ps on the path from i_rst_n through the reset fanout, and with only the reset registered it missed by 91 ps on the path from the head of the decoder schedule queue to the issue counters, which is now cut by a register. A second synthesis of ks_small on the same RTL gave the same -31 ps. On that path synthesis chose a ripple-carry adder of 33 bits, and ks_calib laid out alone, with the same adder tree, meets setup at WC with 143.7 ps to spare (``make pnr-unit UNIT=ks_calib``). The estimate of ks_large moves by tens of picoseconds between runs. Two rounds of RTL changes were made for the clock in this state of the design (the registered reset, then the queue head and the adder tree), and ks_small's -31 ps is the best figure of the small build.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
-- The block is not released. A release needs every unit laid out by ``make pnr`` without violations and with no negative slack, each routed netlist proved equal to its RTL, and timing closed. Eleven units passed ``make pnr-unit`` and ``make equiv-unit`` one by one (``make pnr`` as a whole was not run), but the soft buffer and the decoder core did not finish their layouts, the top level was not laid out, and the synthesis estimate of ks_small misses the clock, as the lines above say.
+- The block is not released. A release needs every unit laid out by ``make pnr`` without violations and with no negative slack, each routed netlist proved equal to its RTL, and timing closed. Thirteen units passed ``make pnr-unit`` and ``make equiv-unit`` one by one (``make pnr`` as a whole was not run), but the soft buffer and the decoder core did not finish their layouts, the logic of ks_top around its units was not laid out, and the synthesis estimate of ks_small misses the clock, as the lines above say.
 
 Figures
 -------

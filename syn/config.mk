@@ -44,6 +44,12 @@ export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.40
 endif
 
+# Routed with the default hold margin, a path of ks_cal_hold ended 0.2 ps short of hold at the
+# fast corner, so its hold repair aims 10 ps over.
+ifeq ($(DESIGN_NAME),ks_cal_hold)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # the macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -87,10 +87,12 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_llr_tables: setup slack at WC, hold slack at BC, router violations | 147.9 ps, 35.5 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_llr_tables` (outside CI) |
 | routed ks_slot_alloc: setup slack at WC, hold slack at BC, router violations | 124.5 ps, 20.1 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_slot_alloc` (outside CI) |
 | routed ks_writeback: setup slack at WC, hold slack at BC, router violations | 305.0 ps, 25.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_writeback` (outside CI) |
+| routed ks_cal_hold: setup slack at WC, hold slack at BC, router violations | 263.9 ps, 11.1 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_cal_hold` (outside CI) |
+| routed ks_csr_absent: setup slack at WC, hold slack at BC, router violations | 903.6 ps, 9.4 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_csr_absent` (outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,800 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 39 of 39 (3 by proof) | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Eleven units were laid out whole by `make pnr-unit` (ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_slot_alloc, ks_writeback and ks_llr_tables, which is also part of ks_mapper), each routed without violations and met setup at the slow corner and hold at the fast one. Each of them was proved equal to its RTL by `make equiv-unit`. The soft buffer and the decoder core did not finish, the latter because global routing ran short of tracks, and the top level was not laid out. The design document's section on implementation gives every figure of the layouts and says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.8% of lines and 99.3% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
+The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Thirteen units were laid out whole by `make pnr-unit` (ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent and ks_llr_tables, which is also part of ks_mapper), each routed without violations and met setup at the slow corner and hold at the fast one. Each of them was proved equal to its RTL by `make equiv-unit`. The soft buffer and the decoder core did not finish, the latter because global routing ran short of tracks, and the logic of ks_top around its units (the reset register, the port gates and the OR of the register responses) was not laid out on its own. The design document's section on implementation gives every figure of the layouts and says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.8% of lines and 99.3% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
 
 ## Layout
 
