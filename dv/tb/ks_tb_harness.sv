@@ -185,6 +185,17 @@ module ks_tb_harness #(
     tests.run(test_name);
   end
 
+  // The units take their reset through a register of ks_top, which holds its start value until
+  // the first clock edge. Assertions wait until the first reset has passed that register, so that
+  // a random start state is not checked in that first cycle.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    while (bus.rst_n !== 1'b0) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // the first reset has been applied
   logic out_of_start;
   always_ff @(posedge clk) if (!bus.rst_n) out_of_start <= 1'b1;
