@@ -122,9 +122,33 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_reset
      - The test reset on the large build.
      - job dropped by reset
-   * - large_crc_fail, large_reject, large_cq_full, large_die_contention, large_random_init, large_late_response, large_flash_errors, large_host_errors, large_stall_resume
-     - The test of the same name without the prefix, on the large build. cq_full runs 21 jobs, die_contention 22 and stall_resume 33, and random_init starts ks_large from a random two-state start.
-     - those of the test
+   * - large_crc_fail
+     - The test crc_fail on the large build.
+     - crc failure flagged, status 3, sense of a later pass
+   * - large_reject
+     - The test reject on the large build.
+     - status 4 and causes 1 to 8
+   * - large_cq_full
+     - The test cq_full on the large build. It runs 21 jobs.
+     - completion ring full, completion ring wrap (twice)
+   * - large_die_contention
+     - The test die_contention on the large build. It runs 22 jobs.
+     - die shared by jobs in flight
+   * - large_random_init
+     - The test random_init on the large build. It starts ks_large from a random two-state start.
+     - status 0
+   * - large_late_response
+     - The test late_response on the large build.
+     - late response, outcome timeout
+   * - large_flash_errors
+     - The test flash_errors on the large build.
+     - outcome sense fail, late response, sense of a later pass
+   * - large_host_errors
+     - The test host_errors on the large build.
+     - data write error, status 5, fetch halted and resumed
+   * - large_stall_resume
+     - The test stall_resume on the large build. It runs 33 jobs.
+     - stalled packet resumed after expiry, slot reused under a stalled packet, outcome timeout
    * - large_tags_full
      - A completion ring of 8 entries that firmware leaves full, 128 jobs on every tag, and then a job on each tag freed by the 7 completions in the ring, so that all 128 tags are busy while the ring is full. A descriptor for a busy tag follows. JOBS_ACCEPTED, CQ_TAIL and STATUS are read in that state, then firmware frees the ring and every job must complete.
      - all tags in flight with the completion ring full, reject cause 2, completion ring wrap
