@@ -70,7 +70,7 @@ Any other item is the name of one cover point. The current plan expands to 77 di
 Results
 -------
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on an idle machine with 8 cores, in which every target passed. All 74 Verilator runs were taken from ``make test``, and every cover point of the test plan was reached.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on an idle machine with 8 cores, in which every target passed. All 92 Verilator runs were taken from ``make test``, and every cover point of the test plan was reached.
 
 .. list-table::
    :header-rows: 1
@@ -80,14 +80,14 @@ The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on 
      - lines hit
      - branches hit
    * - calib
-     - 279 of 282 (98.9%)
-     - 175 of 179 (97.8%)
+     - 283 of 284 (99.6%)
+     - 177 of 179 (98.9%)
    * - common
      - 96 of 96 (100.0%)
      - 68 of 68 (100.0%)
    * - dec
-     - 357 of 358 (99.7%)
-     - 143 of 144 (99.3%)
+     - 356 of 357 (99.7%)
+     - 149 of 150 (99.3%)
    * - front
      - 311 of 313 (99.4%)
      - 216 of 218 (99.1%)
@@ -101,16 +101,16 @@ The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on 
      - 557 of 557 (100.0%)
      - 240 of 242 (99.2%)
    * - top
-     - 10 of 10 (100.0%)
+     - 11 of 11 (100.0%)
      - 4 of 4 (100.0%)
    * - wb
-     - 169 of 169 (100.0%)
-     - 104 of 105 (99.0%)
+     - 171 of 171 (100.0%)
+     - 107 of 108 (99.1%)
    * - total
-     - 2,782 of 2,788 (99.8%)
-     - 1,463 of 1,474 (99.3%)
+     - 2,788 of 2,792 (99.9%)
+     - 1,474 of 1,483 (99.4%)
 
-Sixteen files hold no coverage point, because they contain only packages, instances, generate loops and continuous assignments without ?:. Seven exclusions and eight assertion-only regions remove 41 coverage points.
+Fifteen files hold no coverage point, because they contain only packages, instances, generate loops and continuous assignments without ?:. Seven exclusions and eight assertion-only regions remove 41 coverage points.
 
 The code that no test reached is listed below.
 
@@ -122,10 +122,6 @@ The code that no test reached is listed below.
      - not reached
    * - ks_front_end.sv, lines 172 and 173
      - Both clamps of the ring size. No test writes a ring size below the minimum or above the maximum.
-   * - ks_cal_hold.sv, line 55
-     - A load end in the same cycle as calibration's release of its held slot, which waits a cycle.
-   * - ks_calib.sv, lines 221 and 222
-     - A claimed frame with no replica of nonzero weight. A pass without such a replica fails without a decode, so it is never dispatched or claimed.
    * - ks_calib.sv, line 290
      - The saturation of a stored count, which needs 2^32 counted bits.
    * - ks_calib.sv, line 328

@@ -27,7 +27,7 @@ Verification gaps
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
 - The equivalence proofs of mutants M018, M020 and M021 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them in about 40 minutes.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
-- The Verilator builds of the two top-level testbenches dominate CI. Two runs of ``.ci/run`` on an otherwise idle machine with 8 cores took 32 and 23 minutes in all. In the first, the build of tb_top_small took 17 minutes and that of tb_top_large 19, while the unit builds took 1 to 4 minutes each. A machine with 2 cores will take several times as long.
+- The Verilator builds of the two top-level testbenches dominate CI. Runs of ``.ci/run`` on a machine with 8 cores took 32 and 23 minutes in all, and 26 and 31 minutes with the tests added since, the last one while other work used the machine. In the first, the build of tb_top_small took 17 minutes and that of tb_top_large 19, while the unit builds took 1 to 4 minutes each. A machine with 2 cores will take several times as long.
 - The load tests and the tests of the large build add about 1,070 seconds of simulator time to ``make test``, the longest run being tb_top_large_load_dead_die at 221 seconds, and about 1,390 seconds of Verilator time, the longest run being tb_top_large_load at 444 seconds. All of them passed under Verilator. They share the Verilator build of tb_top_large with tb_top_large_smoke, so they add no build. The large-build forms of crc_fail, reject, cq_full, die_contention, random_init, late_response, flash_errors, host_errors and stall_resume add about 130 seconds of simulator time and about a minute of Verilator time to these figures.
 - The top-level Verilator builds have a limit of 3,600 s, which a machine loaded by other work can exceed (in ``make test`` the C++ compile of tb_top_small has run for over an hour there), and every top-level test then fails under Verilator. A build that hits the limit leaves its compiler processes running, because the test runner ends only the Verilator process.
 

@@ -92,7 +92,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,800 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 39 of 39 (3 by proof) | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Thirteen units were laid out whole by `make pnr-unit` (ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent and ks_llr_tables, which is also part of ks_mapper), each routed without violations and met setup at the slow corner and hold at the fast one. Each of them was proved equal to its RTL by `make equiv-unit`. The soft buffer and the decoder core did not finish, the latter because global routing ran short of tracks, and the logic of ks_top around its units (the reset register, the port gates and the OR of the register responses) was not laid out on its own. The design document's section on implementation gives every figure of the layouts and says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.8% of lines and 99.3% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
+The figures of `make load` were measured before released slots went back to the free list in round-robin order, and the shorter runs of the same tests in `make test` give the same figures on the current RTL as they gave before that change. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Thirteen units were laid out whole by `make pnr-unit` (ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent and ks_llr_tables, which is also part of ks_mapper), each routed without violations and met setup at the slow corner and hold at the fast one. Each of them was proved equal to its RTL by `make equiv-unit`. The soft buffer and the decoder core did not finish, the latter because global routing ran short of tracks, and the logic of ks_top around its units (the reset register, the port gates and the OR of the register responses) was not laid out on its own. The design document's section on implementation gives every figure of the layouts and says what was and was not run. Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run passed with 99.9% of lines and 99.4% of branches of the RTL and every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification.
 
 ## Layout
 
