@@ -70,7 +70,7 @@ Any other item is the name of one cover point. The current plan expands to 77 di
 Results
 -------
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on an idle machine with 8 cores, in which every target passed. All 92 Verilator runs were taken from ``make test``, and every cover point of the test plan was reached.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a machine with 8 cores, in which every target passed. All 92 Verilator runs were taken from ``make test``, and every cover point of the test plan was reached.
 
 .. list-table::
    :header-rows: 1
