@@ -1226,8 +1226,7 @@ class ks_tests_cal;
     if (!tables_differ(expected, other)) tb_error("scales 5 and 14 derive the same tables, the test cannot tell them apart");
     finish_derivation(irqs, "derivation with CAL_SCALE written while deriving");
 
-    irqs = fw.irq_seen[4];
-    derive_now("derivation after CAL_SCALE was written while deriving", irqs);
+    derive_now("derivation after CAL_SCALE was written while deriving");
 
     // CAL_MIN_COUNT while the derivation waits: no class passes
     set_scale(3);
@@ -1257,21 +1256,15 @@ class ks_tests_cal;
     else if (taken) sb.hit("cal min count written while deriving");
     finish_derivation(irqs, "derivation with CAL_MIN_COUNT written while deriving");
 
-    irqs = fw.irq_seen[4];
-    derive_now("derivation after CAL_MIN_COUNT was written while deriving", irqs);
+    derive_now("derivation after CAL_MIN_COUNT was written while deriving");
     require({"cal scale written while waiting", "cal scale written while deriving", "cal min count written while waiting",
              "cal min count written while deriving", "cal interrupt"});
     env.check_counters();
   endtask
 
-  task derive_now(string when, int irqs);
-    bit [31:0] status;
-    fw.write_ok(R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE);
-    void'(ks_cal_derive());
-    sb.hit("cal derive");
-    fw.read_ok(R_CAL_STATUS, status);
-    if (status[31:16] != 0) tb_error($sformatf("%s: CAL_STATUS %h, frames since the derivation not 0", when, status));
-    finish_derivation(irqs, when);
+  task derive_now(string when);
+    int unsigned derived;
+    derive(when, derived);
     check_counts(when);
   endtask
 
