@@ -196,10 +196,6 @@ module ks_tb_harness #(
     $asserton;
   end
 
-  // the first reset has been applied
-  logic out_of_start;
-  always_ff @(posedge clk) if (!bus.rst_n) out_of_start <= 1'b1;
-
   // nothing is offered or accepted while in reset
   property p_quiet_in_reset;
     @(posedge clk) !bus.rst_n |->
@@ -211,7 +207,7 @@ module ks_tb_harness #(
     else tb_error("a ready or valid output is high in reset");
 
   // responses and read data are taken from the second cycle after reset
-  a_always_ready: assert property (@(posedge clk) disable iff (!out_of_start)
+  a_always_ready: assert property (@(posedge clk)
     bus.rst_n && $past(bus.rst_n) |-> bus.m_rready && bus.m_bready && bus.fresp_ready)
     else tb_error("rready, bready or fresp_ready low outside reset");
 
@@ -236,12 +232,12 @@ module ks_tb_harness #(
     else tb_error("csr read data changed before rready");
 
   // outputs are known once out of reset
-  a_known: assert property (@(posedge clk) disable iff (!out_of_start)
+  a_known: assert property (@(posedge clk)
     bus.rst_n |-> !$isunknown({bus.csr_awready, bus.csr_wready, bus.csr_bvalid, bus.csr_arready, bus.csr_rvalid,
                                bus.m_awvalid, bus.m_wvalid, bus.m_arvalid, bus.m_rready, bus.m_bready,
                                bus.irq, bus.freq_valid, bus.fresp_ready, s_tready}))
     else tb_error("unknown handshake output");
-  a_known_payload: assert property (@(posedge clk) disable iff (!out_of_start)
+  a_known_payload: assert property (@(posedge clk)
     bus.rst_n && bus.freq_valid |-> !$isunknown({bus.freq_kind, bus.freq_id, bus.freq_channel, bus.freq_die,
                                                  bus.freq_block, bus.freq_page}))
     else tb_error("unknown flash request payload");
