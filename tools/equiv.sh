@@ -70,6 +70,15 @@ report_json: 'report.json'
 budget_wall_s: 3000
 JOB
 
+# A unit whose check without a reset ran out of budget starts both designs from i_rst_n held low,
+# so only the states that follow a reset are compared.
+if [ -n "$EQUIV_RESET" ]; then
+  cat >> "$out_dir/job.yaml" <<JOB
+reset: {$EQUIV_RESET: 0}
+reset_cycles: 2
+JOB
+fi
+
 cd "$out_dir" && eqcheck --config job.yaml > eqcheck.log 2>&1
 status=$?
 tail -n 5 eqcheck.log

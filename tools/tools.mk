@@ -29,7 +29,11 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # $(1) top, $(2) flat design file list, $(3) routed netlist, $(4) stages folder of synthesis,
 # $(5) output folder, $(6) ASAP7 platform, $(7) macro model files, $(8) leaf block modules
 EQUIV_VERSION := eqcheck --version
-EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) '$(8)' $(7)
+# The spine's check ended undecided without a reset, so it and the core that holds it are
+# compared from a reset.
+EQUIV_RESET_UNITS ?= ks_dec_spine ks_dec_core
+EQUIV_RUN = EQUIV_RESET=$(if $(filter $(1),$(EQUIV_RESET_UNITS)),i_rst_n) \
+	tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) '$(8)' $(7)
 
 # A netlist runs with the platform's cell models and without their specify blocks.
 # $(1) file list, $(2) top, $(3) seed, $(4) work folder
