@@ -1,7 +1,7 @@
-# The lane slices are set in a row along the bottom of the core in lane order, with a channel
-# between neighbours for the parent's own cells and straps. Every slice has its ports on its top
-# edge, which faces the strip above the row, where the spine's cells are placed. The spine's
-# macros are spread along the top of that strip, pins to the left.
+# The lane slices stand in two half rows with the spine's strip between them. The first half of
+# the slices, in lane order, fills the lower row in R0 and the second half the upper row in MX, so
+# that every slice turns its port edge toward the strip and lane i lies below lane i + 128. The
+# spine's own macros stand in a line along the middle of the strip, pins to the left.
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -12,6 +12,9 @@ set core_height [expr {double([$core dy]) / $micron}]
 set site_width 0.054
 set row_height 0.27
 set margin 4.0
+set min_channel 10.0
+set min_strip 60.0
+set leaf_blocks [expr {[info exists ::env(BLOCKS)] ? $::env(BLOCKS) : {}}]
 
 set slices {}
 set macros {}
@@ -20,7 +23,7 @@ foreach inst [$block getInsts] {
   if {![$master isBlock]} {
     continue
   }
-  if {[$master getName] eq "ks_dec_slice"} {
+  if {[$master getName] in $leaf_blocks} {
     lappend slices [$inst getName]
   } else {
     lappend macros [$inst getName]
@@ -33,33 +36,46 @@ proc snap {value origin step} {
   return [expr {$origin + round(($value - $origin) / $step) * $step}]
 }
 
-# slices
+# half rows
 set master [[$block findInst [lindex $slices 0]] getMaster]
 set slice_width [expr {double([$master getWidth]) / $micron}]
 set slice_height [expr {double([$master getHeight]) / $micron}]
-set channel [expr {($core_width - [llength $slices] * $slice_width) / [llength $slices]}]
-if {$channel < 10.0} {
-  error "[llength $slices] slices leave channels of $channel um"
+set per_row [expr {int(ceil([llength $slices] / 2.0))}]
+set channel [expr {($core_width - $per_row * $slice_width) / $per_row}]
+set strip [expr {$core_height - 2 * ($slice_height + $margin)}]
+if {$channel < $min_channel} {
+  error "$per_row slices to a half row leave channels of $channel um"
 }
-set x [expr {$core_x + $channel / 2}]
+if {$strip < $min_strip} {
+  error "two half rows leave a strip of $strip um"
+}
+
+set lower_y [snap [expr {$core_y + $margin}] $core_y $row_height]
+set upper_y [snap [expr {$core_y + $core_height - $margin - $slice_height}] $core_y $row_height]
+set index 0
 foreach name $slices {
-  place_macro -macro_name $name -orientation R0 \
-    -location [list [snap $x $core_x $site_width] [snap [expr {$core_y + $margin}] $core_y $row_height]]
-  set x [expr {$x + $slice_width + $channel}]
+  set column [expr {$index % $per_row}]
+  set x [snap [expr {$core_x + $channel / 2 + $column * ($slice_width + $channel)}] $core_x $site_width]
+  if {$index < $per_row} {
+    place_macro -macro_name $name -orientation R0 -location [list $x $lower_y]
+  } else {
+    place_macro -macro_name $name -orientation MX -location [list $x $upper_y]
+  }
+  incr index
 }
 
 # spine macros
 if {$macros ne {}} {
   set pitch [expr {$core_width / [llength $macros]}]
   set x [expr {$core_x + $pitch / 2}]
+  set middle [expr {$lower_y + $slice_height + $strip / 2}]
   foreach name $macros {
     set master [[$block findInst $name] getMaster]
     set height [expr {double([$master getHeight]) / $micron}]
-    set y [expr {$core_y + $core_height - $margin - $height}]
     place_macro -macro_name $name -orientation R0 \
-      -location [list [snap $x $core_x $site_width] [snap $y $core_y $row_height]]
+      -location [list [snap $x $core_x $site_width] [snap [expr {$middle - $height / 2}] $core_y $row_height]]
     set x [expr {$x + $pitch}]
   }
 }
-puts "placed [llength $slices] slices with channels of [format %.1f $channel] um\
-  and [llength $macros] spine macros"
+puts "placed [llength $slices] slices in two half rows with channels of [format %.1f $channel] um,\
+  a strip of [format %.1f $strip] um and [llength $macros] spine macros"

@@ -5,7 +5,7 @@ The decoder core (ks_dec_core) runs layered normalized min-sum over 256 lanes an
 
 A layer is read in schedule order. Each read fetches one column of posteriors, from the RAM or forwarded from the write phase, rotates it into the layer's alignment, subtracts the old message of the edge and feeds each lane's serial search for the two minima, the index and the sign product. When the layer's last edge has been searched, its check state moves to the write-phase register, and the layer's edges leave the Q FIFO in the same order to form new messages and new posteriors, which are written back. Reads of the next layer overlap these writes. The lane datapath never stalls, and a cycle without an issue travels down it as an empty slot.
 
-The core is built from eight lane slices (ks_dec_slice) and a spine (ks_dec_spine). A slice holds lanes 32s to 32s + 31 and everything of those lanes: its share of both posterior buffers and of the sign, check-state and Q FIFO memories, the forward capture and select, the old-message, Q, minimum-search, new-message and new-posterior stages, the flip and parity terms, and its own registered copies of the lane-wide controls. The spine holds the cyclic shifter and the column-wide control: buffer states, schedule copies, issue and scoreboard, rotation state, Q FIFO tags and pointers, hand-off, stop verdict, budget and the unload with its one-bit shifter. The shifter is the only datapath that crosses slices. ks_dec_core only connects the spine to the slices, splits the load word by lane and gathers the unload bits.
+The core is built from eight lane slices (ks_dec_slice) and a spine (ks_dec_spine). A slice holds lanes 32s to 32s + 31 and everything of those lanes: its share of both posterior buffers and of the sign, check-state and Q FIFO memories, the forward capture and select, the old-message, Q, minimum-search, new-message and new-posterior stages, the flip and parity terms, and its own registered copies of the lane-wide controls. The spine holds the cyclic shifter and the column-wide control: buffer states, schedule copies, issue and scoreboard, rotation state, Q FIFO tags and pointers, hand-off, stop verdict, budget and the unload with its one-bit shifter. The shifter is the only datapath that crosses slices. ks_dec_core registers the request inputs, connects the spine to the slices, splits the load word by lane and gathers the unload bits.
 
 Ports
 -----
@@ -24,7 +24,7 @@ i_sched_buffer       in    logic                           buffer written
 i_sched_addr         in    logic [CIRC_W-1:0]              entry index in schedule order
 i_sched_entry        in    sched_entry_t                   last of its layer, block row, column, shift
 i_start_valid        in    logic                           start of a filled buffer
-o_start_ready        out   logic                           low in reset and while two starts wait
+o_start_ready        out   logic                           low in reset and while the start register holds a start that the spine cannot take
 i_start              in    decode_start_t                  buffer, iteration budget, code parameters
 o_done_valid         out   logic                           a decode has ended
 i_done_ready         in    logic
@@ -32,11 +32,13 @@ o_done               out   decode_done_t                   buffer, converged, it
 i_unload_valid       in    logic                           pulse, one column of hard decisions
 i_unload_buffer      in    logic                           buffer read, must be done
 i_unload_column      in    column_t                        block column
-o_unload_valid       out   logic                           eight cycles after the request, in request order
+o_unload_valid       out   logic                           nine cycles after the request, in request order
 o_unload_data        out   logic [LANES-1:0]               hard decisions in natural order, zero above Z
 i_release_valid      in    logic                           pulse, buffer back to free
 i_release_buffer     in    logic                           buffer released
 ==================== ===== =============================== ====================================================
+
+The core registers every request input once before the spine and the slices: the load valid with its buffer, column and LLR word, the schedule write, the start, the unload request and the release. The load controls are registered in one copy per slice and one for the spine. Each request therefore reaches the spine and the slices one cycle after its port, and because all of them take the same cycle, they reach them in the order in which they were offered at the ports. A start held in the register is taken by the spine's start queue in the next cycle, since that queue has room for both buffers, so a start never falls behind a later request. A load column is written to the posterior RAM in the second cycle after its port cycle, while the first posterior read of a decode comes several cycles after its start reaches the spine (start queue, schedule prefetch and issue), so the last column of a load may even share its cycle with the start. The unload answers nine cycles after its request, one cycle more than without the register, and the writeback pairs the data with its requests by o_unload_valid. A load still overlaps the decode of the other buffer, since loads, schedule writes and unloads of one buffer never meet the decode's reads or commits of the other. Assertions in ks_dec_core check that each register follows its port by one cycle, that the copies agree, that the spine always takes a registered start, and the unload latency.
 
 Buffers
 -------
@@ -53,7 +55,7 @@ decoding     decode begins                                    last committed wri
 done         last committed write                             release (free)
 ============ ================================================ ==========================================
 
-Loads and schedule writes are accepted only for a free or loading buffer, an unload only for a done buffer and a release only for a done buffer. Assertions check each of these rules. The schedule writes also count the entries of each block row, which gives every layer's degree before its first edge issues. The counts of a buffer are cleared on its release.
+Loads and schedule writes are accepted only for a free or loading buffer, an unload only for a done buffer and a release only for a done buffer. Assertions check each of these rules. Every state change caused by a port (load, schedule write, start and release) happens one cycle after the port cycle, because the request passes the core's input register first. A load or schedule write may follow the release of its buffer in the next cycle, as both are delayed alike. The schedule writes also count the entries of each block row, which gives every layer's degree before its first edge issues. The counts of a buffer are cleared on its release.
 
 Pipeline
 --------
@@ -85,21 +87,31 @@ The shift difference d is taken mod 128 for codes with a Z of 128. The shifter t
 Memories
 --------
 
-================== ============================= ====== ====== ==================================================
-memory             shape                         ports  place  use
-================== ============================= ====== ====== ==================================================
-posterior          2 buffers of 160 x 256        1R1W   slice  read in I1 or by the unload, written by loads and commits
-message signs      640 x 32                      1R1W   slice  read in I4, written one cycle after I8
-check state        16 x (32 x 17)                1R1W   slice  row read at a layer's first edge, written at hand-off
-Q FIFO             80 x 300                      1R1W   slice  Q and read hard decision per lane, two position copies
-rotation state     2 buffers of 160 x 8          1R1W   spine  same addresses and cycles as the posterior
-schedule copies    1,280 x 21                    1R1W   spine  buffer b at entries 640b to 640b + 639
-Q FIFO tags        80 x 34                       1R1W   spine  column, shift, layer, iteration and flags, one cycle ahead of the entry
-================== ============================= ====== ====== ==================================================
+================== ============================= ====== ====== ================================================== ==========================
+memory             shape                         ports  place  use                                                macros
+================== ============================= ====== ====== ================================================== ==========================
+posterior          2 buffers of 160 x 256        1R1W   slice  read in I1 or by the unload, written by loads      16 fakeregfile_128x64
+                                                               and commits
+message signs      640 x 32                      1R1W   slice  read in I4, written one cycle after I8             3 fakeregfile_128x64,
+                                                                                                                  two entries a word
+check state        16 x (32 x 17)                1R1W   slice  row read at a layer's first edge, written at       12 fakeregfile_32x46
+                                                               hand-off
+Q FIFO             80 x 300                      1R1W   slice  Q and read hard decision per lane, two position    5 fakeregfile_128x64
+                                                               copies
+rotation state     2 buffers of 160 x 8          1R1W   spine  same addresses and cycles as the posterior         registers
+schedule copies    1,280 x 21                    1R1W   spine  buffer b at entries 640b to 640b + 639             5 fakeregfile_128x64,
+                                                                                                                  two entries a word
+Q FIFO tags        80 x 34                       1R1W   spine  column, shift, layer, iteration and flags, one     registers
+                                                               cycle ahead of the entry
+================== ============================= ====== ====== ================================================== ==========================
 
 The shapes of the slice memories are those of one slice. The Q FIFO pointers are kept in the spine, and each slice addresses its own entries with registered copies of them.
 
 A check-state entry holds min1 and min2 (5 bits each), the index (6 bits) and the sign product of each lane. Stored messages count as zero in the first iteration, so the sign and check-state memories are never cleared. A Q FIFO entry also keeps the hard decision of the posterior that was read, which the flip test needs.
+
+The RAM wrapper (ks_ram_1r1w) chooses the macro and the tiling of every memory over 4,096 bits. Where a power of two of entries fits in one macro word and fewer macros result, it packs them side by side, addresses the word with the upper address bits and writes one entry through the macro's write mask. The read selects its entry after the macro with the registered low address bits. A write changes only its own entry, so a read of the other entry of the same word in that cycle returns it unchanged, and a read of the entry being written returns the old value, as in an unpacked memory. This packs the message signs two to a word, five macros down to three a slice, and the schedule copies two to a word, ten macros down to five. The interface and latency of the wrapper are unchanged.
+
+The other memories are not packed, because no packing cuts their macros without a second access to one macro in a cycle. A posterior row is four macro words wide and every row is read in one cycle, so the 32 rows above 128 need a second row of four macros. The tails of the two buffers would fit one row of macros, but a decode read of one buffer and an unload read of the other can fall in the same cycle. Setting the tail on fakeregfile_32x46 instead would save area but take six macros and their pins in place of four. The check state is 544 bits wide and read whole at a layer's first edge, so it takes twelve macros side by side although it fills only 16 of their 32 rows. The Q FIFO is five macro words wide and uses 80 of 128 rows, which only a narrower entry would change.
 
 Rotation
 --------
@@ -163,31 +175,32 @@ Each slice sends the spine two bits from registers: the OR of its lanes' check f
 Floorplan
 ---------
 
-The slices form one row, each slice laid out once as a leaf block and placed eight times, with the spine beside the row. Lanes are assigned to slices in order, so slice s holds lanes 32s to 32s + 31 of every posterior, Q and aligned word, and of the load and unload words at the core's ports. The nets that cross the boundary of a slice are the read word to the shifter, the aligned word back, the two verdict bits, the unload bits and the controls of the table below. Everything 2,048 bits wide, the posterior RAM, the four write stages and the forward select among them, stays inside the slices, 256 bits in each.
+Each slice is laid out once as a leaf block and placed eight times. The slices sit in two half rows, four above and four below the spine, each with its ports on the edge that faces the spine, so the shifter's nets span half a row. Lanes are assigned to slices in order, so slice s holds lanes 32s to 32s + 31 of every posterior, Q and aligned word, and of the load and unload words at the core's ports. The core's input registers (about 1,900 flip-flops, most of them the load word) belong to the parent and are placed in the spine's region, next to the pins of the slices they drive. The nets that cross the boundary of a slice are the read word to the shifter, the aligned word back, the two verdict bits, the unload bits and the controls of the table below. Everything 2,048 bits wide, the posterior RAM, the four write stages and the forward select among them, stays inside the slices, 256 bits in each.
 
-A slice has 32 lanes, which gives eight slices. Slices of 16 and of 32 lanes both lie wholly below or above a Z of 128, so the choice rests on the memories and the block count. With 32 lanes the sign memory of a slice (640 x 32) and its Q FIFO (80 x 300) fill the widths of the register-file macros, while 16 lanes would leave half of every sign macro unused and need twice the macros for the sign memory. Eight slices also halve the copies of every control the spine drives and the blocks the parent places, and a slice of about an eighth of the core is small enough to be laid out alone in minutes. The cost is a wider slice, 256 bits of the shifter's input and output each.
+A slice has 32 lanes, which gives eight slices. Slices of 16 and of 32 lanes both lie wholly below or above a Z of 128, so the choice rests on the memories and the block count. With 32 lanes the Q FIFO of a slice (80 x 300) fills the width of five register-file macros and the sign memory (640 x 32) packs two entries to a macro word, three macros a slice. With 16 lanes the sign memory would pack four entries to a word and take two macros in each of 16 slices, 32 macros against 24. Eight slices also halve the copies of every control the spine drives and the blocks the parent places, and a slice of about an eighth of the core is small enough to be laid out alone in minutes. The cost is a wider slice, 256 bits of the shifter's input and output each.
 
 Nets between the spine and the slices
 -------------------------------------
 
-Every net between the spine and a slice starts at a register or one to three gates after a register, and ends at a register or at a macro pin after a little logic in the receiving block. The two blocks are laid out alone with the port budgets of the project's constraints, 30% of the period (500 ps) on each input and output. A net must therefore reach its receiving pin within 500 ps of the clock edge, wire and buffers included, and the receiving block has the rest of the period for its own logic. The table gives the end at which each net is registered.
+Every net between the spine and a slice starts at a register or one to three gates after a register, and ends at a register or at a macro pin after a little logic in the receiving block. The slice is laid out alone with the budgets of its own constraints (``syn/ks_dec_slice.sdc``), half the period (833 ps) outside the slice on every input and every output, and the spine is laid out flat in the core. The core's clock tree is balanced to the clock pins of the slices, and each slice's own clock tree, up to about 570 ps at the slow corner, lies behind its pin. A net into a slice must therefore reach the slice's pin within 833 ps of the clock at that pin, wire and buffers included, and the slice has the rest of the period and its own clock tree for its logic. A net out of a slice reaches the slice's pin within 833 ps, about 700 ps in the slice's layout, and the spine has the rest of the period for wire, buffers and its own logic. The table gives the end at which each net is registered and the budget at the slice's pin.
 
 ========================================================= ======= =========================== ================================================ ===========
 nets                                                      to      launched from               received by                                      budget (ps)
 ========================================================= ======= =========================== ================================================ ===========
-flush, current buffer, Q FIFO pointers, commit column     slices  spine register              slice registers, posterior write enables         500
-issue valid, forward source, column (I1)                  slices  spine register (issue)      posterior RAM read enable and address, capture   500
-read, old-message, search and write controls (I4 to I8)   slices  spine register, one gate    sign and check-state RAM pins, slice registers   500
-Q FIFO pop                                                slices  three gates after registers slice register                                   500
-commit, one copy per slice (W6)                           slice   spine register              posterior write register (W7)                    500
-aligned word, 32 x 8 bits per slice (I7)                  slice   spine shifter register      Q subtract and saturation, Q register (I8)       500
-unload read valid, buffer, column                         slices  spine register              posterior RAM read enable and address            500
-read word, 32 x 8 bits per slice (I3)                     spine   slice register              copy at Z of 128, two shifter levels, register   500
-unload hard decisions, 32 bits per slice                  spine   slice register              copy at Z of 128, two shifter levels, register   500
-parity failure bit, flip bit (W5)                         spine   slice register              masked OR, clean run, verdict register (W6)      500
+load valid, buffer, column, 32 LLRs of 7 bits per slice   slices  core input register         posterior write register                         833
+flush, current buffer, Q FIFO pointers, commit column     slices  spine register              slice registers, posterior write enables         833
+issue valid, forward source, column (I1)                  slices  spine register (issue)      posterior RAM read enable and address, capture   833
+read, old-message, search and write controls (I4 to I8)   slices  spine register, one gate    sign and check-state RAM pins, slice registers   833
+Q FIFO pop                                                slices  three gates after registers slice register                                   833
+commit, one copy per slice (W6)                           slice   spine register              posterior write register (W7)                    833
+aligned word, 32 x 8 bits per slice (I7)                  slice   spine shifter register      Q subtract and saturation, Q register (I8)       833
+unload read valid, buffer, column                         slices  spine register              posterior RAM read enable and address            833
+read word, 32 x 8 bits per slice (I3)                     spine   slice register              copy at Z of 128, two shifter levels, register   833
+unload hard decisions, 32 bits per slice                  spine   slice register              copy at Z of 128, two shifter levels, register   833
+parity failure bit, flip bit (W5)                         spine   slice register              masked OR, clean run, verdict register (W6)      833
 ========================================================= ======= =========================== ================================================ ===========
 
-The flip bits and the commit close the stop loop, which spans three registers: the slice's flip register, the spine's verdict and commit registers, and the slice's posterior write register. Both of its crossing nets start at a register, so neither adds logic to the other block's budget. Synthesis of the slice and of the spine alone, with these budgets on every port, meets the clock (see Results). The load word and the load controls come from the core's ports and reach the slices' write registers unchanged.
+The flip bits and the commit close the stop loop, which spans three registers: the slice's flip register, the spine's verdict and commit registers, and the slice's posterior write register. Both of its crossing nets start at a register, so neither adds logic to the other block's budget. Synthesis of the slice with these budgets meets the clock by its estimate, with 48 ps to spare on the packed sign memory (``make synth-unit UNIT=ks_dec_slice``), and so does that of the spine alone with the project's budget of 500 ps on every port (see Results). The load word and the load controls come from the core's input registers, one copy of the controls per slice, so no core input reaches a slice without a register in between. The unload request reaches the slices through the core's input register and the spine's unload register.
 
 Results
 -------
@@ -198,6 +211,7 @@ The unit testbench (tb_dec_core) decodes frames of the reference model and compa
 case                                                   result
 ====================================================== ==================================================
 default code, random SNR and budget, back to back      pass
+default code, start with the last load column          pass
 stop in mid-iteration, next frame of the code started  pass
 Z of 128 (small test code)                             pass
 column in three consecutive layers, Z of 128 and 256   pass
@@ -215,7 +229,7 @@ adverse order, stop with forwarded reads in flight     pass, next frame of anoth
 three adverse-order codes mixed, back to back          pass
 reset in mid-decode, traffic from the next cycle       pass
 reads forwarded from each of W2 to W6                  every source used, checked by the testbench
-free and loading states of both buffers                followed from the port events, checked every cycle
+free and loading states of both buffers                followed from the port events one cycle later, checked every cycle
 ====================================================== ==================================================
 
 The adverse-order test codes come from the reference model's code builder. Each layer after the first reads the columns it shares with the layer before it first, in the reverse of that layer's order, so the last column a layer writes is the first the next one reads. The overlapping-layers code has Mb of 4 and 16 information columns, each in three consecutive layers.
@@ -233,7 +247,7 @@ adverse order, Mb of 2                        551            476
 adverse order, row degrees 4 and 64           2,535          2,380
 ============================================= ============== =========== ==============
 
-The figures with the bypass were measured again (``make test-one TB=tb_dec_core``) on the core built of slices, under both simulators, and are unchanged.
+The figures with the bypass were measured again (``make test-one TB=tb_dec_core``) on the core built of slices, and again after the sign memory and schedule copies were packed and the core's input registers were added, and are unchanged. A load and a start take one cycle more to reach the spine, but in a back-to-back run the next buffer is loaded and started long before the decode in flight ends, so the added cycle never reaches the decode.
 
 The tests tb_dec_parity_slices and tb_dec_stop_in_flight (test plan, section "Decoder core tests") pass under both simulators. The test plan also lists the deliberate test bugs, planted in copies of the RTL, that each of these tests and tb_dec_core find.
 
@@ -245,8 +259,8 @@ Synthesis (``make synth-unit``) against the slow-corner RVT cells, with the RAMs
 unit         cells     registers  macros  setup slack (ps)  latest path
 ============ ========= ========== ======= ================= ==================================================
 ks_dec_core  231,071   59,929     314     47                i_rst_n to the reset gate of o_unload_valid
-ks_dec_slice 20,151    5,194      38      17                Q FIFO output register to the new posterior (W3)
-ks_dec_spine 67,005    18,377     10      7                 schedule queue head to its count
+ks_dec_slice 20,070    5,192      36      54                lane-group valid copy to the write-phase parity
+ks_dec_spine 68,011    18,372     5       5                 schedule queue head update
 ============ ========= ========== ======= ================= ==================================================
 
-The core before the split gave 224,000 cells, 59,000 registers and 291 macros with 4 ps to spare. The slices add 22 macros, because the sign memory and the Q FIFO are now eight memories 32 and 300 bits wide. The core has not been placed and routed since the split.
+The slice and spine rows were measured after the sign memory and the schedule copies were packed two entries to a macro word, which took the slice from 38 macros to 36 and the spine from 10 to 5. The core row is from before the packing and was not run again. The core before the split gave 224,000 cells, 59,000 registers and 291 macros with 4 ps to spare. The slices add 22 macros, because the sign memory and the Q FIFO are now eight memories 32 and 300 bits wide. The core has not been placed and routed since the split.

@@ -9,6 +9,7 @@ module ks_ram_1r1w_macro
     input  logic                  i_wr_en,
     input  logic [ADDR_WIDTH-1:0] i_wr_addr,
     input  logic [     WIDTH-1:0] i_wr_data,
+    input  logic [     WIDTH-1:0] i_wr_mask,
     input  logic                  i_rd_en,
     input  logic [ADDR_WIDTH-1:0] i_rd_addr,
     output logic [     WIDTH-1:0] o_rd_data
@@ -27,7 +28,7 @@ module ks_ram_1r1w_macro
             .raddr_in(i_rd_addr),
             .waddr_in(i_wr_addr),
             .wdata_in(i_wr_data),
-            .wmask_in('1)
+            .wmask_in(i_wr_mask)
         );
       end
       1: begin : g_fakeregfile_64x64
@@ -40,7 +41,7 @@ module ks_ram_1r1w_macro
             .raddr_in(i_rd_addr),
             .waddr_in(i_wr_addr),
             .wdata_in(i_wr_data),
-            .wmask_in('1)
+            .wmask_in(i_wr_mask)
         );
       end
       2: begin : g_fakeregfile_32x46
@@ -53,7 +54,7 @@ module ks_ram_1r1w_macro
             .raddr_in(i_rd_addr),
             .waddr_in(i_wr_addr),
             .wdata_in(i_wr_data),
-            .wmask_in('1)
+            .wmask_in(i_wr_mask)
         );
       end
       default:

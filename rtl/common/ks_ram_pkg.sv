@@ -118,18 +118,42 @@ package ks_ram_pkg;
     return best;
   endfunction
 
+  // Entries a 1R1W macro word holds side by side, written one at a time through the write mask.
+  // Only a power of two is taken, so that the entry is picked by the low address bits.
+  function automatic int rf_pack(input int width, input int depth, input int macro_width,
+                                 input int macro_depth);
+    int best;
+    best = 1;
+    for (int pack = 2; pack * width <= macro_width; pack *= 2) begin
+      if (tiles(
+              width * pack, ceil_div(depth, pack), macro_width, macro_depth
+          ) < tiles(
+              width * best, ceil_div(depth, best), macro_width, macro_depth
+          ))
+        best = pack;
+    end
+    return best;
+  endfunction
+
+  function automatic int rf_tiles(input int width, input int depth, input int macro_width,
+                                  input int macro_depth);
+    int pack;
+    pack = rf_pack(width, depth, macro_width, macro_depth);
+    return tiles(width * pack, ceil_div(depth, pack), macro_width, macro_depth);
+  endfunction
+
   function automatic int rf_macro(input int width, input int depth);
     int best;
     best = 0;
     for (int m = 1; m < RF_MACROS; m++) begin
-      int count;
-      int best_count;
-      count = tiles(width, depth, RF_WIDTH[m], RF_DEPTH[m]);
-      best_count = tiles(width, depth, RF_WIDTH[best], RF_DEPTH[best]);
       if (footprint(
-              count, RF_SIZE_X[m], RF_SIZE_Y[m]
+              rf_tiles(width, depth, RF_WIDTH[m], RF_DEPTH[m]), RF_SIZE_X[m], RF_SIZE_Y[m]
           ) < footprint(
-              best_count, RF_SIZE_X[best], RF_SIZE_Y[best]
+              rf_tiles(
+                  width, depth, RF_WIDTH[best], RF_DEPTH[best]
+              ),
+              RF_SIZE_X[best],
+              RF_SIZE_Y[best]
           ))
         best = m;
     end

@@ -31,6 +31,64 @@ module ks_dec_core
 
   localparam int POINTER_W = $clog2(Q_DEPTH);
 
+  // Every request input is registered once, the load controls in one copy per slice and one for
+  // the spine. All requests take the same cycle, so the spine and the slices see them in port order.
+  logic                                  load_valid_r      [SLICES+1];
+  logic                                  load_buffer_r     [SLICES+1];
+  column_t                               load_column_r     [SLICES+1];
+  logic          [ LANES-1:0][LLR_W-1:0] load_llr_r;
+  logic                                  sched_valid_r;
+  logic                                  sched_buffer_r;
+  logic          [CIRC_W-1:0]            sched_addr_r;
+  sched_entry_t                          sched_entry_r;
+  logic                                  start_valid_r;
+  decode_start_t                         start_r;
+  logic                                  spine_start_ready;
+  logic                                  unload_valid_r;
+  logic                                  unload_buffer_r;
+  column_t                               unload_column_r;
+  logic                                  release_valid_r;
+  logic                                  release_buffer_r;
+
+  // the attribute keeps synthesis from joining the equal copies
+  (* dont_touch = "true" *)
+  always_ff @(posedge i_clk) begin
+    for (int copy = 0; copy <= SLICES; copy++) begin
+      load_buffer_r[copy] <= i_load_buffer;
+      load_column_r[copy] <= i_load_column;
+      if (!i_rst_n) load_valid_r[copy] <= 1'b0;
+      else load_valid_r[copy] <= i_load_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    load_llr_r <= i_load_llr;
+    sched_buffer_r <= i_sched_buffer;
+    sched_addr_r <= i_sched_addr;
+    sched_entry_r <= i_sched_entry;
+    unload_buffer_r <= i_unload_buffer;
+    unload_column_r <= i_unload_column;
+    release_buffer_r <= i_release_buffer;
+    if (!i_rst_n) begin
+      sched_valid_r   <= 1'b0;
+      unload_valid_r  <= 1'b0;
+      release_valid_r <= 1'b0;
+    end else begin
+      sched_valid_r   <= i_sched_valid;
+      unload_valid_r  <= i_unload_valid;
+      release_valid_r <= i_release_valid;
+    end
+  end
+
+  // decode start, a register slice in front of the spine's start queue
+  assign o_start_ready = i_rst_n && (!start_valid_r || spine_start_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (i_start_valid && o_start_ready) start_r <= i_start;
+    if (!i_rst_n) start_valid_r <= 1'b0;
+    else if (o_start_ready) start_valid_r <= i_start_valid;
+  end
+
   // spine to slices
   logic                       flush;
   logic                       current;
@@ -70,26 +128,26 @@ module ks_dec_core
   ) u_spine (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_load_valid        (i_load_valid),
-      .i_load_buffer       (i_load_buffer),
-      .i_load_column       (i_load_column),
-      .i_sched_valid       (i_sched_valid),
-      .i_sched_buffer      (i_sched_buffer),
-      .i_sched_addr        (i_sched_addr),
-      .i_sched_entry       (i_sched_entry),
-      .i_start_valid       (i_start_valid),
-      .o_start_ready       (o_start_ready),
-      .i_start             (i_start),
+      .i_load_valid        (load_valid_r[SLICES]),
+      .i_load_buffer       (load_buffer_r[SLICES]),
+      .i_load_column       (load_column_r[SLICES]),
+      .i_sched_valid       (sched_valid_r),
+      .i_sched_buffer      (sched_buffer_r),
+      .i_sched_addr        (sched_addr_r),
+      .i_sched_entry       (sched_entry_r),
+      .i_start_valid       (start_valid_r),
+      .o_start_ready       (spine_start_ready),
+      .i_start             (start_r),
       .o_done_valid        (o_done_valid),
       .i_done_ready        (i_done_ready),
       .o_done              (o_done),
-      .i_unload_valid      (i_unload_valid),
-      .i_unload_buffer     (i_unload_buffer),
-      .i_unload_column     (i_unload_column),
+      .i_unload_valid      (unload_valid_r),
+      .i_unload_buffer     (unload_buffer_r),
+      .i_unload_column     (unload_column_r),
       .o_unload_valid      (o_unload_valid),
       .o_unload_data       (o_unload_data),
-      .i_release_valid     (i_release_valid),
-      .i_release_buffer    (i_release_buffer),
+      .i_release_valid     (release_valid_r),
+      .i_release_buffer    (release_buffer_r),
       .o_flush             (flush),
       .o_current           (current),
       .o_issue_valid       (issue_valid),
@@ -137,10 +195,10 @@ module ks_dec_core
     ) u_slice (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_load_valid   (i_load_valid),
-        .i_load_buffer  (i_load_buffer),
-        .i_load_column  (i_load_column),
-        .i_load_llr     (i_load_llr[FIRST_LANE+:SLICE_LANES]),
+        .i_load_valid   (load_valid_r[s]),
+        .i_load_buffer  (load_buffer_r[s]),
+        .i_load_column  (load_column_r[s]),
+        .i_load_llr     (load_llr_r[FIRST_LANE+:SLICE_LANES]),
         .i_flush        (flush),
         .i_current      (current),
         .i_issue_valid  (issue_valid),
@@ -180,6 +238,66 @@ module ks_dec_core
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_start_ready && !o_done_valid && !o_unload_valid);
+
+  // input registers follow the ports by exactly one cycle
+  a_load_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> load_valid_r[SLICES] == $past(
+      i_load_valid
+  ) && (!load_valid_r[SLICES] || load_column_r[SLICES] == $past(
+      i_load_column
+  ) && load_buffer_r[SLICES] == $past(
+      i_load_buffer
+  )));
+
+  for (genvar copy = 0; copy < SLICES; copy++) begin : g_load_copies
+    a_load_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        load_valid_r[copy] == load_valid_r[SLICES] && (!load_valid_r[SLICES]
+        || load_buffer_r[copy] == load_buffer_r[SLICES]
+        && load_column_r[copy] == load_column_r[SLICES]));
+  end
+
+  a_unload_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> unload_valid_r == $past(
+      i_unload_valid
+  ) && release_valid_r == $past(
+      i_release_valid
+  ) && sched_valid_r == $past(
+      i_sched_valid
+  ));
+
+  // The spine's start queue has room for both buffers, so a legal start never waits in the
+  // register and keeps its place between the loads and writes around it.
+  a_start_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_valid_r |-> spine_start_ready);
+
+  a_start_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_valid && !o_start_ready |=> i_start_valid && $stable(
+      i_start
+  ));
+
+  // the unload answers nine cycles after its request, the request register included
+  localparam int UNLOAD_LATENCY = 9;
+
+  a_unload_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unload_valid |-> ##UNLOAD_LATENCY o_unload_valid);
+
+  a_unload_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unload_valid |-> $past(
+      i_unload_valid, UNLOAD_LATENCY
+  ));
+
+  // a load or schedule write follows the release of its buffer, never shares its cycle
+  a_fill_after_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> !(i_load_valid && i_load_buffer == i_release_buffer)
+      && !(i_sched_valid && i_sched_buffer == i_release_buffer));
 `endif
 
 endmodule

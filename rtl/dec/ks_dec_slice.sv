@@ -419,6 +419,15 @@ module ks_dec_slice
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct_r[0] && from_ram_r[0]));
 
+  // a decode never reads a buffer while a column of its load is still on the way to the RAM
+  for (genvar b = 0; b < 2; b++) begin : g_load_order
+    a_no_read_during_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_buffers[b].decode_read |-> !g_buffers[b].load && !$past(
+        g_buffers[b].load
+    ));
+  end
+
   // A forwarded posterior must equal what the RAM receives when the write commits, whether the
   // commit comes after the forward or before it. A flush in between squashes both. The spine
   // checks the column and the rotation of the same writes.

@@ -1,9 +1,11 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
-# The slice's 38 register files are set in the columns of the decoder core's old floorplan, in a
-# tall die so that five columns take them with channels of 12 um. Every port is on the top edge,
-# which faces the spine in the parent.
-export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_columns.tcl
-export CORE_UTILIZATION = 27
-export CORE_ASPECT_RATIO = 3.1
+# The slice's register files stand in four columns, the outer two turned to face inward, so
+# that two standard-cell regions of about 62 um each face two pin edges. The die fits four
+# slices to a half row of the core. Every port is on the top edge, which faces the spine.
+export SDC_FILE = $(CURDIR)/syn/ks_dec_slice.sdc
+export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/dec_slice_floorplan.tcl
+export DIE_AREA = 0 0 160 310
+export CORE_AREA = 1.026 1.08 158.922 308.88
+export CORE_UTILIZATION =
 export IO_CONSTRAINTS = $(CURDIR)/syn/pins_top.tcl

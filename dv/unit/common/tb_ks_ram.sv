@@ -9,10 +9,11 @@ module tb_ks_ram;
   localparam int SP_DEPTHS[SP_CASES] = '{100, 2560, 600, 1280, 20, 128};
   localparam bit SP_OUT_REGS[SP_CASES] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
 
-  localparam int RF_CASES = 5;
-  localparam int RF_WIDTHS[RF_CASES] = '{46, 2048, 256, 40, 100};
-  localparam int RF_DEPTHS[RF_CASES] = '{16, 160, 640, 600, 70};
-  localparam bit RF_OUT_REGS[RF_CASES] = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1};
+  // the last three are packed two, two and four entries to a macro word
+  localparam int RF_CASES = 8;
+  localparam int RF_WIDTHS[RF_CASES] = '{46, 2048, 256, 40, 100, 32, 21, 13};
+  localparam int RF_DEPTHS[RF_CASES] = '{16, 160, 640, 600, 70, 640, 1280, 700};
+  localparam bit RF_OUT_REGS[RF_CASES] = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
 
   logic clk = 1'b0;
   int   cycle = 0;
@@ -112,6 +113,12 @@ module tb_ks_ram;
     localparam int DEPTH = RF_DEPTHS[c];
     localparam int ADDR_WIDTH = $clog2(DEPTH);
     localparam int LATENCY = RF_OUT_REGS[c] ? 2 : 1;
+    localparam int MACRO = rf_macro(WIDTH, DEPTH);
+    localparam int PACK = use_flops(
+        WIDTH, DEPTH
+    ) ? 1 : rf_pack(
+        WIDTH, DEPTH, RF_WIDTH[MACRO], RF_DEPTH[MACRO]
+    );
 
     logic                     wr_en = 1'b0;
     logic    [ADDR_WIDTH-1:0] wr_addr = '0;
@@ -122,6 +129,7 @@ module tb_ks_ram;
     logic    [     WIDTH-1:0] model          [int];
     expect_t                  pending        [$];
     int                       collisions = 0;
+    int                       neighbours = 0;
 
     ks_ram_1r1w #(
         .WIDTH  (WIDTH),
@@ -144,8 +152,19 @@ module tb_ks_ram;
       wr_addr <= next_wr_addr;
       wr_data <= WIDTH'(random_word());
       rd_en   <= $urandom_range(9) < 7;
-      // a third of the reads hit the address being written
-      rd_addr <= ($urandom_range(2) == 0) ? next_wr_addr : ADDR_WIDTH'($urandom_range(DEPTH - 1));
+      // A third of the reads hit the address being written and, where entries are packed, a third
+      // hit the other entry of the same macro word.
+      case ($urandom_range(
+          2
+      ))
+        0: rd_addr <= next_wr_addr;
+        1:
+        rd_addr <= (PACK > 1 && int'(next_wr_addr ^ 1) < DEPTH) ? next_wr_addr ^ 1 :
+            ADDR_WIDTH'($urandom_range(
+            DEPTH - 1
+        ));
+        default: rd_addr <= ADDR_WIDTH'($urandom_range(DEPTH - 1));
+      endcase
     end
 
     // a read that meets a write to its address returns the old word
@@ -161,6 +180,7 @@ module tb_ks_ram;
         pending.push_back('{cycle + LATENCY, model.exists(int'(rd_addr)),
                           model.exists(int'(rd_addr)) ? 2048'(model[int'(rd_addr)]) : '0});
         if (wr_en && wr_addr == rd_addr && model.exists(int'(rd_addr))) collisions++;
+        if (wr_en && wr_addr == (rd_addr ^ 1) && model.exists(int'(rd_addr))) neighbours++;
       end
       if (wr_en) model[int'(wr_addr)] = wr_data;
     end
@@ -168,6 +188,10 @@ module tb_ks_ram;
     always @(check_counts) begin
       if (collisions < 100) begin
         $error("1r1w case %0d: only %0d same-address reads checked", c, collisions);
+        errors++;
+      end
+      if (PACK > 1 && neighbours < 100) begin
+        $error("1r1w case %0d: only %0d same-word reads checked", c, neighbours);
         errors++;
       end
     end
@@ -183,7 +207,31 @@ module tb_ks_ram;
     end
   endtask
 
+  // macro, packing and macro count of the decoder slice's and spine's 1R1W arrays
+  task automatic check_tiling(input string name, input int width, input int depth,
+                              input int expected_macro, input int expected_pack,
+                              input int expected_tiles);
+    int macro;
+    int pack;
+    int count;
+    macro = rf_macro(width, depth);
+    pack  = rf_pack(width, depth, RF_WIDTH[macro], RF_DEPTH[macro]);
+    count = rf_tiles(width, depth, RF_WIDTH[macro], RF_DEPTH[macro]);
+    if (macro != expected_macro || pack != expected_pack || count != expected_tiles) begin
+      $error(
+          "%s maps onto %0d macros %0dx%0d with %0d entries a word, expected %0d %0dx%0d with %0d",
+          name, count, RF_DEPTH[macro], RF_WIDTH[macro], pack, expected_tiles,
+          RF_DEPTH[expected_macro], RF_WIDTH[expected_macro], expected_pack);
+      errors++;
+    end
+  endtask
+
   initial begin
+    check_tiling("slice signs 640x32", 32, 640, 0, 2, 3);
+    check_tiling("slice posterior 160x256", 256, 160, 0, 1, 8);
+    check_tiling("slice check state 16x544", 544, 16, 2, 1, 12);
+    check_tiling("slice q fifo 80x300", 300, 80, 0, 1, 5);
+    check_tiling("schedule copies 1280x21", 21, 1280, 0, 2, 5);
     check_choice("soft buffer bank 2560x256", SP_DEPTH[sp_macro(256, 2560)], SP_WIDTH[sp_macro(
                  256, 2560)], 256, 256);
     check_choice("code columns 1280x144", SP_DEPTH[sp_macro(144, 1280)], SP_WIDTH[sp_macro(144, 1280

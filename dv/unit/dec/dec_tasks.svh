@@ -1,4 +1,6 @@
 // dispatcher side: schedule copy, columns, start
+bit start_with_load = 1'b0;
+
 task automatic fill_buffer(input bit buffer, input frame_t frame);
   for (int i = 0; i < frame.count; i++) begin
     int unsigned word;
@@ -24,12 +26,13 @@ task automatic fill_buffer(input bit buffer, input frame_t frame);
     load_buffer <= buffer;
     load_column <= column_t'(c);
     load_llr <= llr;
+    if (start_with_load && c == frame.nb - 1) offer_start(buffer, frame);
     @(posedge i_clk);
   end
   load_valid <= 1'b0;
 endtask
 
-task automatic start_buffer(input bit buffer, input frame_t frame);
+task automatic offer_start(input bit buffer, input frame_t frame);
   start_valid <= 1'b1;
   start.buffer <= buffer;
   start.budget <= iter_t'(frame.budget);
@@ -40,7 +43,16 @@ task automatic start_buffer(input bit buffer, input frame_t frame);
       nb: COL_W'(frame.nb),
       circulants: (CIRC_W + 1)'(frame.count)
   };
-  do @(posedge i_clk); while (!start_ready);
+endtask
+
+// with start_with_load set, the start was offered in the cycle of the last load column
+task automatic start_buffer(input bit buffer, input frame_t frame);
+  if (start_with_load) begin
+    while (!start_ready) @(posedge i_clk);
+  end else begin
+    offer_start(buffer, frame);
+    do @(posedge i_clk); while (!start_ready);
+  end
   start_valid <= 1'b0;
   start_cycle.push_back(cycle);
 endtask

@@ -2,65 +2,7 @@ module tb_dec_core;
   import ks_pkg::*;
 
   // reference model
-  import "DPI-C" function int ks_code_load_default(input int slot);
-  import "DPI-C" function int ks_code_make_test(
-    input int slot,
-    input int kind,
-    input int seed
-  );
-  import "DPI-C" function int ks_code_param(
-    input int slot,
-    input int which
-  );
-  import "DPI-C" function int ks_code_clear(input int slot);
-  import "DPI-C" function int ks_code_image_set(
-    input int slot,
-    input int address,
-    input int unsigned value
-  );
-  import "DPI-C" function int ks_code_commit(input int slot);
-  import "DPI-C" function int unsigned ks_code_image_word(
-    input int slot,
-    input int address
-  );
-  import "DPI-C" function int ks_frame_new(
-    input int code_slot,
-    input int channel_kind,
-    input int snr_mdb,
-    input int unsigned seed
-  );
-  import "DPI-C" function int ks_frame_new_data(
-    input int code_slot,
-    input int unsigned seed
-  );
-  import "DPI-C" function int ks_frame_set_llr(
-    input int handle,
-    input int bit_index,
-    input int value
-  );
-  import "DPI-C" function int ks_frame_merge(
-    input int handle,
-    input int class_a,
-    input int weight_a,
-    input int class_b,
-    input int weight_b
-  );
-  import "DPI-C" function int ks_frame_llr(
-    input int handle,
-    input int bit_index
-  );
-  import "DPI-C" function int ks_frame_free(input int handle);
-  import "DPI-C" function int ks_decode(
-    input int code_slot,
-    input int handle,
-    input int budget
-  );
-  import "DPI-C" function int ks_dec_layers(input int handle);
-  import "DPI-C" function int ks_dec_iterations(input int handle);
-  import "DPI-C" function int unsigned ks_dec_word(
-    input int handle,
-    input int word_index
-  );
+  `include "dv/model/ks_model_dpi.svh"
 
   localparam int KS_IMG_PARAM = 'h000;
   localparam int KS_IMG_COUNT = 'h001;
@@ -169,9 +111,20 @@ module tb_dec_core;
 
   fill_e fill[2] = '{FILL_FREE, FILL_FREE};
 
+  // The core registers its request inputs, so a port event reaches the buffer table one cycle
+  // after it is sampled.
+  logic start_seen = 1'b0;
+  logic start_seen_buffer;
+  logic release_seen = 1'b0;
+  logic release_seen_buffer;
+  logic fill_seen[2] = '{1'b0, 1'b0};
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill = '{FILL_FREE, FILL_FREE};
+      start_seen = 1'b0;
+      release_seen = 1'b0;
+      fill_seen = '{1'b0, 1'b0};
     end else begin
       for (int b = 0; b < 2; b++) begin
         buffer_state_e state;
@@ -183,14 +136,21 @@ module tb_dec_core;
           check(state != BUFFER_FREE && state != BUFFER_LOADING, $sformatf(
                 "buffer %0d free or loading after its start", b));
         endcase
-        if (start_valid && start_ready && start.buffer == (b != 0)) begin
+        if (start_seen && start_seen_buffer == (b != 0)) begin
           fill[b] = FILL_STARTED;
-        end else if (release_valid && release_buffer == (b != 0)) begin
+        end else if (release_seen && release_seen_buffer == (b != 0)) begin
           fill[b] = FILL_FREE;
-        end else if (fill[b] == FILL_FREE && ((load_valid && load_buffer == (b != 0))
-            || (sched_valid && sched_buffer == (b != 0)))) begin
+        end else if (fill[b] == FILL_FREE && fill_seen[b]) begin
           fill[b] = FILL_LOADING;
         end
+      end
+      start_seen = start_valid && start_ready;
+      start_seen_buffer = start.buffer;
+      release_seen = release_valid;
+      release_seen_buffer = release_buffer;
+      for (int b = 0; b < 2; b++) begin
+        fill_seen[b] = (load_valid && load_buffer == (b != 0))
+            || (sched_valid && sched_buffer == (b != 0));
       end
     end
   end
@@ -453,6 +413,12 @@ module tb_dec_core;
 
     random_frames(SLOT_DEFAULT, FRAMES_PER_CASE, 3000, 6000, 2, 20);
     run_case("default code", 800000);
+
+    // start offered in the cycle of the last load column
+    start_with_load = 1'b1;
+    random_frames(SLOT_DEFAULT, FRAMES_PER_CASE, 3000, 6000, 2, 20);
+    run_case("default code, start with the last load column", 800000);
+    start_with_load = 1'b0;
     test_stop_then_loaded("stop in mid-iteration, then a loaded frame", SLOT_DEFAULT, SLOT_DEFAULT,
                           4500);
     test_code("z 128", KS_TEST_SMALL, 1);

@@ -2,66 +2,7 @@ module tb_dec_findings;
   import ks_pkg::*;
 
   // reference model
-  import "DPI-C" function int ks_code_load_default(input int slot);
-  import "DPI-C" function int ks_code_make_test(
-    input int slot,
-    input int kind,
-    input int seed
-  );
-  import "DPI-C" function int ks_code_param(
-    input int slot,
-    input int which
-  );
-  import "DPI-C" function int unsigned ks_code_image_word(
-    input int slot,
-    input int address
-  );
-  import "DPI-C" function int ks_frame_new(
-    input int code_slot,
-    input int channel_kind,
-    input int snr_mdb,
-    input int unsigned seed
-  );
-  import "DPI-C" function int ks_frame_new_data(
-    input int code_slot,
-    input int unsigned seed
-  );
-  import "DPI-C" function int ks_frame_set_llr(
-    input int handle,
-    input int bit_index,
-    input int value
-  );
-  import "DPI-C" function int ks_frame_merge(
-    input int handle,
-    input int class_a,
-    input int weight_a,
-    input int class_b,
-    input int weight_b
-  );
-  import "DPI-C" function int ks_frame_llr(
-    input int handle,
-    input int bit_index
-  );
-  import "DPI-C" function int ks_frame_free(input int handle);
-  import "DPI-C" function int ks_decode(
-    input int code_slot,
-    input int handle,
-    input int budget
-  );
-  import "DPI-C" function int ks_dec_layers(input int handle);
-  import "DPI-C" function int ks_dec_iterations(input int handle);
-  import "DPI-C" function int unsigned ks_dec_word(
-    input int handle,
-    input int word_index
-  );
-  import "DPI-C" function int ks_dec_trace(
-    input int step,
-    input int which
-  );
-  import "DPI-C" function int ks_dec_trace_parity(
-    input int step,
-    input int lane
-  );
+  `include "dv/model/ks_model_dpi.svh"
 
   // hard decisions with chosen failing checks
   import "DPI-C" function int dec_syndrome_prepare(input int slot);
