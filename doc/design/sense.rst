@@ -17,9 +17,9 @@ MODE_ACTIVE   beat of a packet whose transfer this port holds
 MODE_DRAIN    beat taken and dropped, up to TLAST
 ============= ====================================================================
 
-The last beat of a column copies the three plane registers into the write register and the hard plane into the hard queue of the syndrome accumulator. For Z of 128 the upper 128 bits of each word are written as zero. The write register presents the column to the soft buffer together with its transfer id, and the allocator checks the id again in the same cycle. The soft buffer registers the request with the outcome of the check and answers a cycle later. A refused write ends the packet as a drain, so a transfer closed or freed while its packet arrives stops at the next column. The end of a packet is a request of the same kind, with or without column data, and the allocator marks the transfer done when it passes. The end request waits for the final zero count, which is taken exactly two cycles after the last beat.
+The last beat of a column copies the three plane registers into the write register and the hard plane into the hard queue of the syndrome accumulator. For Z of 128 the upper 128 bits of each word are written as zero. The write register shows the column to the soft buffer together with its transfer id and holds it until the soft buffer answers. While the register is empty, the port shows the transfer id of its packet, which is reset to zero. The allocator checks the id in every cycle and registers the result, and the soft buffer grants the word onto its write channel or drops it (section "Soft buffer"). A dropped word ends the packet as a drain, so a transfer closed or freed while its packet arrives stops at the next column. The end of a packet is a word of the same kind, with or without column data, and the allocator marks the transfer done when it is granted. The zero count of a packet is complete two cycles after its last beat, which is the earliest cycle in which its end word can be answered, so the end word does not wait for it. The outcome takes the count from the running sum in that cycle and from a register taken then in any later cycle.
 
-A beat that completes a column or carries TLAST is held in the input register while the write register is full or about to be loaded by the beat ahead of it, the hard queue has fewer than two free entries or a flush token is pending. These are the only stalls. The wait for a load by the beat ahead costs one cycle, and only when such a beat directly follows another, which happens only for a short packet that ends on the beat after a column, or for a one-beat packet right after the end of a packet. Drained beats and beats inside a column are always taken, so a port runs at one beat a cycle while its write is granted within a column time and its accumulator keeps up.
+A beat that completes a column or carries TLAST is held in the input register while the write register holds a word that is not answered in that cycle or is about to be loaded by the beat ahead of it, the hard queue has fewer than two free entries or a flush token is pending. These are the only stalls. The input register has two entries, so tready falls in the cycle after the first beat is held. The wait for a load by the beat ahead costs one cycle, and only when such a beat directly follows another, which happens only for a short packet that ends on the beat after a column, or for a one-beat packet right after the end of a packet. Drained beats and beats inside a column are always taken, so a port runs at one beat a cycle while its write is granted within a column time and its accumulator keeps up.
 
 Every packet that passed its first-beat check leaves one outcome in a two-entry queue (granted end, refused end, or refused column) and one result in the accumulator. The two are paired in order. A granted end becomes a report, and the others are dropped. Each port holds one report until the merge takes it.
 
@@ -38,11 +38,13 @@ Each packet is counted at most once. The syndrome weight of a short packet cover
 Syndrome accumulator
 --------------------
 
-The accumulator (ks_ingest_syndrome) holds Mb_max rows of 256 bits. When the first column of a packet reaches the head of the hard queue, a prefetcher reads the column view of the packet's code from entry 0 on, one entry a cycle, into a four-entry queue with credits for reads in flight. Each cycle one entry is taken: the hard word is rotated right by the shift in two registered steps (the high and the low four bits of the shift) and XORed into its row. For Z of 128 the word is doubled before the rotation and the upper half is masked after it. The entry marked last releases the hard word.
+The accumulator (ks_ingest_syndrome) holds Mb_max rows of 256 bits and a six-entry hard queue. When the first column of a packet enters the hard queue, the code binding of the packet enters a queue of its own, from which a prefetcher takes it as soon as the entries of the packet ahead are all requested. The prefetcher reads the column view of the code from entry 0 on, one entry a cycle, into a four-entry queue with credits for reads in flight, so the entries of one packet follow those of the packet before without a gap. Each cycle one entry is taken: the hard word is rotated right by the shift in two registered steps (the high and the low four bits of the shift) and XORed into its row. For Z of 128 the word is doubled before the rotation and the upper half is masked after it. The entry marked last releases the hard word.
 
-After the last column the rows are counted two at a time, 16 popcounts of 32 bits registered and summed in the next stage, which takes 8 cycles plus 3 cycles of pipeline. The rows are then cleared in one cycle and the weight goes into a two-entry result queue. A packet that ended without its last column leaves a flush token, which clears the rows without a count and gives a weight of zero.
+The last write of a packet goes into a second set of rows (the count rows), and the accumulator rows clear in the same cycle, so the first write of the next packet can follow in the cycle after. The count rows are counted two at a time, 16 popcounts of 32 bits registered and summed in the next stage, which takes 8 cycles plus 3 cycles of pipeline, and the weight goes into a two-entry result queue. The count rows shift down by two rows each cycle, so the popcounts always read the two lowest rows and no multiplexer sits in front of them. The next packet's last write waits while a count is still running, which only a packet shorter than about 12 cycles can meet.
 
-A column of k circulants takes k cycles. With 12 beats a column for Z of 256 and 6 for Z of 128, columns of up to 12 (Z of 256) or 6 (Z of 128) circulants keep up with one beat a cycle. The four-entry hard queue absorbs heavier columns and the count at each packet end. A longer run of heavy columns fills it and the port then stalls.
+A packet whose TLAST comes on the last beat of an earlier column is counted over the columns it delivered, and the accumulator then drops the rest of that packet's prefetched entries. A packet that ends inside a column, or is aborted, leaves a token in the hard queue instead. The accumulator then drops the rest of that packet's prefetched entries, stops the prefetch where it stands if it is still on that packet, clears the rows without a count and gives a weight of zero. A packet that delivered no column gives a weight of zero at once.
+
+A column of k circulants takes k cycles. With 12 beats a column for Z of 256 and 6 for Z of 128, columns of up to 12 (Z of 256) or 6 (Z of 128) circulants keep up with one beat a cycle, and full rate is stated only for such codes. Since neither the count nor the prefetch leaves a gap between packets, this holds for packets back to back. The hard queue absorbs the wait for the first entries of a packet and the change from a code of Z of 256 to one of Z of 128 at these limits, where a column of 12 cycles is followed by columns of 6. The port holds the beat that completes a column, or ends a packet, while the queue has fewer than two free entries, so a hard plane is never pushed before the accumulator has room for it. A code with heavier columns throughout (8 circulants a column at Z of 128, or 13 to 16 at Z of 256) therefore slows the port to the accumulator's rate of one circulant a cycle and never loses a hard plane. Assertions check that no hard plane is pushed into a full queue, that such a beat is held, and that every packet takes exactly its own entries from the column view.
 
 Slot allocator
 --------------
@@ -59,39 +61,55 @@ key            first key word of each replica, xorshift step of the seed of its 
 transfer state per replica: open, receiving (with the port), done or closed
 ============== ========================================================================
 
-A replica starts open when its bit in the request's open field is set and closed otherwise. A first-beat check passes only for an allocated slot within NUM_SLOTS, the current generation, an open transfer and a valid code binding. The check then sets the transfer to receiving on that port. If two ports start the same transfer id in one cycle, the lower port passes. A write passes only while the transfer is receiving on the writing port with the same generation. A close sets the replica closed, and a free or load end clears the owner and closes both replicas. A close or release in the same cycle as a check overrides the check's update. A packet end marks its transfer done only while it is still receiving, since the soft buffer grants the end a cycle after its check and a close may fall in between.
+A replica starts open when its bit in the request's open field is set and closed otherwise. A first-beat check passes only for an allocated slot within NUM_SLOTS, the current generation, an open transfer and a valid code binding. The check then sets the transfer to receiving on that port. If two ports start the same transfer id in one cycle, the lower port passes. A write passes only while the transfer is receiving on the writing port with the same generation. A close sets the replica closed, and a free or load end clears the owner and closes both replicas. A close or release in the same cycle as a first-beat check overrides the check's update. The write check of each port takes the transfer id that the port shows, whether or not a word is valid, and compares it with the table as it will stand in the next cycle, after this cycle's starts, ends, closes, releases and grants. The result is registered (o_wr_ok), so it reaches the soft buffer in the cycle to which it applies and no request path passes from the ingest through the allocator into the soft buffer. A packet end marks its transfer done only while it is still receiving, since the allocator sees the end's grant a cycle after the grant and a close may fall in between.
 
-A released slot waits as pending until no write to it is between its check and its macro (o_write_busy of the soft buffer). One such slot returns to the free list each cycle, picked round robin starting after the slot returned last, so a pending slot waits behind each other slot at most once however quickly the others are granted and released. The return bound that follows is stated in the section "Formal proofs". SLOTS_FREE reads the length of the free list.
+A released slot waits as pending until no granted write to it is between the channel and its macros (o_write_busy of the soft buffer). A word that is still waiting fails its next check, because its slot is no longer allocated. One such slot returns to the free list each cycle, picked round robin starting after the slot returned last, so a pending slot waits behind each other slot at most once however quickly the others are granted and released. The return bound that follows is stated in the section "Formal proofs". SLOTS_FREE reads the length of the free list.
 
 Soft buffer
 -----------
 
-The soft buffer (ks_soft_buffer) is built of one slot slice (ks_soft_slot) per slot, 16 in the large build and 4 in the small one. A slice holds the six macros of its slot, one per replica and plane, each a 256 x 256 one-port macro (fakeram7_256x256) addressed by column, together with the registered enable, write enable, address and port select of each replica. A slot uses columns 0 to Nb - 1, at most 160, and the other 96 words of each macro are unused. The large build has 96 macros and the small build 24. A slice is laid out once as a leaf block and placed once for each slot.
+The soft buffer (ks_soft_buffer) is built of one slot slice (ks_soft_slot) per slot, 16 in the large build and 4 in the small one. A slice holds the six macros of its slot, one per replica and plane, each a 256 x 256 one-port macro (fakeram7_256x256) addressed by column, together with the registered enable and write enable of each replica, one registered address and one registered write word of three planes. A slot uses columns 0 to Nb - 1, at most 160, and the other 96 words of each macro are unused. The large build has 96 macros and the small build 24. A slice is laid out once as a leaf block and placed once for each slot.
 
-Every request enters the buffer through a register at its port, and arbitration, grants and the slice controls are decided from these registers alone.
+The ports share one write channel. Each cycle at most one port's word is granted onto it, and the granted word is registered in the channel register (valid, one-hot slot, replica, column and the three planes, 768 bits) and broadcast to every slice. The slice whose bit is set registers the address and the word at its macros and writes the three planes of that replica in the next cycle. Reads are decoded from the registered read requests and go straight to the slices' macro controls, as before.
 
-============ ======================================================================================
-request      port register
-============ ======================================================================================
-calibration  valid, slot and column, taken in every cycle (o_cal_rd_ready is high out of reset)
-load         a two-entry skid buffer (ks_skid), so o_load_rd_ready comes from a register
-write        valid, request, the allocator's write check and the three planes, one set per port
-============ ======================================================================================
+Write channel
+~~~~~~~~~~~~~
 
-Arbitration is per slot. A registered calibration read is always taken, the load at the head of the skid buffer is taken unless calibration reads the same slot in that cycle, and a registered port write is granted when its check passed and no read of its slot is taken. A write whose check failed is rejected. The three planes of a replica are written together. Only the port holding a transfer passes the write check, so no two ports ever write one replica of a slot and no round robin among ports is needed. A load that is held waits at the head of the skid buffer, and the next load waits behind it, which drops o_load_rd_ready until the head is taken.
+A port shows its word (i_wr_valid, i_wr_req, i_wr_data) from its write register and holds it, unchanged, up to and including the cycle of its answer. The allocator checks the transfer id that each port shows, valid or not, and gives the result a cycle later on i_wr_ok, checked against the slot table as it stands in the cycle of the result. A word is therefore decided only in a cycle in which its port showed the same transfer id in the cycle before. Between words a port shows the transfer id of its current packet, so every word of a packet can be decided in its first cycle. Only a word whose id was not shown before it waits one cycle for its check, which happens for the end word of a one-beat packet.
 
-A port keeps its write request until it is answered. The port register follows the port in every cycle and drops the request in the cycle of its grant or refusal, so an answer comes one cycle after the request at the earliest and each request is answered once. The write data is registered with the request and broadcast to every slice, where the port select of the replica picks it up in the cycle of the macro write. The slice controls decode the registered requests without the arbitration outcome, because a refused load or write always targets a slot that is read in the same cycle.
+In each cycle a word that can be decided and has not yet been answered is handled as follows:
 
-A slot returns to the free list only after every write to it that passed the check has reached its macros. o_write_busy therefore marks a slot from the cycle its checked write is registered at the port until the macro write, and the allocator holds a released slot until its bit clears. A check that passed in the cycle of a close or release is still granted, as it was checked before the close took effect, and the allocator then leaves the transfer closed.
+1. If i_wr_ok is low (the transfer is no longer receiving on this port with this generation), the word is dropped. o_wr_reject is high in the next cycle, and the port counts the drop and drains the rest of its packet.
+2. Otherwise the port requests the channel, unless the word carries column data (data_en) and its slot will be read in the next cycle. Such a slot is read either by a calibration read handshaken in this cycle or by the load read that will be at the head of the load queue in the next cycle.
+3. One requesting port is granted, round robin: the port after the last granted one comes first. o_wr_grant is high in the next cycle, in which the channel holds the word.
 
-A read takes the macros of both replicas of its slot. The slice flags its read word as a load or a calibration word in the cycle after the macro read, and the word returns through two registered AND-OR trees, one for loads and one for calibration. The first level ORs the flagged words of groups of four slices into group registers, and the second ORs the groups into the output register, so no multiplexer of more than four inputs of 1,536 bits sits in one cycle. The small build, with one group, has the same stages.
+A packet end without column data (data_en low) passes through the channel like a column word but writes nothing. The allocator marks the transfer done from o_wr_grant, in the cycle after the grant. Because the check is made against the table of the grant cycle, a word is granted only while its transfer is open on its port in that cycle, and a close or release takes effect for every word still waiting in the cycle after it is applied. Only the port holding a transfer passes the check, so no two ports ever write one replica of a slot.
+
+==================== ==========================================================================
+cycle                write of a word granted in cycle G
+==================== ==========================================================================
+G                    check result on i_wr_ok, grant decided
+G + 1                o_wr_grant, word on the channel, o_write_busy set for its slot
+G + 2                macro controls and word registered in the slice, o_write_busy still set
+end of G + 2         macro write
+G + 3                o_write_busy clear, unless another word of the slot follows
+==================== ==========================================================================
+
+A read handshaken in cycle G + 1 or later returns the granted word. The grant rule above keeps every read and write of one slice in different cycles. Each port completes a word every 12 beats (6 when Z is 128), and a port's next word may be shown in the cycle after the answer of the last one. With Z of 128 at one beat a cycle, a word shown first in cycle L is followed by the beat that completes the next word at the first stage in cycle L + 4, which passes if the answer comes in that cycle. A word can thus wait up to three cycles for the channel before the port holds a beat back (section "Ingest port"), which covers four ports whose words complete in the same cycle. Four ports at full rate use a third of the channel, two thirds when Z is 128.
+
+A slot returns to the free list only after every write to it that passed the check has reached its macros. A word holds a passed check only while its transfer is receiving, that is, while its slot is allocated, so a word that waits for the channel keeps its slot off the free list, and a word still waiting when its slot is released is dropped rather than granted. A word granted in the cycle of a release was checked against the table before the release. o_write_busy marks its slot in cycles G + 1 and G + 2, and the allocator holds a released slot until its bit clears. o_write_busy comes from a register of the soft buffer, loaded from the grant and the channel register, since the slice takes every channel write in the cycle after it is on the channel.
+
+Reads
+~~~~~
+
+A registered calibration read is always taken. A load read waits in a two-entry queue whose head is taken unless calibration reads the same slot in that cycle, so o_load_rd_ready comes from a register. A read takes the macros of both replicas of its slot. The slice flags its read word as a load or a calibration word in the cycle after the macro read, and the word returns through two registered AND-OR trees, one for loads and one for calibration. The first level ORs the flagged words of groups of four slices into group registers, and the second ORs the groups into the output register, so no multiplexer of more than four inputs of 1,536 bits sits in one cycle. The small build, with one group, has the same stages.
 
 Read data returns SOFT_READ_LATENCY cycles (5, ks_pkg) after the read handshake, with a data-valid strobe. Calibration reads always take exactly this latency. A load read takes longer when it is held behind a calibration read of its slot, and the mapper pairs its data by the strobe. Both read strobes are held low at the ports while i_rst_n is low.
 
 ========================= =================================================
 cycle after the handshake stage
 ========================= =================================================
-1                         port register, arbitration and write grants
+1                         read request register, load taken from the queue
 2                         slice controls at the macros
 3                         macro read word, flagged by client
 4                         group registers of the two OR trees
@@ -100,22 +118,43 @@ cycle after the handshake stage
 
 The calibration read port returns the same descrambled planes as the load port. At the top level ks_calib reads through it the slot of its claimed frame, and tb_sense_path reads through it while loads run. The load end of a claimed slot reaches the allocator through ks_cal_hold, which delays it until calibration has counted the frame.
 
+Ports
+~~~~~
+
 ================================ ======= ========================= ======================================================================
 port                             dir     type                      meaning
 ================================ ======= ========================= ======================================================================
+i_wr_valid, i_wr_req, i_wr_data  in      [NUM_PORTS]               word of each port, held up to and including the cycle of its answer
+i_wr_ok                          in      [NUM_PORTS]               allocator's check of the id shown in the previous cycle, valid or not
+o_wr_grant                       out     [NUM_PORTS]               registered, the word was put on the channel in the previous cycle
+o_wr_reject                      out     [NUM_PORTS]               registered, the word was dropped in the previous cycle
+o_write_busy                     out     [NUM_SLOTS]               registered, slots with a granted data word not yet written at its macros
 i_cal_rd_valid, o_cal_rd_ready   in, out                           one column read, never held back
 i_cal_rd_slot, i_cal_rd_column   in      slot_t, column_t
 o_cal_rd_data_valid              out                               SOFT_READ_LATENCY cycles after the handshake
 o_cal_rd_data                    out     [REPLICAS][PLANES][LANES] descrambled planes of the column
-i_load_rd_valid, o_load_rd_ready in, out                           one column read, ready from the skid buffer
+i_load_rd_valid, o_load_rd_ready in, out                           one column read, ready from a register
 i_load_rd_slot, i_load_rd_column in      slot_t, column_t
 o_load_rd_data_valid             out                               SOFT_READ_LATENCY cycles or more after the handshake, in request order
 o_load_rd_data                   out     [REPLICAS][PLANES][LANES] descrambled planes of the column
-i_wr_valid, i_wr_req, i_wr_data  in                                held by the port until answered
-i_wr_ok                          in                                the allocator's check of the presented request
-o_wr_grant, o_wr_reject          out                               one of them, once, a cycle or more after the request
-o_write_busy                     out     [NUM_SLOTS]               slots with a checked write not yet at its macros
 ================================ ======= ========================= ======================================================================
+
+The slice (ks_soft_slot) has no parameter, so one layout serves every slot. Its inputs come from registers of the soft buffer and its read outputs go to the group registers.
+
+=================== === ======================== =================================================================
+port                dir type                     meaning
+=================== === ======================== =================================================================
+i_read              in                           this slot is read in this cycle
+i_read_cal          in                           the read is a calibration read
+i_read_addr         in  [SLOT_ADDR_W]            column read
+i_channel_write     in                           this slot's bit of the channel register's one-hot slot
+i_channel_replica   in                           replica of the channel word
+i_channel_addr      in  [SLOT_ADDR_W]            column of the channel word
+i_channel_data      in  [PLANES][LANES]          the three planes of the channel word
+o_rd_load, o_rd_cal out                          read word valid for the load or calibration tree
+o_rd_data           out [REPLICAS][PLANES][LANES] macro read word, both replicas
+o_write_busy        out                          a macro write is registered at the macros
+=================== === ======================== =================================================================
 
 Reports and counters
 --------------------
@@ -154,4 +193,6 @@ ingest rate of each of 4 ports during 8 loads     1.000 beats a cycle (target 0.
 commit of the largest image, busy read to idle    1,272 cycles (limit 1,400)
 ================================================= ==========================================
 
-tb_sense_path_small runs the same cases with the small build's parameters (2 ports, 4 slots), with at most as many jobs at once as there are slots. All three testbenches pass under the simulator and Verilator, also from a random initial state of the unit under test.
+The ingest rate was measured again by ``make test-one TB=tb_sense_path`` on the RTL with the shared write channel. The commit figure is from tb_code_table, whose unit did not change.
+
+tb_sense_path_small runs the same cases with the small build's parameters (2 ports, 4 slots), with at most as many jobs at once as there are slots. All three testbenches pass under the simulator, also from a random initial state of the unit under test. On the RTL with the shared write channel and the counting accumulator, tb_sense_path was also run under Verilator and passed, while tb_sense_path_small and tb_code_table were last run under Verilator before that change.

@@ -201,9 +201,10 @@ module ks_ingest
   assign needs_room = first_beat ? a_beat.last :
       mode_now == MODE_ACTIVE && (completes_column || a_beat.last);
   // A beat in the second stage may still load the write register, so the next beat that needs it
-  // waits a cycle. Only a short packet or a one-beat packet right after a load meets this.
+  // waits a cycle. Only a short packet or a one-beat packet right after a load meets this. A word
+  // answered in this cycle leaves the register free for the beat behind.
   assign b_loading = b_valid_r && (b_completes_r || b_end_r);
-  assign room = !w_valid_r && !b_loading && !hard_almost_full && !flush_pending_r;
+  assign room = (!w_valid_r || w_done) && !b_loading && !hard_almost_full && !flush_pending_r;
   assign a_ready = !needs_room || room;
   assign a_fire = a_valid && a_ready;
 
@@ -286,19 +287,21 @@ module ks_ingest
   assign rsp_params = i_params[param_index(i_start_rsp.code, i_start_rsp.version)];
   assign rsp_params_unused = rsp_params.valid ^ (^rsp_params.mb);
 
+  // The packet's transfer id is shown to the allocator between words, so it is reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_z256_r        <= 1'b1;
       ctx_last_column_r <= '0;
+      ctx_xfer_r        <= '0;
     end else if (b_valid_r && b_first_r) begin
       ctx_z256_r        <= rsp_params.z256;
       ctx_last_column_r <= rsp_params.nb - 1'b1;
+      ctx_xfer_r        <= b_user_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r && b_first_r) begin
-      ctx_xfer_r       <= b_user_r;
       ctx_tag_r        <= i_start_rsp.tag;
       ctx_code_r       <= i_start_rsp.code;
       ctx_version_r    <= i_start_rsp.version;
@@ -352,10 +355,17 @@ module ks_ingest
     end
   end
 
-  // A packet end waits for its zero count, and every request waits for room to file its outcome.
-  assign o_wr_valid = w_valid_r && !ctx_full && (!w_req_r.end_packet || zcount_ready_r);
-  assign o_wr_req   = w_req_r;
-  assign o_wr_data  = w_data_r;
+  // Every word waits for room to file its outcome. A packet end is answered no earlier than two
+  // cycles after its last beat, when its zero count is complete, so it need not wait for it.
+  assign o_wr_valid = w_valid_r && !ctx_full;
+  // Between words the port shows the transfer id of its packet, so the allocator has already
+  // checked it when the packet's first word is loaded.
+  always_comb begin
+    o_wr_req = w_req_r;
+    if (!w_valid_r) o_wr_req.xfer = ctx_xfer_r;
+  end
+
+  assign o_wr_data = w_data_r;
 
   // zero count of the hard plane as delivered
   ks_popcount #(
@@ -375,8 +385,8 @@ module ks_ingest
       part_valid_r <= b_live && b_plane_r == '0;
       capture1_r   <= b_live && b_end_r;
       capture2_r   <= capture1_r;
-      if (capture2_r) zcount_ready_r <= 1'b1;
-      else if (w_done && w_req_r.end_packet) zcount_ready_r <= 1'b0;
+      if (w_done && w_req_r.end_packet) zcount_ready_r <= 1'b0;
+      else if (capture2_r) zcount_ready_r <= 1'b1;
     end
   end
 
@@ -445,7 +455,7 @@ module ks_ingest
     ctx_in.report.replica = w_req_r.xfer.replica;
     ctx_in.report.gen     = w_req_r.xfer.gen;
     ctx_in.report.status  = w_req_r.status;
-    ctx_in.report.zcount  = zcount_final_r;
+    ctx_in.report.zcount  = zcount_ready_r ? zcount_final_r : zcount_r;
   end
 
   ks_fifo #(
@@ -516,6 +526,12 @@ module ks_ingest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |=> $stable(w_flat));
   a_write_register_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_load |-> !w_valid_r);
+  a_column_waits_for_accumulator :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_valid && needs_room && (hard_almost_full || flush_pending_r) |-> !a_fire);
+  a_end_after_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_done && w_req_r.end_packet |-> zcount_ready_r || capture2_r);
   a_outcome_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_push |-> !ctx_full);
   a_abort_mid_packet :

@@ -183,7 +183,6 @@ module ks_sense_path
       .i_start_xfer     (start_xfer),
       .o_start_rsp_valid(start_rsp_valid),
       .o_start_rsp      (start_rsp),
-      .i_wr_valid       (wr_valid),
       .i_wr_xfer        (wr_xfer),
       .o_wr_ok          (wr_ok),
       .i_wr_end         (wr_end),

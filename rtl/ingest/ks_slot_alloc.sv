@@ -34,11 +34,10 @@ module ks_slot_alloc
     output logic       o_start_rsp_valid[NUM_PORTS],
     output start_rsp_t o_start_rsp      [NUM_PORTS],
 
-    // write checks, answered in the same cycle, and ends granted a cycle after their check
-    input  logic     i_wr_valid[NUM_PORTS],
-    input  xfer_id_t i_wr_xfer [NUM_PORTS],
-    output logic     o_wr_ok   [NUM_PORTS],
-    input  logic     i_wr_end  [NUM_PORTS],
+    // write checks of the id shown in the previous cycle, and ends answered after their check
+    input  xfer_id_t i_wr_xfer[NUM_PORTS],
+    output logic     o_wr_ok  [NUM_PORTS],
+    input  logic     i_wr_end [NUM_PORTS],
 
     input  logic [NUM_SLOTS-1:0] i_write_busy,
     output logic [  COUNT_W-1:0] o_free_count
@@ -105,6 +104,7 @@ module ks_slot_alloc
 
   // checks
   logic                                   start_pass         [NUM_PORTS];
+  logic                                   wr_ok_nxt          [NUM_PORTS];
 
   ks_fifo #(
       .WIDTH($bits(slot_request_t)),
@@ -157,18 +157,6 @@ module ks_slot_alloc
     end
   end
 
-  // write checks
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      index_t s;
-      s = slot_index(i_wr_xfer[p].slot);
-      o_wr_ok[p] = i_wr_valid[p] && int'(i_wr_xfer[p].slot) < NUM_SLOTS && allocated_r[s] &&
-          gen_r[s] == i_wr_xfer[p].gen &&
-          state_r[s][i_wr_xfer[p].replica] == XFER_RECEIVING &&
-          int'(port_r[s][i_wr_xfer[p].replica]) == p;
-    end
-  end
-
   // transfer states; a close or release in the same cycle overrides a start or an end
   always_comb begin
     allocated_nxt = allocated_r;
@@ -205,6 +193,27 @@ module ks_slot_alloc
       for (int r = 0; r < REPLICAS; r++) begin
         state_nxt[slot_index(alloc_slot)][r] = queue_head.open[r] ? XFER_OPEN : XFER_CLOSED;
       end
+    end
+  end
+
+  // A write check looks at the table as it will stand in the next cycle, when the soft buffer
+  // grants or drops the word, so a close or release in this cycle already fails it.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      index_t s;
+      s = slot_index(i_wr_xfer[p].slot);
+      wr_ok_nxt[p] = int'(i_wr_xfer[p].slot) < NUM_SLOTS && allocated_nxt[s] &&
+          gen_r[s] == i_wr_xfer[p].gen &&
+          state_nxt[s][i_wr_xfer[p].replica] == XFER_RECEIVING &&
+          int'(port_nxt[s][i_wr_xfer[p].replica]) == p;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) o_wr_ok[p] <= 1'b0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) o_wr_ok[p] <= wr_ok_nxt[p];
     end
   end
 
@@ -340,12 +349,29 @@ module ks_slot_alloc
   ) == int'(count_r) && (listed & (allocated_r | pending_r)) == '0);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic checked_r;
+    logic     checked_r;
+    xfer_id_t checked_xfer_r;
 
-    always_ff @(posedge i_clk) checked_r <= o_wr_ok[p];
+    always_ff @(posedge i_clk) begin
+      checked_r      <= o_wr_ok[p];
+      checked_xfer_r <= i_wr_xfer[p];
+    end
 
     a_end_after_check :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_end[p] |-> checked_r);
+
+    // a word that holds a passed check keeps its slot off the free list until it is answered
+    a_checked_slot_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_wr_ok[p] |-> allocated_r[slot_index(
+        checked_xfer_r.slot
+    )] && !pending_r[slot_index(
+        checked_xfer_r.slot
+    )] && gen_r[slot_index(
+        checked_xfer_r.slot
+    )] == checked_xfer_r.gen && state_r[slot_index(
+        checked_xfer_r.slot
+    )][checked_xfer_r.replica] == XFER_RECEIVING);
   end
 
   // the owner and generation of a slot are written only by its allocation

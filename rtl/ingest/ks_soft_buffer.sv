@@ -8,7 +8,7 @@ module ks_soft_buffer
     input logic i_clk,
     input logic i_rst_n,
 
-    // port writes with the allocator's check, answered from the registered request
+    // port words, answered from registers a cycle after the grant
     input  logic                       i_wr_valid  [NUM_PORTS],
     input  write_req_t                 i_wr_req    [NUM_PORTS],
     input  logic       [    LANES-1:0] i_wr_data   [NUM_PORTS][PLANES],
@@ -53,29 +53,50 @@ module ks_soft_buffer
     return (int'(slot) < NUM_SLOTS) ? index_t'(slot) : '0;
   endfunction
 
-  // registered requests
+  // read requests
   logic                         cal_valid_r;
   read_req_t                    cal_req_r;
-  logic                         load_valid;
-  read_req_t                    load_req;
-  logic                         load_take;
+  logic                         load_valid_r;
+  read_req_t                    load_req_r;
+  logic                         load_skid_valid_r;
+  read_req_t                    load_skid_r;
   read_req_t                    load_in;
-  logic                         wr_valid_r         [NUM_PORTS];
-  write_req_t                   wr_req_r           [NUM_PORTS];
-  logic                         wr_ok_r            [NUM_PORTS];
-  logic       [      LANES-1:0] wr_data_r          [NUM_PORTS] [  PLANES];
-  logic                         wr_done            [NUM_PORTS];
-  logic                         wr_capture         [NUM_PORTS];
+  logic                         load_in_fire;
+  logic                         load_take;
+  logic                         load_head_free;
+  logic                         load_next_valid;
+  read_req_t                    load_next;
 
   // slot requests
   logic       [  NUM_SLOTS-1:0] reading;
   logic       [  NUM_SLOTS-1:0] reading_cal;
+  logic       [  NUM_SLOTS-1:0] reading_next;
   logic       [SLOT_ADDR_W-1:0] read_addr          [NUM_SLOTS];
-  logic                         write              [NUM_SLOTS] [REPLICAS];
-  logic       [   SELECT_W-1:0] write_port         [NUM_SLOTS] [REPLICAS];
-  logic       [SLOT_ADDR_W-1:0] write_addr         [NUM_SLOTS] [REPLICAS];
-  logic       [  NUM_SLOTS-1:0] requested;
   logic       [  NUM_SLOTS-1:0] slice_busy;
+
+  // port words and the grant
+  xfer_id_t                     xfer_r             [NUM_PORTS];
+  logic       [  NUM_PORTS-1:0] eligible;
+  logic       [  NUM_PORTS-1:0] drop;
+  logic       [  NUM_PORTS-1:0] request;
+  logic       [  NUM_PORTS-1:0] grant;
+  logic       [   SELECT_W-1:0] grant_index;
+  logic                         grant_valid;
+  logic       [  NUM_PORTS-1:0] grant_r;
+  logic       [  NUM_PORTS-1:0] reject_r;
+  logic       [  NUM_PORTS-1:0] answered;
+  write_req_t                   granted_req;
+  logic       [      LANES-1:0] granted_data       [   PLANES];
+
+  // write channel
+  logic                         channel_valid_r;
+  logic       [   SELECT_W-1:0] channel_port_r;
+  logic       [  NUM_SLOTS-1:0] channel_write_nxt;
+  logic       [  NUM_SLOTS-1:0] channel_write_r;
+  logic       [  NUM_SLOTS-1:0] write_busy_r;
+  logic                         channel_replica_r;
+  logic       [SLOT_ADDR_W-1:0] channel_addr_r;
+  logic       [      LANES-1:0] channel_data_r     [   PLANES];
 
   // slice read words and the two OR trees
   logic       [  NUM_SLOTS-1:0] rd_load;
@@ -100,106 +121,165 @@ module ks_soft_buffer
     if (i_cal_rd_valid) cal_req_r <= '{slot: i_cal_rd_slot, column: i_cal_rd_column};
   end
 
+  // load reads, with a skid entry behind the head while calibration reads the head's slot
   assign load_in = '{slot: i_load_rd_slot, column: i_load_rd_column};
+  assign o_load_rd_ready = !load_skid_valid_r && i_rst_n;
+  assign load_in_fire = i_load_rd_valid && o_load_rd_ready;
+  assign load_take = load_valid_r && !(cal_valid_r && cal_req_r.slot == load_req_r.slot);
+  assign load_head_free = !load_valid_r || load_take;
 
-  // load reads wait in a skid register while calibration reads their slot
-  ks_skid #(
-      .WIDTH($bits(read_req_t))
-  ) load_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_load_rd_valid),
-      .o_ready(o_load_rd_ready),
-      .i_data (load_in),
-      .o_valid(load_valid),
-      .i_ready(load_take),
-      .o_data (load_req)
-  );
-
-  assign load_take = load_valid && !(cal_valid_r && cal_req_r.slot == load_req.slot);
-
-  // A port holds its request until it is answered, so the register follows the port and drops
-  // the request in the cycle of its answer.
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wr_done[p] = o_wr_grant[p] || o_wr_reject[p];
-      wr_capture[p] = i_wr_valid[p] && !wr_done[p];
+    load_next_valid = load_valid_r;
+    load_next = load_req_r;
+    if (load_head_free) begin
+      load_next_valid = load_skid_valid_r || load_in_fire;
+      load_next = load_skid_valid_r ? load_skid_r : load_in;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int p = 0; p < NUM_PORTS; p++) wr_valid_r[p] <= 1'b0;
+      load_valid_r      <= 1'b0;
+      load_skid_valid_r <= 1'b0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) wr_valid_r[p] <= wr_capture[p];
+      load_valid_r <= load_next_valid;
+      if (load_head_free) load_skid_valid_r <= 1'b0;
+      else if (load_in_fire) load_skid_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (wr_capture[p]) begin
-        wr_req_r[p]  <= i_wr_req[p];
-        wr_ok_r[p]   <= i_wr_ok[p];
-        wr_data_r[p] <= i_wr_data[p];
-      end
-    end
+    load_req_r <= load_next;
+    if (!load_head_free && load_in_fire) load_skid_r <= load_in;
   end
 
-  // Slot controls decode the registered requests without the outcome, because a refused load
-  // or write always targets a slot that is read anyway.
+  // Slot controls decode the registered requests without the outcome, because a held load
+  // always targets a slot that calibration reads in the same cycle.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       reading_cal[s] = cal_valid_r && int'(cal_req_r.slot) == s;
-      reading[s] = reading_cal[s] || (load_valid && int'(load_req.slot) == s);
-      read_addr[s] = SLOT_ADDR_W'(reading_cal[s] ? cal_req_r.column : load_req.column);
-      requested[s] = 1'b0;
-      for (int r = 0; r < REPLICAS; r++) begin
-        write[s][r] = 1'b0;
-        write_port[s][r] = '0;
-        write_addr[s][r] = '0;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (wr_valid_r[p] && wr_ok_r[p] && wr_req_r[p].data_en &&
-              int'(wr_req_r[p].xfer.slot) == s && int'(wr_req_r[p].xfer.replica) == r) begin
-            write[s][r] = 1'b1;
-            write_port[s][r] = SELECT_W'(p);
-            write_addr[s][r] = SLOT_ADDR_W'(wr_req_r[p].column);
-          end
-        end
-        requested[s] = requested[s] || write[s][r];
+      reading[s] = reading_cal[s] || (load_valid_r && int'(load_req_r.slot) == s);
+      read_addr[s] = SLOT_ADDR_W'(reading_cal[s] ? cal_req_r.column : load_req_r.column);
+    end
+  end
+
+  // A granted word reaches the slices a cycle after its grant, so the grant looks at the slots
+  // that will be read in that cycle.
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      reading_next[s] = (i_cal_rd_valid && int'(i_cal_rd_slot) == s) ||
+          (load_next_valid && int'(load_next.slot) == s);
+    end
+  end
+
+  // The allocator checks the transfer id that a port showed in the previous cycle against the
+  // slot table of this cycle, so a word is decided only once its id has been shown for a cycle.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) xfer_r[p] <= i_wr_req[p].xfer;
+  end
+
+  // eligible words, drops and channel requests
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      answered[p] = grant_r[p] || reject_r[p];
+      eligible[p] = i_wr_valid[p] && i_wr_req[p].xfer == xfer_r[p] && !answered[p];
+      drop[p] = eligible[p] && !i_wr_ok[p];
+      request[p] = eligible[p] && i_wr_ok[p] &&
+          !(i_wr_req[p].data_en && reading_next[slot_index(i_wr_req[p].xfer.slot)]);
+    end
+  end
+
+  ks_rr_arb #(
+      .N(NUM_PORTS)
+  ) channel_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (request),
+      .i_advance    (grant_valid),
+      .o_grant      (grant),
+      .o_grant_index(grant_index),
+      .o_grant_valid(grant_valid)
+  );
+
+  always_comb begin
+    granted_req = '0;
+    for (int k = 0; k < PLANES; k++) granted_data[k] = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (grant[p]) granted_req = granted_req | i_wr_req[p];
+      for (int k = 0; k < PLANES; k++) begin
+        granted_data[k] = granted_data[k] | (i_wr_data[p][k] & {LANES{grant[p]}});
       end
     end
   end
 
-  // Only the port holding a transfer passes the check, so at most one port writes each
-  // replica of a slot and no round robin among ports is needed.
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      o_wr_grant[p] = wr_valid_r[p] && wr_ok_r[p] &&
-          !(wr_req_r[p].data_en && reading[slot_index(wr_req_r[p].xfer.slot)]);
-      o_wr_reject[p] = wr_valid_r[p] && !wr_ok_r[p];
+  // answers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r  <= '0;
+      reject_r <= '0;
+    end else begin
+      grant_r  <= grant;
+      reject_r <= drop;
     end
   end
 
-  // A checked write is busy from its request register until its macro write.
-  assign o_write_busy = requested | slice_busy;
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_wr_grant[p]  = grant_r[p];
+      o_wr_reject[p] = reject_r[p];
+    end
+  end
+
+  // channel register
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      channel_write_nxt[s] = grant_valid && granted_req.data_en && int'(granted_req.xfer.slot) == s;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      channel_valid_r <= 1'b0;
+      channel_write_r <= '0;
+    end else begin
+      channel_valid_r <= grant_valid;
+      channel_write_r <= channel_write_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_valid) begin
+      channel_port_r    <= grant_index;
+      channel_replica_r <= granted_req.xfer.replica;
+      channel_addr_r    <= SLOT_ADDR_W'(granted_req.column);
+      channel_data_r    <= granted_data;
+    end
+  end
+
+  // A data word is busy from the channel register until its macro write. The slice takes every
+  // channel write in the next cycle, so the busy register follows the channel register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) write_busy_r <= '0;
+    else write_busy_r <= channel_write_nxt | channel_write_r;
+  end
+
+  assign o_write_busy = write_busy_r;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    ks_soft_slot #(
-        .NUM_PORTS(NUM_PORTS)
-    ) slice (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_read      (reading[s]),
-        .i_read_cal  (reading_cal[s]),
-        .i_read_addr (read_addr[s]),
-        .i_write     (write[s]),
-        .i_write_port(write_port[s]),
-        .i_write_addr(write_addr[s]),
-        .i_wr_data   (wr_data_r),
-        .o_rd_load   (rd_load[s]),
-        .o_rd_cal    (rd_cal[s]),
-        .o_rd_data   (rd_data[s]),
-        .o_write_busy(slice_busy[s])
+    ks_soft_slot slice (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_read           (reading[s]),
+        .i_read_cal       (reading_cal[s]),
+        .i_read_addr      (read_addr[s]),
+        .i_channel_write  (channel_write_r[s]),
+        .i_channel_replica(channel_replica_r),
+        .i_channel_addr   (channel_addr_r),
+        .i_channel_data   (channel_data_r),
+        .o_rd_load        (rd_load[s]),
+        .o_rd_cal         (rd_cal[s]),
+        .o_rd_data        (rd_data[s]),
+        .o_write_busy     (slice_busy[s])
     );
   end
 
@@ -267,40 +347,56 @@ module ks_soft_buffer
   assign o_load_rd_data_valid = load_stage_r[READ_STAGES-2];
 
 `ifndef SYNTHESIS
+  a_one_word_on_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(grant) && $onehot0(grant_r) && $onehot0(channel_write_r));
+  a_channel_matches_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      channel_valid_r == (grant_r != '0) && (!channel_valid_r || grant_r[channel_port_r]));
+  a_busy_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write_busy == (channel_write_r | slice_busy));
+  a_channel_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (channel_write_r & reading) == '0);
+  logic [NUM_SLOTS-1:0] reading_next_r;
+
+  always_ff @(posedge i_clk) reading_next_r <= reading_next;
+
+  a_read_predicted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (reading & ~reading_next_r) == '0);
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_check
-    for (genvar r = 0; r < REPLICAS; r++) begin : g_replica
-      logic [NUM_PORTS-1:0] writers;
-
-      always_comb begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          writers[p] = wr_valid_r[p] && wr_ok_r[p] && wr_req_r[p].data_en &&
-              int'(wr_req_r[p].xfer.slot) == s && int'(wr_req_r[p].xfer.replica) == r;
-        end
-      end
-
-      a_one_writer :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(writers));
-    end
+    // every channel write reaches its macros exactly once, a cycle later
+    a_channel_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        channel_write_r[s] |=> slice_busy[s]);
+    a_written_from_channel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slice_busy[s] |-> $past(channel_write_r[s]));
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    index_t written_slot_r;
+    write_req_t shown_req_r;
 
-    always_ff @(posedge i_clk) written_slot_r <= slot_index(wr_req_r[p].xfer.slot);
+    always_ff @(posedge i_clk) shown_req_r <= i_wr_req[p];
 
-    // the allocator keeps a released slot until its granted writes have reached the macros
-    a_busy_through_write :
+    a_granted_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_wr_grant[p] && wr_req_r[p].data_en |->
-        o_write_busy[slot_index(
-        wr_req_r[p].xfer.slot
-    )] ##1 o_write_busy[written_slot_r]);
-    a_answer_requested :
+        grant[p] |-> i_wr_ok[p] && eligible[p]);
+    a_dropped_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_wr_grant[p] || o_wr_reject[p] |-> i_wr_valid[p]);
+        drop[p] |-> !i_wr_ok[p] && !grant[p]);
+    a_answer_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_wr_grant[p] || o_wr_reject[p] |-> i_wr_valid[p] && i_wr_req[p].xfer == xfer_r[p]);
     a_answer_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_wr_grant[p] || o_wr_reject[p] |=> !o_wr_grant[p] && !o_wr_reject[p]);
+    a_answer_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_wr_grant[p] && o_wr_reject[p]));
+    a_port_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        eligible[p] && !grant[p] && !drop[p] |=> i_wr_valid[p] && i_wr_req[p] == shown_req_r);
   end
 
   a_one_reader_a_slot :
@@ -310,7 +406,14 @@ module ks_soft_buffer
       i_cal_rd_valid |-> ##SOFT_READ_LATENCY o_cal_rd_data_valid);
   a_load_wait_for_cal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_valid && !load_take |-> cal_valid_r && cal_req_r.slot == load_req.slot);
+      load_valid_r && !load_take |-> cal_valid_r && cal_req_r.slot == load_req_r.slot);
+  a_load_skid_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_skid_valid_r |-> load_valid_r);
+  a_load_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_valid_r && !load_take |=> load_valid_r && $stable(
+      load_req_r
+  ));
   a_cal_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cal_rd_valid |-> int'(i_cal_rd_slot) < NUM_SLOTS);

@@ -1,23 +1,20 @@
 module ks_soft_slot
   import ks_pkg::*;
   import ks_ingest_pkg::*;
-#(
-    parameter  int NUM_PORTS = 4,
-    localparam int SELECT_W  = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    // requests of this slot, from the registered requests of the buffer
+    // reads of this slot, from the registered read requests of the buffer
     input logic                   i_read,
     input logic                   i_read_cal,
     input logic [SLOT_ADDR_W-1:0] i_read_addr,
-    input logic                   i_write     [REPLICAS],
-    input logic [   SELECT_W-1:0] i_write_port[REPLICAS],
-    input logic [SLOT_ADDR_W-1:0] i_write_addr[REPLICAS],
 
-    // write data of every port
-    input logic [LANES-1:0] i_wr_data[NUM_PORTS][PLANES],
+    // write channel, with this slot's bit of the channel's one-hot slot
+    input logic                   i_channel_write,
+    input logic                   i_channel_replica,
+    input logic [SLOT_ADDR_W-1:0] i_channel_addr,
+    input logic [      LANES-1:0] i_channel_data   [PLANES],
 
     // read word in the cycle after the macro read, with the client that asked for it
     output logic             o_rd_load,
@@ -27,11 +24,11 @@ module ks_soft_slot
     output logic o_write_busy
 );
 
-  // macro controls
+  // macro controls and write data
   logic                   en_r          [REPLICAS];
   logic                   we_r          [REPLICAS];
-  logic [SLOT_ADDR_W-1:0] addr_r        [REPLICAS];
-  logic [   SELECT_W-1:0] select_r      [REPLICAS];
+  logic [SLOT_ADDR_W-1:0] addr_r;
+  logic [      LANES-1:0] wdata_r       [  PLANES];
 
   // read in flight
   logic                   access_load_r;
@@ -39,7 +36,8 @@ module ks_soft_slot
   logic                   data_load_r;
   logic                   data_cal_r;
 
-  // A write is refused while its slot is read, so a read takes the macros of both replicas.
+  // The buffer never puts a write of this slot on the channel in a cycle that reads it, so a
+  // read and a write never meet here. A read takes the macros of both replicas.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < REPLICAS; r++) begin
@@ -48,17 +46,19 @@ module ks_soft_slot
       end
     end else begin
       for (int r = 0; r < REPLICAS; r++) begin
-        en_r[r] <= i_read || i_write[r];
-        we_r[r] <= !i_read && i_write[r];
+        en_r[r] <= i_read || (i_channel_write && int'(i_channel_replica) == r);
+        we_r[r] <= !i_read && i_channel_write && int'(i_channel_replica) == r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int r = 0; r < REPLICAS; r++) begin
-      addr_r[r] <= i_read ? i_read_addr : i_write_addr[r];
-      if (i_write[r]) select_r[r] <= i_write_port[r];
-    end
+    if (i_read) addr_r <= i_read_addr;
+    else if (i_channel_write) addr_r <= i_channel_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_channel_write) wdata_r <= i_channel_data;
   end
 
   always_ff @(posedge i_clk) begin
@@ -84,8 +84,8 @@ module ks_soft_slot
           .i_clk  (i_clk),
           .i_en   (en_r[r]),
           .i_we   (we_r[r]),
-          .i_addr (addr_r[r]),
-          .i_wdata(i_wr_data[select_r[r]][p]),
+          .i_addr (addr_r),
+          .i_wdata(wdata_r[p]),
           .o_rdata(o_rd_data[r][p])
       );
     end
@@ -93,13 +93,18 @@ module ks_soft_slot
 
   assign o_rd_load = data_load_r;
   assign o_rd_cal = data_cal_r;
-  assign o_write_busy = (en_r[0] && we_r[0]) || (en_r[1] && we_r[1]);
+  assign o_write_busy = we_r[0] || we_r[1];
 
 `ifndef SYNTHESIS
   a_read_one_client :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(data_load_r && data_cal_r));
-  a_read_blocks_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |=> !we_r[0] && !we_r[1]);
+  a_read_or_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_channel_write));
+  a_one_replica_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(we_r[0] && we_r[1]));
+  a_write_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!we_r[0] || en_r[0]) && (!we_r[1] || en_r[1]));
   a_read_at_macros :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       access_load_r || access_cal_r |-> en_r[0] && !we_r[0] && en_r[1] && !we_r[1]);

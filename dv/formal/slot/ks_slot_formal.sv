@@ -102,7 +102,6 @@ module ks_slot_formal
       .i_start_xfer     (i_start_xfer),
       .o_start_rsp_valid(start_rsp_valid),
       .o_start_rsp      (start_rsp),
-      .i_wr_valid       (i_wr_valid),
       .i_wr_xfer        (wr_xfer),
       .o_wr_ok          (wr_ok),
       .i_wr_end         (wr_end),
@@ -137,7 +136,7 @@ module ks_slot_formal
       .o_load_rd_data      (load_rd_data)
   );
 
-  // A port holds its write request until the buffer answers it, as the ingest does.
+  // A port holds its word up to and including the cycle of its answer, as the ingest does.
   logic       held_r    [NUM_PORTS];
   write_req_t held_req_r[NUM_PORTS];
 
@@ -211,7 +210,9 @@ module ks_slot_formal
     if (i_rst_n && !first_r) begin
       h_allocated : assert (allocator.allocated_r == props.owned);
       h_pending : assert (allocator.pending_r == props.released_r);
-      h_write_busy : assert (write_busy == (props.landing_r | props.checked_r));
+      h_write_busy : assert (write_busy == (props.landing_r | props.written));
+      h_channel : assert (buffer.channel_write_r == props.written);
+      h_slices : assert (buffer.slice_busy == props.landing_r);
       h_list_count :
       assert (int'(allocator.count_r) <= NUM_SLOTS && int'(allocator.head_r) < NUM_SLOTS);
       h_owned_or_released : assert ((props.owned & props.released_r) == '0);
@@ -231,6 +232,26 @@ module ks_slot_formal
       assert (QUEUE_W'(props.queue_head_r + QUEUE_W'(grant_valid)) ==
           allocator.request_queue.g_flops.rd_ptr_r);
       h_wait : assert (props.wait_r == '0 || grant_valid);
+    end
+  end
+
+  logic [NUM_PORTS-1:0] data_grant_r;
+  logic [NUM_PORTS-1:0] held_twice_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      data_grant_r[p] <= wr_grant[p] && i_wr_req[p].data_en;
+      held_twice_r[p] <= held_r[p] && !wr_grant[p] && !wr_reject[p];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_helpers
+    always_comb begin
+      if (i_rst_n && !first_r) begin
+        h_answer_held : assert (!(wr_grant[p] || wr_reject[p]) || held_r[p]);
+        h_one_answer : assert (!(wr_grant[p] && wr_reject[p]));
+        h_shown : assert (!held_r[p] || buffer.xfer_r[p] == held_req_r[p].xfer);
+      end
     end
   end
 
@@ -276,8 +297,8 @@ module ks_slot_formal
       c_all_granted : cover (free_count == '0 && props.released_r == '0);
       c_late_return : cover (props.released_age_r[3] == 3'd4);
       c_return_after_write : cover (allocator.return_valid && props.landing_r != '0);
-      c_two_writes :
-      cover (wr_grant[0] && wr_grant[1] && i_wr_req[0].data_en && i_wr_req[1].data_en);
+      c_two_writes : cover (wr_grant[1] && i_wr_req[1].data_en && data_grant_r[0]);
+      c_dropped_waiting : cover (wr_reject[0] && held_twice_r[0]);
     end
   end
 

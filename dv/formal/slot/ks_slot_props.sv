@@ -69,7 +69,8 @@ module ks_slot_props
   logic     [    NUM_SLOTS-1:0] written;
   logic     [    NUM_SLOTS-1:0] landing_r;
   logic     [    NUM_SLOTS-1:0] checked;
-  logic     [    NUM_SLOTS-1:0] checked_r;
+  xfer_id_t                     wr_xfer_r     [NUM_PORTS];
+  logic                         wr_ok_r       [NUM_PORTS];
   logic     [        AGE_W-1:0] released_age_r[NUM_SLOTS];
 
   // transfers that passed the first-beat check, and the port that holds each
@@ -110,9 +111,7 @@ module ks_slot_props
         holder[index_t'(start_xfer_r[p].slot)][start_xfer_r[p].replica] = PORT_W'(p);
       end
       if (wr_grant[p] && wr_req[p].data_en) written[index_t'(wr_req[p].xfer.slot)] = 1'b1;
-      if (wr_ok[p] && wr_req[p].data_en && !wr_grant[p] && !wr_reject[p]) begin
-        checked[index_t'(wr_req[p].xfer.slot)] = 1'b1;
-      end
+      if (wr_ok[p]) checked[index_t'(wr_xfer_r[p].slot)] = 1'b1;
     end
 
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -126,7 +125,6 @@ module ks_slot_props
       owned_r    <= '0;
       released_r <= '0;
       landing_r  <= '0;
-      checked_r  <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         gen_r[s] <= '0;
         released_age_r[s] <= '0;
@@ -135,7 +133,6 @@ module ks_slot_props
       for (int p = 0; p < NUM_PORTS; p++) start_ok_r[p] <= 1'b0;
     end else begin
       landing_r <= written;
-      checked_r <= checked;
       gen_r     <= gen;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         owned_r[s] <= owned[s] && !release_now[s];
@@ -172,6 +169,8 @@ module ks_slot_props
     for (int p = 0; p < NUM_PORTS; p++) begin
       start_owner_r[p] <= owner[index_t'(start_xfer[p].slot)];
       start_xfer_r[p]  <= start_xfer[p];
+      wr_xfer_r[p]     <= wr_req[p].xfer;
+      wr_ok_r[p]       <= wr_ok[p];
     end
   end
 
@@ -214,7 +213,7 @@ module ks_slot_props
       a_grant_generation : assert (!grant_valid || grant.gen == gen_r[index_t'(grant.slot)] + 1'b1);
       a_return_released :
       assert (!return_valid || (released_r[index_t'(return_slot)] &&
-          !landing_r[index_t'(return_slot)] && !checked_r[index_t'(return_slot)] &&
+          !landing_r[index_t'(return_slot)] && !checked[index_t'(return_slot)] &&
           !written[index_t'(return_slot)]));
       a_slots_conserved :
       assert (int'(free_count) + $countones(owned) + $countones(released_r) == NUM_SLOTS);
@@ -230,10 +229,11 @@ module ks_slot_props
             (start_ok_r[p] && start_rsp[p].tag == start_owner_r[p]));
         a_write_holder :
         assert (!wr_ok[p] || (in_range(
-            wr_req[p].xfer.slot
-        ) && owned[index_t'(wr_req[p].xfer.slot)] && gen[index_t'(wr_req[p].xfer.slot)] == wr_req[
-            p].xfer.gen && receiving[index_t'(wr_req[p].xfer.slot)][wr_req[p].xfer.replica] &&
-            int'(holder[index_t'(wr_req[p].xfer.slot)][wr_req[p].xfer.replica]) == p));
+            wr_xfer_r[p].slot
+        ) && owned[index_t'(wr_xfer_r[p].slot)] && gen[index_t'(wr_xfer_r[p].slot)] ==
+            wr_xfer_r[p].gen && receiving[index_t'(wr_xfer_r[p].slot)][wr_xfer_r[p].replica] &&
+            int'(holder[index_t'(wr_xfer_r[p].slot)][wr_xfer_r[p].replica]) == p));
+        a_grant_checked : assert (!wr_grant[p] || wr_ok_r[p]);
       end
     end
   end
@@ -277,7 +277,7 @@ module ks_slot_props
   a_return_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       return_valid |-> released_r[index_t'(return_slot)] && !landing_r[index_t'(return_slot)]
-      && !checked_r[index_t'(return_slot)] && !written[index_t'(return_slot)]);
+      && !checked[index_t'(return_slot)] && !written[index_t'(return_slot)]);
   a_slots_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count) + $countones(
       owned
@@ -295,10 +295,12 @@ module ks_slot_props
         && start_rsp[p].tag == start_owner_r[p]);
     a_write_holder :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ok[p] |-> in_range(
-        wr_req[p].xfer.slot
-    ) && owned[index_t'(wr_req[p].xfer.slot)] && gen[index_t'(wr_req[p].xfer.slot)] ==
-        wr_req[p].xfer.gen && receiving[index_t'(wr_req[p].xfer.slot)][wr_req[p].xfer.replica] &&
-        int'(holder[index_t'(wr_req[p].xfer.slot)][wr_req[p].xfer.replica]) == p);
+        wr_xfer_r[p].slot
+    ) && owned[index_t'(wr_xfer_r[p].slot)] && gen[index_t'(wr_xfer_r[p].slot)] ==
+        wr_xfer_r[p].gen && receiving[index_t'(wr_xfer_r[p].slot)][wr_xfer_r[p].replica] &&
+        int'(holder[index_t'(wr_xfer_r[p].slot)][wr_xfer_r[p].replica]) == p);
+    a_grant_checked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_grant[p] |-> wr_ok_r[p]);
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot

@@ -3,20 +3,7 @@
 module tb_code_table;
   import ks_pkg::*;
 
-  import "DPI-C" function int ks_code_load_default(input int slot);
-  import "DPI-C" function int ks_code_make_test(
-    input int slot,
-    input int kind,
-    input int seed
-  );
-  import "DPI-C" function int ks_code_param(
-    input int slot,
-    input int which
-  );
-  import "DPI-C" function int unsigned ks_code_image_word(
-    input int slot,
-    input int address
-  );
+  `include "dv/model/ks_model_dpi.svh"
 
   localparam int PORTS = 4;
   localparam int VERSIONS = NUM_CODES * NUM_VERSIONS;

@@ -1,0 +1,723 @@
+`timescale 1ns / 1ps
+
+module tb_soft_buffer #(
+    parameter int    PORTS  = 4,
+    parameter int    SLOTS  = 16,
+    parameter string SUFFIX = ""
+);
+  import ks_pkg::*;
+  import ks_ingest_pkg::*;
+
+  localparam int COLUMNS = 40;
+  localparam int WATCHDOG = 200000;
+  localparam int WORD_W = PLANES * LANES;
+  localparam int HISTORY = 8;
+
+  string name;
+  logic  clk = 1'b0;
+  logic  rst_n = 1'b0;
+  int    cycle = 0;
+  int    errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "%s: watchdog at cycle %0d", name, cycle);
+  end
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endfunction
+
+  // ports of the unit
+  logic wr_valid[PORTS];
+  write_req_t wr_req[PORTS];
+  logic [LANES-1:0] wr_data[PORTS][PLANES];
+  logic wr_ok[PORTS];
+  logic wr_grant[PORTS];
+  logic wr_reject[PORTS];
+  logic [SLOTS-1:0] write_busy;
+  logic cal_rd_valid = 1'b0;
+  logic cal_rd_ready;
+  slot_t cal_rd_slot = '0;
+  column_t cal_rd_column = '0;
+  logic cal_rd_data_valid;
+  logic [LANES-1:0] cal_rd_data[REPLICAS][PLANES];
+  logic load_rd_valid = 1'b0;
+  logic load_rd_ready;
+  slot_t load_rd_slot = '0;
+  column_t load_rd_column = '0;
+  logic load_rd_data_valid;
+  logic [LANES-1:0] load_rd_data[REPLICAS][PLANES];
+
+  ks_soft_buffer #(
+      .NUM_PORTS(PORTS),
+      .NUM_SLOTS(SLOTS)
+  ) dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_wr_valid          (wr_valid),
+      .i_wr_req            (wr_req),
+      .i_wr_data           (wr_data),
+      .i_wr_ok             (wr_ok),
+      .o_wr_grant          (wr_grant),
+      .o_wr_reject         (wr_reject),
+      .o_write_busy        (write_busy),
+      .i_cal_rd_valid      (cal_rd_valid),
+      .o_cal_rd_ready      (cal_rd_ready),
+      .i_cal_rd_slot       (cal_rd_slot),
+      .i_cal_rd_column     (cal_rd_column),
+      .o_cal_rd_data_valid (cal_rd_data_valid),
+      .o_cal_rd_data       (cal_rd_data),
+      .i_load_rd_valid     (load_rd_valid),
+      .o_load_rd_ready     (load_rd_ready),
+      .i_load_rd_slot      (load_rd_slot),
+      .i_load_rd_column    (load_rd_column),
+      .o_load_rd_data_valid(load_rd_data_valid),
+      .o_load_rd_data      (load_rd_data)
+  );
+
+  // Reference banks. Each column keeps its last two words with the cycle in which their grant
+  // was seen, so a read returns the word granted before it was taken from its queue.
+  logic [WORD_W-1:0] bank_now [SLOTS][REPLICAS][COLUMNS];
+  logic [WORD_W-1:0] bank_before[SLOTS][REPLICAS][COLUMNS];
+  int bank_now_at[SLOTS][REPLICAS][COLUMNS];
+  int bank_before_at[SLOTS][REPLICAS][COLUMNS];
+  int data_grant_at[SLOTS][HISTORY];
+
+  // allocator: one transfer per slot and replica, receiving on one port
+  bit receiving[SLOTS][REPLICAS];
+  int receiving_port[SLOTS][REPLICAS];
+  int generation[SLOTS];
+
+  typedef struct {
+    int slot;
+    int replica;
+    int columns;
+    int period;
+  } packet_t;
+
+  // ports as the ingest drives them
+  packet_t queue[PORTS][$];
+  bit active[PORTS];
+  packet_t current[PORTS];
+  int next_column[PORTS];
+  int next_due[PORTS];
+  bit showing[PORTS];
+  int shown_at[PORTS];
+  int decidable_from[PORTS];
+  bit ok_now[PORTS];
+  bit ok_then[PORTS];
+  int packets_done[PORTS];
+  int grants[PORTS];
+  int rejects[PORTS];
+  int longest_wait[PORTS];
+
+  // reads
+  typedef struct {
+    int slot;
+    int column;
+    int taken;
+  } read_t;
+
+  read_t load_reads[$];
+  read_t cal_reads[$];
+  int last_read_at[SLOTS];
+  int columns_compared = 0;
+  int unknown_reads = 0;
+  int load_held = 0;
+
+  // controls of the sequence
+  int load_hold_slot = -1;
+  int cal_hold_slot = -1;
+  int load_percent = 0;
+  int cal_percent = 0;
+  bit check_work = 1'b1;
+  int close_slot[$];
+  int close_replica[$];
+  int finished_at[PORTS];
+  read_t readback[$];
+  bit present_at_release = 1'b0;
+
+  function automatic void forget_banks();
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int r = 0; r < REPLICAS; r++) begin
+        for (int c = 0; c < COLUMNS; c++) begin
+          bank_now_at[s][r][c] = -1;
+          bank_before_at[s][r][c] = -1;
+        end
+      end
+      for (int h = 0; h < HISTORY; h++) data_grant_at[s][h] = -100;
+      last_read_at[s] = -100;
+    end
+  endfunction
+
+  function automatic void reset_ports();
+    for (int p = 0; p < PORTS; p++) begin
+      queue[p].delete();
+      active[p] = 1'b0;
+      showing[p] = 1'b0;
+      ok_now[p] = 1'b0;
+      ok_then[p] = 1'b0;
+      next_due[p] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int r = 0; r < REPLICAS; r++) receiving[s][r] = 1'b0;
+    end
+    load_reads.delete();
+    cal_reads.delete();
+    close_slot.delete();
+    close_replica.delete();
+  endfunction
+
+  function automatic bit granted_at(input int slot, input int at);
+    for (int h = 0; h < HISTORY; h++) if (data_grant_at[slot][h] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a read taken from its queue in cycle taken returns the words whose grant was seen before it
+  function automatic void compare_read(input string source, input read_t read,
+                                       input logic [LANES-1:0] data[REPLICAS][PLANES]);
+    for (int r = 0; r < REPLICAS; r++) begin
+      logic [WORD_W-1:0] expected;
+      bit known;
+      known = 1'b0;
+      if (bank_now_at[read.slot][r][read.column] >= 0 &&
+          bank_now_at[read.slot][r][read.column] < read.taken) begin
+        expected = bank_now[read.slot][r][read.column];
+        known = 1'b1;
+      end else if (bank_before_at[read.slot][r][read.column] >= 0 &&
+                   bank_before_at[read.slot][r][read.column] < read.taken) begin
+        expected = bank_before[read.slot][r][read.column];
+        known = 1'b1;
+      end
+      if (!known) begin
+        unknown_reads++;
+        continue;
+      end
+      columns_compared++;
+      for (int p = 0; p < PLANES; p++) begin
+        if (data[r][p] !== expected[p*LANES+:LANES]) begin
+          fail($sformatf("%s read of slot %0d column %0d replica %0d plane %0d differs from the word granted last",
+                         source, read.slot, read.column, r, p));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit check_passes(input int port, input xfer_id_t id);
+    return receiving[id.slot][id.replica] && receiving_port[id.slot][id.replica] == port &&
+        generation[id.slot] == int'(id.gen);
+  endfunction
+
+  // a load may wait in the queue, so every load not yet answered counts as a read of its slot
+  function automatic bit slot_read_lately(input int slot, input int since);
+    foreach (load_reads[i]) if (load_reads[i].slot == slot) return 1'b1;
+    return last_read_at[slot] >= since - 3;
+  endfunction
+
+  // All inputs change at the clock edge, after the unit has sampled them, and every output is
+  // checked as it stood in the cycle that the edge ends.
+  bit in_reset = 1'b0;
+
+  always @(posedge clk) begin
+    int granted_count;
+    int requesting;
+    bit ok_next[PORTS];
+
+    // outputs in reset
+    if (!rst_n) begin
+      if (load_rd_ready === 1'b1 || cal_rd_ready === 1'b1) fail("read ready in reset");
+      if (in_reset) begin
+        if (load_rd_data_valid !== 1'b0 || cal_rd_data_valid !== 1'b0)
+          fail("read data valid after a reset edge");
+        for (int p = 0; p < PORTS; p++) begin
+          if (wr_grant[p] !== 1'b0 || wr_reject[p] !== 1'b0)
+            fail($sformatf("port %0d answered after a reset edge", p));
+        end
+        if (write_busy !== '0) fail($sformatf("o_write_busy %b after a reset edge", write_busy));
+      end
+      in_reset = 1'b1;
+    end else begin
+      if (in_reset && (load_rd_ready !== 1'b1 || !load_rd_valid))
+        fail("load read of the first cycle after reset not taken");
+      in_reset = 1'b0;
+
+      // answers to the words shown
+      granted_count = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (wr_grant[p] === 1'bx || wr_reject[p] === 1'bx) fail($sformatf("port %0d answer unknown", p));
+        if (wr_grant[p] && wr_reject[p]) fail($sformatf("port %0d granted and rejected at once", p));
+        if (wr_grant[p]) granted_count++;
+        if ((wr_grant[p] || wr_reject[p]) && !(showing[p] && shown_at[p] < cycle)) begin
+          fail($sformatf("port %0d answered with no word shown in the cycle before", p));
+        end else if (wr_grant[p] || wr_reject[p]) begin
+          int wait_cycles;
+          wait_cycles = cycle - decidable_from[p];
+          if (decidable_from[p] > cycle - 1)
+            fail($sformatf("port %0d answered before its check applied", p));
+          if (wr_grant[p] && !ok_then[p]) fail($sformatf("port %0d granted a word whose check failed", p));
+          if (wr_reject[p] && ok_then[p]) fail($sformatf("port %0d rejected a word whose check passed", p));
+          if (wr_grant[p] && wr_req[p].data_en) begin
+            int s;
+            int r;
+            int c;
+            s = int'(wr_req[p].xfer.slot);
+            r = int'(wr_req[p].xfer.replica);
+            c = int'(wr_req[p].column);
+            bank_before[s][r][c] = bank_now[s][r][c];
+            bank_before_at[s][r][c] = bank_now_at[s][r][c];
+            bank_now[s][r][c] = {wr_data[p][2], wr_data[p][1], wr_data[p][0]};
+            bank_now_at[s][r][c] = cycle;
+            for (int h = HISTORY - 1; h > 0; h--) data_grant_at[s][h] = data_grant_at[s][h-1];
+            data_grant_at[s][0] = cycle;
+          end
+          if (wr_grant[p]) grants[p]++;
+          if (wr_reject[p]) rejects[p]++;
+          if (wr_grant[p] && wait_cycles > longest_wait[p] &&
+              !(wr_req[p].data_en && slot_read_lately(int'(wr_req[p].xfer.slot), shown_at[p])))
+            longest_wait[p] = wait_cycles;
+
+          // next step of the packet
+          showing[p] = 1'b0;
+          if (wr_reject[p]) active[p] = 1'b0;
+          else if (wr_req[p].end_packet) begin
+            active[p] = 1'b0;
+            packets_done[p]++;
+            finished_at[p] = cycle;
+            receiving[wr_req[p].xfer.slot][wr_req[p].xfer.replica] = 1'b0;
+          end
+        end else if (showing[p] && decidable_from[p] <= cycle - 1 && !ok_then[p]) begin
+          fail($sformatf("port %0d word not rejected in the cycle after its check failed", p));
+        end
+      end
+      if (granted_count > 1) fail($sformatf("%0d words granted onto one channel cycle", granted_count));
+
+      // a port that requested in the cycle before must see one grant, unless reads blocked it
+      requesting = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (showing[p] && decidable_from[p] <= cycle - 1 && ok_then[p] &&
+            !(wr_req[p].data_en && slot_read_lately(int'(wr_req[p].xfer.slot), cycle - 1)))
+          requesting++;
+      end
+      if (check_work && requesting > 0 && granted_count == 0) begin
+        fail($sformatf("%0d ports requested the channel and none was granted", requesting));
+      end
+
+      // slots with a granted data word not yet at the macros
+      for (int s = 0; s < SLOTS; s++) begin
+        bit expected;
+        expected = granted_at(s, cycle) || granted_at(s, cycle - 1);
+        if (write_busy[s] !== expected)
+          fail($sformatf("o_write_busy of slot %0d is %b, expected %b", s, write_busy[s], expected));
+      end
+
+      // reads
+      if (cal_rd_ready !== 1'b1) fail("calibration read held back");
+      if (load_rd_valid && load_rd_ready) begin
+        load_reads.push_back('{int'(load_rd_slot), int'(load_rd_column), cycle});
+        last_read_at[load_rd_slot] = cycle;
+      end
+      if (cal_rd_valid && cal_rd_ready) begin
+        cal_reads.push_back('{int'(cal_rd_slot), int'(cal_rd_column), cycle});
+        last_read_at[cal_rd_slot] = cycle;
+      end
+      if (load_rd_data_valid) begin
+        if (load_reads.size() == 0) fail("load data with no load read outstanding");
+        else begin
+          read_t read;
+          read = load_reads.pop_front();
+          if (cycle - read.taken < SOFT_READ_LATENCY)
+            fail($sformatf("load data %0d cycles after its read", cycle - read.taken));
+          if (cycle - read.taken > SOFT_READ_LATENCY) load_held++;
+          if (granted_at(read.slot, cycle - SOFT_READ_LATENCY + 1))
+            fail($sformatf("word of slot %0d granted in the cycle its load was taken", read.slot));
+          read.taken = cycle - SOFT_READ_LATENCY + 1;
+          compare_read("load", read, load_rd_data);
+        end
+      end
+      if (cal_rd_data_valid) begin
+        if (cal_reads.size() == 0 || cycle - cal_reads[0].taken != SOFT_READ_LATENCY) begin
+          fail("calibration data not exactly SOFT_READ_LATENCY cycles after its read");
+          cal_reads.delete();
+        end else begin
+          read_t read;
+          read = cal_reads.pop_front();
+          if (granted_at(read.slot, cycle - SOFT_READ_LATENCY + 1))
+            fail($sformatf("word of slot %0d granted in the cycle its calibration read was taken",
+                           read.slot));
+          read.taken = cycle - SOFT_READ_LATENCY + 1;
+          compare_read("calibration", read, cal_rd_data);
+        end
+      end else if (cal_reads.size() != 0 && cycle - cal_reads[0].taken >= SOFT_READ_LATENCY) begin
+        fail("calibration read not answered");
+        void'(cal_reads.pop_front());
+      end
+    end
+
+    // allocator: closes take effect in the next cycle, and the check of the id shown in this
+    // cycle is given against the table of the next
+    if (rst_n) begin
+      while (close_slot.size() != 0) begin
+        receiving[close_slot.pop_front()][close_replica.pop_front()] = 1'b0;
+      end
+    end
+    for (int p = 0; p < PORTS; p++) ok_next[p] = rst_n && check_passes(p, wr_req[p].xfer);
+    if (rst_n) present_at_release = 1'b0;
+
+    // port words for the next cycle
+    for (int p = 0; p < PORTS; p++) begin
+      xfer_id_t shown_id;
+      shown_id = wr_req[p].xfer;
+      if ((rst_n || present_at_release) && !active[p] && !showing[p] && queue[p].size() != 0) begin
+        current[p] = queue[p].pop_front();
+        active[p] = 1'b1;
+        next_column[p] = 0;
+        next_due[p] = cycle + current[p].period;
+        receiving[current[p].slot][current[p].replica] = 1'b1;
+        receiving_port[current[p].slot][current[p].replica] = p;
+      end
+      if ((rst_n || present_at_release) && active[p] && !showing[p] && cycle + 1 >= next_due[p]) begin
+        write_req_t req;
+        req.xfer = '{slot: slot_t'(current[p].slot), replica: current[p].replica[0],
+                     gen: gen_t'(generation[current[p].slot])};
+        req.column = column_t'(next_column[p]);
+        req.data_en = next_column[p] < current[p].columns;
+        req.end_packet = next_column[p] == current[p].columns;
+        req.status = PACKET_OK;
+        showing[p] = 1'b1;
+        shown_at[p] = cycle + 1;
+        decidable_from[p] = req.xfer === shown_id ? cycle + 1 : cycle + 2;
+        wr_req[p] <= req;
+        for (int k = 0; k < PLANES; k++) wr_data[p][k] <= req.data_en ? random_word_plane() : '0;
+        next_column[p]++;
+        next_due[p] = cycle + 1 + current[p].period;
+      end
+      if (!rst_n && !showing[p]) begin
+        wr_req[p] <= '0;
+        for (int k = 0; k < PLANES; k++) wr_data[p][k] <= '0;
+      end
+      wr_valid[p] <= showing[p];
+      ok_then[p] = ok_now[p];
+      ok_now[p] = ok_next[p];
+      wr_ok[p] <= ok_next[p];
+    end
+
+    // reads for the next cycle
+    if (rst_n && load_rd_valid && load_rd_ready && readback.size() != 0 &&
+        readback[0].slot == int'(load_rd_slot) && readback[0].column == int'(load_rd_column))
+      void'(readback.pop_front());
+    if (!rst_n) begin
+      load_rd_valid <= present_at_release;
+      load_rd_slot <= '0;
+      load_rd_column <= 1;
+    end else if (load_rd_valid && !load_rd_ready) begin
+      // a read not taken stays as it is
+    end else if (readback.size() != 0) begin
+      load_rd_valid <= 1'b1;
+      load_rd_slot <= slot_t'(readback[0].slot);
+      load_rd_column <= column_t'(readback[0].column);
+    end else if (load_hold_slot >= 0) begin
+      load_rd_valid <= 1'b1;
+      load_rd_slot <= slot_t'(load_hold_slot);
+      load_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
+    end else if ($urandom_range(0, 99) < load_percent) begin
+      load_rd_valid <= 1'b1;
+      load_rd_slot <= slot_t'($urandom_range(0, SLOTS - 1));
+      load_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
+    end else begin
+      load_rd_valid <= 1'b0;
+    end
+    if (!rst_n) begin
+      cal_rd_valid <= present_at_release;
+      cal_rd_slot <= slot_t'(1);
+      cal_rd_column <= 2;
+    end else if (cal_hold_slot >= 0) begin
+      cal_rd_valid <= 1'b1;
+      cal_rd_slot <= slot_t'(cal_hold_slot);
+      cal_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
+    end else if ($urandom_range(0, 99) < cal_percent) begin
+      cal_rd_valid <= 1'b1;
+      cal_rd_slot <= slot_t'($urandom_range(0, SLOTS - 1));
+      cal_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
+    end else begin
+      cal_rd_valid <= 1'b0;
+    end
+  end
+
+  function automatic logic [LANES-1:0] random_word_plane();
+    logic [LANES-1:0] word;
+    for (int i = 0; i < LANES / 32; i++) word[i*32+:32] = $urandom();
+    return word;
+  endfunction
+
+  // sequence helpers
+  function automatic void allocate(input int slot);
+    generation[slot] = (generation[slot] + 1) % (1 << GEN_W);
+  endfunction
+
+  function automatic void send(input int port, input int slot, input int replica,
+                               input int columns, input int period);
+    queue[port].push_back('{slot, replica, columns, period});
+  endfunction
+
+  task automatic wait_ports(input string what, input int limit = 20000);
+    int start;
+    bit busy;
+    start = cycle;
+    do begin
+      @(negedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < PORTS; p++) busy |= active[p] || showing[p] || queue[p].size() != 0;
+    end while (busy && cycle - start < limit);
+    if (busy) fail($sformatf("%s: ports still busy after %0d cycles", what, limit));
+  endtask
+
+  task automatic read_back(input int slot, input int columns);
+    int start;
+    for (int c = 0; c < columns; c++) readback.push_back('{slot, c, 0});
+    start = cycle;
+    while ((readback.size() != 0 || load_reads.size() != 0) && cycle - start < 4 * columns + 100)
+      @(negedge clk);
+    if (readback.size() != 0 || load_reads.size() != 0) fail("read back not answered");
+  endtask
+
+  function automatic void check_wait_bound(input string what, input int bound);
+    for (int p = 0; p < PORTS; p++) begin
+      $display("%s: %s: port %0d %0d grants, %0d rejects, longest wait %0d cycles", name, what, p,
+               grants[p], rejects[p], longest_wait[p]);
+      if (longest_wait[p] > bound)
+        fail($sformatf("%s: port %0d waited %0d cycles for the channel, at most %0d expected", what,
+                       p, longest_wait[p], bound));
+    end
+  endfunction
+
+  function automatic void clear_counts();
+    for (int p = 0; p < PORTS; p++) begin
+      grants[p] = 0;
+      rejects[p] = 0;
+      longest_wait[p] = 0;
+    end
+  endfunction
+
+  task automatic same_cycle(input int period);
+    string what;
+    what = $sformatf("every port completes a word in the same cycle, %0d cycles a word", period);
+    clear_counts();
+    @(negedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      allocate(p);
+      send(p, p, p % 2, COLUMNS, period);
+      if (SLOTS > PORTS) begin
+        allocate(p + PORTS);
+        send(p, p + PORTS, (p + 1) % 2, COLUMNS, period);
+      end
+    end
+    wait_ports(what);
+    check_wait_bound(what, PORTS);
+    for (int p = 0; p < PORTS; p++) begin
+      if (packets_done[p] == 0) fail($sformatf("%s: port %0d finished no packet", what, p));
+      read_back(p, COLUMNS);
+      if (SLOTS > PORTS) read_back(p + PORTS, COLUMNS);
+    end
+  endtask
+
+  task automatic reset_unit(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    reset_ports();
+    forget_banks();
+    load_hold_slot = -1;
+    cal_hold_slot = -1;
+  endtask
+
+  initial begin
+    name = {"tb_soft_buffer", SUFFIX};
+    for (int p = 0; p < PORTS; p++) begin
+      packets_done[p] = 0;
+      finished_at[p] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) generation[s] = 0;
+    reset_ports();
+    forget_banks();
+    clear_counts();
+
+    // a load, a calibration read and a word in the first cycle after reset
+    repeat (3) @(negedge clk);
+    allocate(0);
+    send(0, 0, 0, 4, 1);
+    present_at_release = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_ports("first cycle after reset");
+    read_back(0, 4);
+
+    // every port at once, at Z of 256 and 128
+    same_cycle(12);
+    same_cycle(6);
+
+    // words of port 0 held by loads of their slot and then by calibration reads, while the other
+    // ports keep writing other slots
+    begin
+      int held_slot;
+      int granted_before;
+      held_slot = SLOTS - 1;
+      clear_counts();
+      allocate(held_slot);
+      load_hold_slot = held_slot;
+      repeat (3) @(negedge clk);
+      send(0, held_slot, 1, 12, 6);
+      for (int p = 1; p < PORTS; p++) begin
+        allocate(p);
+        send(p, p, 0, COLUMNS, 6);
+      end
+      repeat (100) @(negedge clk);
+      granted_before = grants[0];
+      cal_hold_slot = held_slot;
+      repeat (2) @(negedge clk);
+      load_hold_slot = -1;
+      repeat (100) @(negedge clk);
+      if (grants[0] != granted_before || grants[0] != 0)
+        fail($sformatf("port 0 had %0d words granted while its slot was read", grants[0]));
+      if (!showing[0]) fail("port 0 shows no word while its slot is read");
+      cal_hold_slot = -1;
+      wait_ports("words held by reads");
+      check_wait_bound("words held by reads (port 0 excluded from the bound)", 1 << 30);
+      for (int p = 1; p < PORTS; p++) begin
+        if (longest_wait[p] > PORTS)
+          fail($sformatf("port %0d waited %0d cycles while port 0 was held", p, longest_wait[p]));
+      end
+      read_back(held_slot, 12);
+      for (int p = 1; p < PORTS; p++) read_back(p, COLUMNS);
+    end
+
+    // a close while a word waits behind a read drops the word at once
+    begin
+      int held_slot;
+      int rejected_before;
+      held_slot = SLOTS - 2;
+      allocate(held_slot);
+      load_hold_slot = held_slot;
+      repeat (3) @(negedge clk);
+      send(PORTS - 1, held_slot, 0, 12, 6);
+      repeat (60) @(negedge clk);
+      rejected_before = rejects[PORTS-1];
+      close_slot.push_back(held_slot);
+      close_replica.push_back(0);
+      repeat (4) @(negedge clk);
+      if (rejects[PORTS-1] != rejected_before + 1)
+        fail("a word whose transfer was closed while its slot was read was not rejected");
+      load_hold_slot = -1;
+      wait_ports("closed while held");
+    end
+
+    // every port shows its next word right after each answer
+    begin
+      int least;
+      int most;
+      clear_counts();
+      for (int p = 0; p < PORTS; p++) begin
+        allocate(p);
+        send(p, p, 1, COLUMNS, 1);
+        allocate(p + PORTS);
+        send(p, p + PORTS, 0, COLUMNS, 1);
+      end
+      wait_ports("back to back");
+      check_wait_bound("back to back", PORTS);
+      least = finished_at[0];
+      most = finished_at[0];
+      for (int p = 1; p < PORTS; p++) begin
+        if (finished_at[p] < least) least = finished_at[p];
+        if (finished_at[p] > most) most = finished_at[p];
+      end
+      $display("%s: back to back: ports finished from cycle %0d to %0d", name, least, most);
+      if (most - least > PORTS)
+        fail($sformatf("back to back: ports finished %0d cycles apart", most - least));
+    end
+
+    // reset while words wait behind reads, then traffic again
+    begin
+      int held_slot;
+      held_slot = 2;
+      allocate(held_slot);
+      cal_hold_slot = held_slot;
+      for (int p = 0; p < PORTS; p++) begin
+        allocate(p == 0 ? held_slot : p + PORTS);
+        send(p, p == 0 ? held_slot : p + PORTS, 1, COLUMNS, 3);
+      end
+      repeat (60) @(negedge clk);
+      if (!showing[0]) fail("no word waiting at the reset");
+      reset_unit(5);
+      allocate(1);
+      send(1 % PORTS, 1, 1, 4, 1);
+      present_at_release = 1'b1;
+      @(negedge clk);
+      rst_n = 1'b1;
+      wait_ports("first cycle after a reset in traffic");
+      read_back(1, 4);
+      clear_counts();
+      same_cycle(6);
+    end
+
+    // random traffic with reads, closes and reset, on a fixed seed
+    begin
+      check_work = 1'b1;
+      load_percent = 30;
+      cal_percent = 15;
+      for (int round = 0; round < 6; round++) begin
+        int used[SLOTS];
+        for (int s = 0; s < SLOTS; s++) used[s] = 0;
+        clear_counts();
+        for (int p = 0; p < PORTS; p++) begin
+          int packets;
+          packets = $urandom_range(1, 3);
+          for (int k = 0; k < packets; k++) begin
+            int slot;
+            int replica;
+            do begin
+              slot = $urandom_range(0, SLOTS - 1);
+              replica = $urandom_range(0, 1);
+            end while (used[slot] & (1 << replica));
+            used[slot] |= 1 << replica;
+            allocate(slot);
+            send(p, slot, replica, $urandom_range(1, COLUMNS), $urandom_range(1, 12));
+          end
+        end
+        repeat ($urandom_range(20, 200)) @(negedge clk);
+        for (int s = 0; s < SLOTS; s++) begin
+          for (int r = 0; r < REPLICAS; r++) begin
+            if (receiving[s][r] && $urandom_range(0, 5) == 0) begin
+              close_slot.push_back(s);
+              close_replica.push_back(r);
+            end
+          end
+        end
+        if (round == 3) begin
+          reset_unit($urandom_range(1, 4));
+          present_at_release = 1'b1;
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+        wait_ports($sformatf("random round %0d", round), 40000);
+        check_wait_bound($sformatf("random round %0d (reads of a slot excluded)", round),
+                         1 << 30);
+      end
+      load_percent = 0;
+      cal_percent = 0;
+      for (int s = 0; s < SLOTS; s++) read_back(s, COLUMNS);
+    end
+
+    repeat (20) @(negedge clk);
+    $display("%s: %0d columns compared, %0d reads of unwritten columns, %0d loads held", name,
+             columns_compared, unknown_reads, load_held);
+    if (columns_compared == 0) fail("no column compared");
+    if (errors == 0) $display("PASS %s", name);
+    else $display("FAIL %s %0d errors", name, errors);
+    $finish;
+  end
+
+endmodule
