@@ -27,7 +27,19 @@ column counts the eight group counts of each replica and bin are summed (32 nine
 frame counts  added into 17-bit counts per replica and bin, cleared at the start of the frame
 ============= ==========================================================================
 
-The frame counts are held apart from the stored counts. When the verdict is good they are added to the stored counts of each replica with a nonzero weight code, one class at a time: the class is read, its counts are registered, the saturated sums are registered and then written. The write data and the write enable of the RAM come from registers, because the 33-bit saturating add does not leave time for the setup of the macro in the same cycle. When both replicas count into one class, their frame counts are summed first and the class is written once. Each counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation, both saturating.
+The frame counts are held apart from the stored counts. When the verdict is good they are added to the stored counts of each replica with a nonzero weight code, one class at a time, in the states below. When both replicas count into one class, their frame counts are summed first and the class is written once.
+
+============= ==========================================================================
+state         action
+============= ==========================================================================
+COMMIT_READ   reads the stored counts of the class and registers the frame counts to add
+COMMIT_LOAD   registers the 16 stored counts of the class
+COMMIT_SUM    adds the frame counts into the low 17 bits and registers the 16 carries
+COMMIT_CARRY  adds each carry into the high 15 bits, saturating the count at all ones
+COMMIT_WRITE  writes the class from the registered counts
+============= ==========================================================================
+
+The saturating add of 32 bits is split over two cycles, because in one cycle it missed the clock in the synthesis estimate of ks_small. The write data and the write enable of the RAM come from registers, so no adder drives a macro pin. A commit of one class takes five cycles and a commit of two classes ten, followed by a cycle that frees the claim. Each counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation, both saturating.
 
 The stored counts are 32 classes of 16 counts of 32 bits, one 512-bit word a class in a 1R1W RAM (ks_ram_1r1w, 12 register-file macros of 32 x 46). A valid bit per class is reset and cleared by CLEAR, and a class whose bit is clear reads as zero, so neither reset nor CLEAR writes the RAM. The read port serves a walk or a commit first, which never run together, and a CAL_COUNT read in any cycle that they leave free. A CAL_COUNT read is acknowledged in the cycle after its RAM read, so it takes at least three cycles.
 
@@ -86,6 +98,6 @@ Verification
 
 tb_calib drives ks_calib with the mapper's ks_llr_tables, a soft-buffer model with the latency SOFT_READ_LATENCY and a writeback model that returns the columns of a CRC read with random gaps. It keeps its own count of every claimed frame, with random soft planes and decoded bits, Z of 128 and 256, weight codes of 0, both replicas in one class, frames not claimed and failing verdicts, and compares all 512 counts and CAL_FRAMES through the registers. Derived tables are compared, through the mapper's read-back registers, with ks_cal_derive of the reference model over DPI, fed with the same counts. The test also covers the register map, a derivation held back while firmware holds the lock, a derivation in which no class passes, the frame threshold, CLEAR, and a reset during a walk and during a count. CLEAR is also written at each of the 24 cycles after the verdict of a frame with both replicas counted, which covers the whole addition of its counts, and either outcome is then taken from CAL_FRAMES and compared in full. A second instance of ks_cal_derive is fed preset counts from the testbench, a cycle after each read as from the RAM, which reach the saturated count, zero counts, totals that saturate and classes exactly at and just below the minimum, and every written entry is compared with ks_cal_entry and every class decision with ks_cal_total. Counts that saturate in the stored counts themselves are not reached, because that takes 2^32 counted bits.
 
-Synthesized alone (``make synth-unit UNIT=ks_calib``), ks_calib has 46,191 cells, 5,072 of them registers, and 12 macros, and meets the 1,667 ps clock by the synthesis estimate (+22 ps). The worst path is the first step of the class total.
+Synthesized alone (``make synth-unit UNIT=ks_calib``), ks_calib has 48,408 cells, 6,270 of them registers, and 12 macros, and meets the 1,667 ps clock by the synthesis estimate (+14 ps). The worst path is the same-class select into the frame counts to add (add_r). The two steps of the saturating add are not among the 500 latest endpoints of the timing with ideal clocks.
 
 At the top level, ks_top checks that every calibration read targets the claimed slot while the allocator still counts it as granted, under the generation the slot had when the frame was claimed (design review finding 4).

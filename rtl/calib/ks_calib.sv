@@ -54,10 +54,12 @@ module ks_calib
     COMMIT_READ_A,
     COMMIT_LOAD_A,
     COMMIT_SUM_A,
+    COMMIT_CARRY_A,
     COMMIT_WRITE_A,
     COMMIT_READ_B,
     COMMIT_LOAD_B,
     COMMIT_SUM_B,
+    COMMIT_CARRY_B,
     COMMIT_WRITE_B,
     COMMIT_END
   } commit_state_e;
@@ -105,6 +107,9 @@ module ks_calib
   count_row_t                        row;
   count_row_t                        row_r;
   count_row_t                        sum_row;
+  logic          [         BINS-1:0] sum_carry;
+  logic          [         BINS-1:0] carry_r;
+  count_row_t                        carry_row;
   logic                              commit_read;
   logic                              walk_read;
   logic                              count_read;
@@ -275,12 +280,14 @@ module ks_calib
       end
       COMMIT_READ_A: commit_state_nxt = COMMIT_LOAD_A;
       COMMIT_LOAD_A: commit_state_nxt = COMMIT_SUM_A;
-      COMMIT_SUM_A: commit_state_nxt = COMMIT_WRITE_A;
+      COMMIT_SUM_A: commit_state_nxt = COMMIT_CARRY_A;
+      COMMIT_CARRY_A: commit_state_nxt = COMMIT_WRITE_A;
       COMMIT_WRITE_A:
       commit_state_nxt = claim_used_r[1] && !same_class ? COMMIT_READ_B : COMMIT_END;
       COMMIT_READ_B: commit_state_nxt = COMMIT_LOAD_B;
       COMMIT_LOAD_B: commit_state_nxt = COMMIT_SUM_B;
-      COMMIT_SUM_B: commit_state_nxt = COMMIT_WRITE_B;
+      COMMIT_SUM_B: commit_state_nxt = COMMIT_CARRY_B;
+      COMMIT_CARRY_B: commit_state_nxt = COMMIT_WRITE_B;
       COMMIT_WRITE_B: commit_state_nxt = COMMIT_END;
       COMMIT_END: commit_state_nxt = COMMIT_IDLE;
       default: commit_state_nxt = COMMIT_IDLE;
@@ -309,7 +316,7 @@ module ks_calib
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) store_write_r <= 1'b0;
     else
-      store_write_r <= (commit_state_r == COMMIT_SUM_A || commit_state_r == COMMIT_SUM_B) &&
+      store_write_r <= (commit_state_r == COMMIT_CARRY_A || commit_state_r == COMMIT_CARRY_B) &&
         !commit_cancel;
   end
 
@@ -347,7 +354,11 @@ module ks_calib
     if (commit_state_nxt == COMMIT_READ_A) commit_class_r <= claim_class_r[0];
     if (commit_state_nxt == COMMIT_READ_B) commit_class_r <= claim_class_r[1];
     if (commit_state_r == COMMIT_LOAD_A || commit_state_r == COMMIT_LOAD_B) row_r <= row;
-    if (commit_state_r == COMMIT_SUM_A || commit_state_r == COMMIT_SUM_B) row_r <= sum_row;
+    if (commit_state_r == COMMIT_SUM_A || commit_state_r == COMMIT_SUM_B) begin
+      row_r   <= sum_row;
+      carry_r <= sum_carry;
+    end
+    if (commit_state_r == COMMIT_CARRY_A || commit_state_r == COMMIT_CARRY_B) row_r <= carry_row;
     if (commit_read) begin
       for (int bin = 0; bin < BINS; bin++) begin
         if (commit_state_r == COMMIT_READ_B) add_r[bin] <= frame_counts[1][bin];
@@ -357,12 +368,19 @@ module ks_calib
     end
   end
 
-  // counts saturate
+  // The saturating add of 32 bits takes two cycles to meet the clock. The low bits, as wide as a
+  // frame count, are summed first, and their carries then go into the high bits, which saturate.
   always_comb begin
     for (int bin = 0; bin < BINS; bin++) begin
-      logic [COUNT_W:0] sum;
-      sum = (COUNT_W + 1)'(row_r[bin]) + (COUNT_W + 1)'(add_r[bin]);
-      sum_row[bin] = sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+      logic [FRAME_COUNT_W:0] low;
+      logic [COUNT_W-FRAME_COUNT_W:0] high;
+      low = (FRAME_COUNT_W + 1)'(row_r[bin][FRAME_COUNT_W-1:0]) + (FRAME_COUNT_W + 1)'(add_r[bin]);
+      sum_row[bin] = {row_r[bin][COUNT_W-1:FRAME_COUNT_W], low[FRAME_COUNT_W-1:0]};
+      sum_carry[bin] = low[FRAME_COUNT_W];
+      high = (COUNT_W - FRAME_COUNT_W + 1)'(row_r[bin][COUNT_W-1:FRAME_COUNT_W]) +
+          (COUNT_W - FRAME_COUNT_W + 1)'(carry_r[bin]);
+      carry_row[bin] = high[COUNT_W-FRAME_COUNT_W] ? '1 :
+          {high[COUNT_W-FRAME_COUNT_W-1:0], row_r[bin][FRAME_COUNT_W-1:0]};
     end
   end
 

@@ -4,29 +4,7 @@ module tb_calib;
   import ks_mapper_pkg::*;
   import ks_cal_pkg::*;
 
-  import "DPI-C" function int ks_cal_clear();
-  import "DPI-C" function int ks_cal_count_set(
-    int die_class,
-    int pattern,
-    int bit_value,
-    int unsigned value
-  );
-  import "DPI-C" function int unsigned ks_cal_total(int die_class);
-  import "DPI-C" function int ks_cal_entry(
-    int unsigned count0,
-    int unsigned count1,
-    int scale
-  );
-  import "DPI-C" function int unsigned ks_cal_derive();
-  import "DPI-C" function int ks_llr_table_get(
-    int die_class,
-    int pattern
-  );
-  import "DPI-C" function int ks_llr_table_default(int die_class);
-  import "DPI-C" function int ks_reg_set(
-    int which,
-    int value
-  );
+  `include "dv/model/ks_model_dpi.svh"
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int MODEL_MIN_COUNT = 7;
