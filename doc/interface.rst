@@ -188,7 +188,7 @@ A completion is written only after every data write of its job has been acknowle
 Registers
 ---------
 
-Registers are 32 bits. Undefined bits read as zero and ignore writes. Every write stores the whole word, and AXI4-Lite write strobes are ignored. An access to an undefined address, or to a region with no unit, gets SLVERR (reads return zero). Access types: RW read-write, RO read-only (writes ignored with OKAY), WO write-only (reads return zero), W1C write one to clear.
+Registers are 32 bits. Accesses are taken one at a time. An access takes effect in one cycle after its address (and for a write its data) has been accepted and before its response is valid, and a read returns the value of one cycle in that window. Undefined bits read as zero and ignore writes. Every write stores the whole word, and AXI4-Lite write strobes are ignored. An access to an undefined address, or to a region with no unit, gets SLVERR (reads return zero). Access types: RW read-write, RO read-only (writes ignored with OKAY), WO write-only (reads return zero), W1C write one to clear.
 
 Region 0x0, front end
 ~~~~~~~~~~~~~~~~~~~~~
@@ -341,6 +341,20 @@ A frame whose CRC passes while a derivation holds the shadow tables is flagged a
 
 A write of CLEAR takes effect at once, also during a derivation. The derivation reads the counts of each class once, at a point of its walk that firmware cannot see, so after a CLEAR during a derivation each class is derived either from its counts before the CLEAR or from zero counts, which a nonzero CAL_MIN_COUNT does not pass. Counts of frames held while a derivation runs are added after such a CLEAR. A write of CAL_SCALE or CAL_MIN_COUNT while BUSY is stored at once and used by the derivations that take the tables after it.
 
+Calibration takes a register write in one cycle and acts on the new value from the next cycle on. A counted frame is added in one cycle too (the cycle CAL_FRAMES steps), and the frames since the last derivation show it from the next cycle. A decision taken in a cycle uses the registers and counts as they were at the start of that cycle. The frames since the last derivation are compared with CAL_FRAME_THRESHOLD in every cycle in which no derivation is in progress, and a derivation starts in the first such cycle in which they are at or above a nonzero threshold. A write that sets the threshold to the count or below therefore starts a derivation at once. Where a write meets one of these events, the outcome is as follows.
+
+================================================ ========================================================================
+requests that meet                               outcome
+================================================ ========================================================================
+CAL_FRAME_THRESHOLD write and a frame added      the new count is first compared in the cycle after the frame is added, with a write of that cycle or earlier in force and a write of a later cycle not
+DERIVE write and a frame added                   with no derivation in progress, the frame counts as added before the start: its counts are in the derivation and the frames since the last derivation are 0 in the cycle after the start
+DERIVE write and a start by the threshold        one derivation starts, and the frames since the last derivation are 0 in the cycle after it
+DERIVE write and the end of a derivation         BUSY reads 1 up to and including the cycle the swap is requested and the CALIBRATION event raised; a write in that cycle or before is ignored, and one in a later cycle starts a derivation
+ENABLE write and a dispatch                      the claim uses ENABLE as it was before the write, so a frame dispatched in the cycle ENABLE is cleared is still claimed, and one dispatched in the cycle it is set is not
+================================================ ========================================================================
+
+A test at the ports cannot place a write on a given cycle, only within the window of its access (section "Registers"), so it checks the outcomes that the rows above allow for every cycle of that window. A CAL_FRAME_THRESHOLD write from T0 to T1 that meets the frame that takes the count to N starts exactly one derivation if N is at or above a nonzero T1, none if N is below both, and one or none if N reaches only T0. Exactly one derivation starts wherever a DERIVE write meets a start, whether by the threshold or by the frame that reaches it. A DERIVE write that meets the end of a derivation starts one more derivation or none, and exactly one more if the count has reached the threshold by the end. A frame dispatched while a write of ENABLE is in progress may be claimed or not. A claimed frame is counted in full if it is corrected, and its CALIBRATED flag and CAL_FRAMES say so. From the write response on, claims follow the new value.
+
 After reset every count, CAL_FRAMES and the frames since the last derivation read 0, no frame is claimed and calibration does not hold the shadow tables.
 
 Region 0x5, sense path
@@ -389,7 +403,7 @@ transfer already received, or being received on another port                    
 transfer closed by a timeout while its packet is arriving                                               the rest is drained, DROPPED_PACKETS counted
 ======================================================================================================= ===================================================================================================================================================
 
-Drained beats are accepted at one beat a cycle. A port holds tready low only while its soft-buffer writes wait for arbitration or its syndrome accumulator is behind. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
+Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write still waits for the shared write channel when its next column is complete, or while its syndrome accumulator is behind. A port keeps one beat a cycle for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. With heavier columns it can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 
 Interrupt
 ---------
@@ -409,6 +423,9 @@ firmware and calibration on the shadow tables   one holder at a time, LLR_LOCK s
 firmware lock write and a calibration request   firmware gets the lock, calibration waits
 CLEAR and a count or a derivation in progress   order free for that frame or derivation
 CAL_SCALE or CAL_MIN_COUNT write in derivation  order free
+CAL_FRAME_THRESHOLD write and a frame added     as stated in section "Region 0x4, calibration"
+DERIVE write and a derivation's start or end    as stated in section "Region 0x4, calibration"
+ENABLE write and a dispatch                     the claim uses ENABLE as it was before the write
 completion of a tag and a new descriptor for it the tag is free from the cycle its completion write is issued; a descriptor checked before that cycle is rejected as TAG_BUSY
 SQ_TAIL write and the fetch                     the fetch sees the new tail the cycle after the write
 CQ_HEAD write and a completion waiting for room the completion is written after the write, in order

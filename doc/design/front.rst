@@ -9,7 +9,7 @@ Structure
 ============== =============================================================================
 module         contents
 ============== =============================================================================
-ks_front_csr   AXI4-Lite slave, one access at a time, local decode or register bus forwarding
+ks_front_csr   AXI4-Lite slave, one access at a time, register bus request, slave of region 0x0
 ks_front_end   region 0x0 registers, interrupt, settings output, submodule wiring
 ks_front_fetch submission fetch, read error halt, descriptor queue
 ks_front_check descriptor checks, job output, code-version bind
@@ -21,7 +21,7 @@ ks_host_master AXI4 arbitration, write data order, response routing
 Register slave
 --------------
 
-The slave takes one write address, one write data and one read address into holding registers, so each channel is ready again only when its access has been answered. Reads and writes take turns when both are waiting. An access to region 0x0 is decoded in the cycle it starts and answered in the next one. Any other access is driven on the register bus and held until a unit acknowledges it, and the request is dropped in the cycle after the acknowledge. Write strobes are ignored and every write stores the whole word, because the register bus carries no strobes.
+The slave takes one write address, one write data and one read address into holding registers, so each channel is ready again only when its access has been answered. Reads and writes take turns when both are waiting. Every access becomes a register bus request in the cycle after it starts and is held until it is acknowledged, and the request is dropped in the cycle after the acknowledge. A request of region 0x0 is answered by the front end's own ks_csr_slave and never leaves the unit, and a request of any other region is driven on the register bus. The registers of region 0x0 are read and written in the cycle of the slave's access, and the response is valid two cycles later. Write strobes are ignored and every write stores the whole word, because the register bus carries no strobes.
 
 Submission fetch
 ----------------

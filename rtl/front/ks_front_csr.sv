@@ -39,31 +39,34 @@ module ks_front_csr
     RESPOND
   } state_e;
 
-  state_e                    state_r;
-  state_e                    state_nxt;
-  logic                      aw_valid_r;
-  logic   [  CSR_ADDR_W-1:0] aw_addr_r;
-  logic                      w_valid_r;
-  logic   [  CSR_DATA_W-1:0] w_data_r;
-  logic                      ar_valid_r;
-  logic   [  CSR_ADDR_W-1:0] ar_addr_r;
-  logic                      write_first_r;
-  logic                      write_r;
-  logic                      req_valid_r;
-  logic   [  CSR_ADDR_W-1:0] req_addr_r;
-  logic                      resp_error_r;
-  logic   [  CSR_DATA_W-1:0] resp_data_r;
-  logic                      write_ready;
-  logic                      start_write;
-  logic                      start_read;
-  logic                      start;
-  logic   [  CSR_ADDR_W-1:0] start_addr;
-  logic                      start_local;
-  logic                      done;
+  state_e                      state_r;
+  state_e                      state_nxt;
+  logic                        aw_valid_r;
+  logic     [  CSR_ADDR_W-1:0] aw_addr_r;
+  logic                        w_valid_r;
+  logic     [  CSR_DATA_W-1:0] w_data_r;
+  logic                        ar_valid_r;
+  logic     [  CSR_ADDR_W-1:0] ar_addr_r;
+  logic                        write_first_r;
+  logic                        write_r;
+  logic                        req_valid_r;
+  logic     [  CSR_ADDR_W-1:0] req_addr_r;
+  logic                        resp_error_r;
+  logic     [  CSR_DATA_W-1:0] resp_data_r;
+  logic                        write_ready;
+  logic                        start_write;
+  logic                        start_read;
+  logic                        start;
+  logic     [  CSR_ADDR_W-1:0] start_addr;
+  logic                        done;
+  csr_req_t                    request;
+  logic                        request_local;
+  csr_rsp_t                    local_rsp;
+  csr_rsp_t                    response;
 
   // Byte strobes are not used. Every register is written as a whole word, and the register bus
   // carries no strobes.
-  logic   [CSR_DATA_W/8-1:0] wstrb_unused;
+  logic     [CSR_DATA_W/8-1:0] wstrb_unused;
   assign wstrb_unused = i_csr_wstrb;
 
   assign o_csr_awready = !aw_valid_r && i_rst_n;
@@ -76,17 +79,35 @@ module ks_front_csr
   assign start_read = state_r == IDLE && ar_valid_r && !start_write;
   assign start = start_write || start_read;
   assign start_addr = start_write ? aw_addr_r : ar_addr_r;
-  assign start_local = start_addr[CSR_ADDR_W-1-:4] == REGION_FRONT;
 
-  assign o_local_valid = start && start_local;
-  assign o_local_write = start_write;
-  assign o_local_addr = start_addr[11:0];
+  // Every access goes out as a request of the register bus. The front end's own region is
+  // answered by the slave here and never leaves the unit.
+  assign request = '{valid: req_valid_r, write: write_r, addr: req_addr_r, wdata: w_data_r};
+  assign request_local = req_addr_r[CSR_ADDR_W-1-:4] == REGION_FRONT;
+
+  ks_csr_slave local_slave (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_csr_req (request),
+      .o_csr_rsp (local_rsp),
+      .i_selected(request_local),
+      .i_ready   (1'b1),
+      .o_access  (o_local_valid),
+      .i_respond (o_local_valid),
+      .i_error   (i_local_error),
+      .i_rdata   (i_local_rdata)
+  );
+
+  assign o_local_write = write_r;
+  assign o_local_addr = req_addr_r[11:0];
   assign o_local_wdata = w_data_r;
 
-  assign o_csr_req.valid = req_valid_r && i_rst_n;
+  assign o_csr_req.valid = req_valid_r && !request_local && i_rst_n;
   assign o_csr_req.write = write_r;
   assign o_csr_req.addr = req_addr_r;
   assign o_csr_req.wdata = w_data_r;
+
+  assign response = i_csr_rsp | local_rsp;
 
   assign o_csr_bvalid = state_r == RESPOND && write_r && i_rst_n;
   assign o_csr_bresp = resp_error_r ? RESP_SLVERR : RESP_OKAY;
@@ -99,8 +120,8 @@ module ks_front_csr
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      IDLE: if (start) state_nxt = start_local ? RESPOND : FORWARD;
-      FORWARD: if (i_csr_rsp.ack) state_nxt = RESPOND;
+      IDLE: if (start) state_nxt = FORWARD;
+      FORWARD: if (response.ack) state_nxt = RESPOND;
       RESPOND: if (done) state_nxt = IDLE;
       default: state_nxt = IDLE;
     endcase
@@ -127,8 +148,8 @@ module ks_front_csr
         write_first_r <= !start_write;
         write_r       <= start_write;
       end
-      if (start && !start_local) req_valid_r <= 1'b1;
-      else if (i_csr_rsp.ack) req_valid_r <= 1'b0;
+      if (start) req_valid_r <= 1'b1;
+      else if (response.ack) req_valid_r <= 1'b0;
     end
   end
 
@@ -137,12 +158,9 @@ module ks_front_csr
     if (i_csr_wvalid && o_csr_wready) w_data_r <= i_csr_wdata;
     if (i_csr_arvalid && o_csr_arready) ar_addr_r <= i_csr_araddr;
     if (start) req_addr_r <= start_addr;
-    if (o_local_valid) begin
-      resp_error_r <= i_local_error;
-      resp_data_r  <= start_write || i_local_error ? '0 : i_local_rdata;
-    end else if (state_r == FORWARD && i_csr_rsp.ack) begin
-      resp_error_r <= i_csr_rsp.error;
-      resp_data_r  <= write_r || i_csr_rsp.error ? '0 : i_csr_rsp.rdata;
+    if (state_r == FORWARD && response.ack) begin
+      resp_error_r <= response.error;
+      resp_data_r  <= write_r || response.error ? '0 : response.rdata;
     end
   end
 

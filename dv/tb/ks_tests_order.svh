@@ -1,0 +1,849 @@
+// The order of a packet end and its transfer's expiry is free inside the window, so the model
+// tells from the completion which one the block took.
+class ks_window_judge;
+  ks_scoreboard sb;
+  ks_flash_backend flash;
+
+  function new(ks_scoreboard owner, ks_flash_backend backend);
+    sb = owner;
+    flash = backend;
+  endfunction
+
+  function void settle(ks_job job, bit [255:0] entry);
+    int replica = job.window_replica;
+    int die_index = job.channel[replica] * 8 + job.die[replica];
+    int outcome;
+
+    if (job.passes != 1 || job.pass_open != 0 || job.settled[replica] || !job.settled[1-replica]) begin
+      tb_error($sformatf("%s: completion of a window job in pass %0d of %0d with replica %0d settled %0d and the other %0d",
+                         job.name(), job.pass_open, job.passes, replica, job.settled[replica],
+                         job.settled[1-replica]));
+      return;
+    end
+    if (job.window_end == 0)
+      tb_error($sformatf("%s: completed before the packet of replica %0d ended", job.name(), replica));
+
+    outcome = ks_expiry_outcome(job.code_slot, job.frame, job.iterations, replica, job.outcome[1-replica],
+                                entry[23:16], entry[47:40], entry[55:48], entry[63:56], entry[79:64],
+                                entry[95:80], entry[111:96], entry[127:112], entry[143:128]);
+    if (outcome == -2) begin
+      tb_error($sformatf("%s: both outcomes of replica %0d give the reported completion", job.name(), replica));
+      return;
+    end
+    if (outcome < 0) begin
+      tb_error($sformatf("%s: completion (status %0d, flags %h, excluded %0d) is neither the model's for replica %0d delivered nor timed out",
+                         job.name(), entry[23:16], entry[111:96], entry[63:56], replica));
+      return;
+    end
+
+    // the test takes DROPPED_PACKETS from the block, since the expiry may come before or after the last beat
+    if (outcome == OUT_TIMEOUT) begin
+      flash.timeouts_expected++;
+      flash.block_die(die_index, job.transfer_cycle[replica]);
+    end
+    sb.settle(job, 0, replica, outcome_e'(outcome));
+  endfunction
+endclass
+
+class ks_tests_order extends ks_tests_cal;
+  ks_window_judge judge;
+  int free_dies[$];
+
+  // The events below move by a few cycles between runs of one frame, so outcomes are held to the
+  // timing of the probe run only this far from its bounds.
+  int jitter = 4;
+
+  // port events, each as the clock edge of its handshake or change
+  bit watching_ports;
+  longint unsigned write_accepted;
+  longint unsigned write_answered;
+  longint unsigned read_accepted;
+  longint unsigned read_answered;
+  longint unsigned stream_end;
+  int stream_ends;
+  longint unsigned irq_rises[$];
+
+  function new(ks_env env_value);
+    super.new(env_value);
+  endfunction
+
+  function bit handles(string name);
+    return name inside {"expiry_window", "cal_threshold_edge", "cal_derive_start_edge", "cal_derive_end_edge",
+                        "cal_enable_edge"};
+  endfunction
+
+  task run(string name);
+    case (name)
+      "expiry_window": expiry_window_test();
+      "cal_threshold_edge": threshold_edge_test();
+      "cal_derive_start_edge": derive_start_edge_test();
+      "cal_derive_end_edge": derive_end_edge_test();
+      "cal_enable_edge": enable_edge_test();
+      default: tb_error($sformatf("unknown order test %s", name));
+    endcase
+  endtask
+
+  // Sampled between edges, so a handshake seen here completes at the next edge and an output
+  // seen high for the first time changed at the last one.
+  task watch_ports();
+    bit write_answer_before = 0;
+    bit read_answer_before = 0;
+    bit irq_before = 0;
+    forever begin
+      @(negedge env.vif.clk);
+      if (env.vif.csr_awvalid && env.vif.csr_awready) write_accepted = cycle + 1;
+      if (env.vif.csr_wvalid && env.vif.csr_wready) write_accepted = cycle + 1;
+      if (env.vif.csr_arvalid && env.vif.csr_arready) read_accepted = cycle + 1;
+      if (env.vif.csr_bvalid && !write_answer_before) write_answered = cycle;
+      if (env.vif.csr_rvalid && !read_answer_before) read_answered = cycle;
+      for (int port = 0; port < env.build.ports; port++)
+        if (env.vif.s_tvalid[port] && env.vif.s_tready[port] && env.vif.s_tlast[port]) begin
+          stream_ends++;
+          stream_end = cycle + 1;
+        end
+      if (env.vif.irq && !irq_before) irq_rises.push_back(cycle);
+      write_answer_before = env.vif.csr_bvalid;
+      read_answer_before = env.vif.csr_rvalid;
+      irq_before = env.vif.irq;
+    end
+  endtask
+
+  task order_bring_up();
+    bring_up();
+    if (!watching_ports) begin
+      watching_ports = 1;
+      fork
+        watch_ports();
+      join_none
+    end
+    fw.set_die_class(2, 1, 5);
+    fw.set_die_class(6, 3, 6);
+  endtask
+
+  // a write placed offset cycles after the anchor, and its window from acceptance to response
+  task write_window(longint unsigned anchor, int offset, bit [15:0] addr, bit [31:0] data, output int accepted,
+                    output int answered);
+    wait_until(anchor + longint'(offset));
+    fw.write_ok(addr, data);
+    accepted = int'(longint'(write_accepted) - longint'(anchor));
+    answered = int'(longint'(write_answered) - longint'(anchor));
+  endtask
+
+  // Back-to-back reads until the value differs from the one given. The change lies after the
+  // acceptance of the last read of the old value, less a cycle, and no later than the response
+  // of the first read of the new one.
+  task poll_change(bit [15:0] addr, bit [31:0] mask, bit [31:0] old_value, longint unsigned anchor, int limit,
+                   output int low, output int high, output bit seen);
+    bit [31:0] value;
+    longint unsigned last_old = anchor;
+    seen = 0;
+    low = 0;
+    high = 0;
+    while (longint'(cycle) - longint'(anchor) < limit) begin
+      fw.read_ok(addr, value);
+      if ((value & mask) != (old_value & mask)) begin
+        seen = 1;
+        low = int'(longint'(last_old) - longint'(anchor)) - 1;
+        high = int'(longint'(read_answered) - longint'(anchor));
+        return;
+      end
+      last_old = read_accepted;
+    end
+  endtask
+
+  // one job alone, anchored at the end of its second packet
+  task submit_anchor(ks_job job, string when, output longint unsigned anchor, output bit delivered);
+    int ends_before = stream_ends;
+    longint unsigned start = cycle;
+    fw.submit_one(job);
+    while (stream_ends < ends_before + 2 && cycle - start < 40000) @(posedge env.vif.clk);
+    delivered = stream_ends >= ends_before + 2;
+    anchor = stream_end;
+    if (!delivered) tb_error($sformatf("%s: %s delivered %0d packets", when, job.name(), stream_ends - ends_before));
+  endtask
+
+  task clear_counts();
+    fw.write_ok(R_CAL_CTRL, CAL_CLEAR | (cal.enabled ? CAL_ENABLE : 0));
+    void'(ks_cal_clear());
+  endtask
+
+  // every derivation ended and its interrupt taken, with the number that ended since irqs
+  task wait_quiet(int irqs, string when, output int derivations);
+    bit [31:0] status;
+    longint unsigned start = cycle;
+    repeat (1500) @(posedge env.vif.clk);
+    do begin
+      fw.read_ok(R_CAL_STATUS, status);
+      yield_csr();
+    end while (status[0] && cycle - start < 40000);
+    if (status[0]) tb_error($sformatf("%s: derivation still busy after %0d cycles", when, cycle - start));
+    repeat (400) @(posedge env.vif.clk);
+    wait_llr_idle(when);
+    derivations = fw.irq_seen[4] - irqs;
+  endtask
+
+  // CAL_STATUS and CAL_FRAMES against the model, without the 512 counts
+  task check_status(string when);
+    bit [31:0] value;
+    derivation_ends();
+    fw.read_ok(R_CAL_STATUS, value);
+    if (value[0] != ks_cal_busy() || value[1] || value[31:16] != ks_cal_frames_since())
+      tb_error($sformatf("%s: CAL_STATUS %h, model BUSY %0d and %0d frames since the last derivation", when, value,
+                         ks_cal_busy(), ks_cal_frames_since()));
+    fw.read_ok(R_CAL_FRAMES, value);
+    if (value != ks_cal_frames()) tb_error($sformatf("%s: CAL_FRAMES %0d, model %0d", when, value, ks_cal_frames()));
+  endtask
+
+  // string literals of two lengths in one conditional lose their text in some simulators
+  function string pick(bit choice, string first, string second);
+    return choice ? first : second;
+  endfunction
+
+  function string window_text(int accepted, int answered);
+    return $sformatf("accepted %0d, answered %0d", accepted, answered);
+  endfunction
+
+  // two dies of different channels, drawn without repeats until the list runs out
+  function void take_dies(ks_job job);
+    int first;
+    if (free_dies.size() < 16) begin
+      free_dies.delete();
+      for (int d = 0; d < 128; d++) free_dies.push_back(d);
+      for (int i = 127; i > 0; i--) begin
+        int j = env.rng.below(i + 1);
+        int swap = free_dies[i];
+        free_dies[i] = free_dies[j];
+        free_dies[j] = swap;
+      end
+    end
+    first = free_dies.pop_front();
+    job.channel[0] = first / 8;
+    job.die[0] = first % 8;
+    foreach (free_dies[i])
+      if (free_dies[i] / 8 != first / 8) begin
+        job.channel[1] = free_dies[i] / 8;
+        job.die[1] = free_dies[i] % 8;
+        free_dies.delete(i);
+        break;
+      end
+  endfunction
+
+  // Packet ends swept over the expiry window of their transfers, and some way below it, because
+  // an end that the block takes late shows as an expiry before 1 TIMEOUT.
+  task expiry_window_test();
+    int timeouts[2] = '{256, 258};
+    string regions[3] = '{"before the window", "inside the window", "after the window"};
+    int tally[2][3][2];
+    int drained[2][3];
+    int point = 0;
+    int timeouts_read;
+    int dropped_read;
+    bit [31:0] value;
+    env.bring_up(0, 1);
+    judge = new(sb, flash);
+    sb.judge = judge;
+    flash.balance_ports = 1;
+
+    foreach (timeouts[t]) begin
+      int timeout = timeouts[t];
+      int first = timeout;
+      int last = 5 * timeout / 4 + (timeout % 4 != 0 ? 4 : 0);
+      int latest_delivered = -1;
+      int earliest_expired = -1;
+      fw.set_register(R_TIMEOUT, timeout);
+      tally[t] = '{default: 0};
+      drained[t] = '{default: 0};
+
+      for (int offset = first - 24; offset <= last + 8; offset++) begin
+        ks_job job = env.new_job(point % env.build.tags, 1);
+        int replica = point % 2;
+        int die_index;
+        int ended;
+        int region;
+        int outcome;
+        int timeouts_before;
+        int dropped_before;
+        point++;
+        take_dies(job);
+        die_index = job.channel[replica] * 8 + job.die[replica];
+        job.plan[0][replica] = PLAN_WINDOW;
+        job.window_replica = replica;
+        job.window_offset = offset;
+        fw.read_counter(R_TIMEOUTS, timeouts_before);
+        fw.read_counter(R_DROPPED_PACKETS, dropped_before);
+        fw.submit_one(job);
+        env.wait_done();
+        if (!job.completed || job.window_end == 0 || !job.settled[replica]) begin
+          tb_error($sformatf("TIMEOUT %0d, packet end placed %0d cycles after the transfer: %s not settled",
+                             timeout, offset, job.name()));
+          continue;
+        end
+
+        // the specification fixes the outcome outside the window only
+        ended = int'(job.window_end - job.transfer_cycle[replica]);
+        outcome = job.outcome[replica];
+        region = ended < first ? 0 : ended > last ? 2 : 1;
+        tally[t][region][outcome == OUT_TIMEOUT]++;
+        if (region == 0 && outcome != OUT_DELIVERED)
+          tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, before 1 TIMEOUT (%0d), and timed out",
+                             job.name(), replica, ended, timeout));
+        if (region == 2 && outcome != OUT_TIMEOUT)
+          tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, after the latest expiry (%0d), and was delivered",
+                             job.name(), replica, ended, last));
+        if (outcome == OUT_DELIVERED && ended > latest_delivered) latest_delivered = ended;
+        if (outcome == OUT_TIMEOUT && (earliest_expired < 0 || ended < earliest_expired)) earliest_expired = ended;
+        if (region == 1) sb.hit(pick(outcome == OUT_TIMEOUT, "packet end in the window, timed out", "packet end in the window, delivered"));
+        else sb.hit(pick(region == 0, "packet end before the expiry window", "packet end after the expiry window"));
+
+        // The counters must tell the outcome of the completion. An expiry before the last beat
+        // drains that beat and counts the packet, one after it leaves nothing to drain.
+        fw.read_counter(R_TIMEOUTS, timeouts_read);
+        fw.read_counter(R_DROPPED_PACKETS, dropped_read);
+        timeouts_read -= timeouts_before;
+        dropped_read -= dropped_before;
+        if (timeouts_read != (outcome == OUT_TIMEOUT))
+          tb_error($sformatf("%s: TIMEOUTS rose by %0d, the completion says replica %0d %s", job.name(), timeouts_read,
+                             replica, pick(outcome == OUT_TIMEOUT, "timed out", "was delivered")));
+        if (outcome == OUT_DELIVERED && dropped_read != 0)
+          tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d with both packets delivered", job.name(), dropped_read));
+        else if (region == 2 && dropped_read != 1)
+          tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d, the last beat came after the latest expiry", job.name(),
+                             dropped_read));
+        else if (dropped_read < 0 || dropped_read > 1)
+          tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d after one expiry", job.name(), dropped_read));
+        else begin
+          flash.dropped_expected += dropped_read;
+          if (outcome == OUT_TIMEOUT) drained[t][region] += dropped_read;
+          if (outcome == OUT_TIMEOUT) sb.hit(pick(dropped_read != 0, "expired with the last beat drained", "expired after the last beat"));
+        end
+
+        fw.read_ok(R_BLOCKED_DIES, value);
+        if (outcome == OUT_TIMEOUT) begin
+          if (value != 1 && cycle < job.transfer_cycle[replica] + 5 * longint'(timeout))
+            tb_error($sformatf("%s: BLOCKED_DIES %0d within 5 TIMEOUT of the expired transfer", job.name(), value));
+          fw.write_ok(R_DIE_UNBLOCK, die_index);
+          flash.unblock(die_index);
+          repeat (16) @(posedge env.vif.clk);
+          fw.expect_reg(R_BLOCKED_DIES, 0, "BLOCKED_DIES after DIE_UNBLOCK");
+        end else if (value != 0) begin
+          tb_error($sformatf("%s: BLOCKED_DIES %0d after a delivered replica", job.name(), value));
+        end
+        $display("expiry window: TIMEOUT %0d, replica %s placed at %0d, ended %0d cycles after its transfer (%s), %s%s",
+                 timeout, pick(replica, "B", "A"), offset, ended, regions[region],
+                 pick(outcome == OUT_TIMEOUT, "timed out", "delivered"),
+                 pick(outcome == OUT_TIMEOUT, pick(dropped_read != 0, ", last beat drained", ", nothing drained"), ""));
+      end
+
+      $display("expiry window: TIMEOUT %0d, window %0d to %0d cycles, delivered %0d before it, %0d inside it and %0d after it, timed out %0d before it, %0d inside it and %0d after it",
+               timeout, first, last, tally[t][0][0], tally[t][1][0], tally[t][2][0], tally[t][0][1], tally[t][1][1],
+               tally[t][2][1]);
+      $display("expiry window: TIMEOUT %0d, expiries with the last beat drained %0d before the window, %0d inside it and %0d after it",
+               timeout, drained[t][0], drained[t][1], drained[t][2]);
+      $display("expiry window: TIMEOUT %0d, latest end delivered %0d, earliest end timed out %0d", timeout,
+               latest_delivered, earliest_expired);
+      if (tally[t][1][0] == 0 || tally[t][1][1] == 0)
+        $display("expiry window: TIMEOUT %0d, every point inside the window fell on one side (%s)", timeout,
+                 pick(tally[t][1][0] == 0, "timed out", "delivered"));
+    end
+    flash.balance_ports = 0;
+    require({"packet end placed against the expiry", "packet end before the expiry window",
+             "packet end after the expiry window", "replica outcome OUT_TIMEOUT", "replica outcome OUT_DELIVERED",
+             "status 0", "status 1"});
+    env.check_counters();
+  endtask
+  // A CAL_FRAME_THRESHOLD write swept over the add of the frame that takes the frames since the
+  // last derivation from 0 to 1. Raised from 1 to 2, the frame reaches only the old value, so one
+  // derivation or none may start. Lowered from 2 to 1, exactly one must start.
+  task threshold_edge_test();
+    int limits[2][2] = '{'{1, 2}, '{2, 1}};
+    string names[2] = '{"raised", "lowered"};
+    int low;
+    int high;
+    int tag = 2;
+    int meeting = -1;
+    bit seen;
+    bit delivered;
+    longint unsigned anchor;
+    ks_job job;
+    order_bring_up();
+    set_min_count(32'hFFFF_FFFF);
+    set_enable(1);
+    fw.csr_delay_max = 0;
+
+    // when the fixed frame is added, from the end of its packets
+    clear_counts();
+    job = fixed_class_job(1);
+    submit_anchor(job, "timed frame", anchor, delivered);
+    if (!delivered) return;
+    poll_change(R_CAL_FRAMES, 32'hFFFF_FFFF, 0, anchor, 20000, low, high, seen);
+    env.wait_done();
+    if (!seen || !job.calibrated) begin
+      tb_error("the timed frame was not counted");
+      return;
+    end
+    check_counts("after the timed frame");
+    $display("order: the fixed frame is added between %0d and %0d cycles after its packets end", low, high);
+
+    foreach (limits[variant]) begin
+      int old_limit = limits[variant][0];
+      int new_limit = limits[variant][1];
+      int outcomes[2] = '{0, 0};
+      int last_none = -1000;
+      int first_one = 1 << 30;
+      string flip = "";
+      int previous_started = -1;
+      int previous_accepted = 0;
+      bit met = 0;
+      string previous_window = "";
+      for (int offset = low - 12; offset <= high + 6; offset++) begin
+        string when = $sformatf("CAL_FRAME_THRESHOLD %s from %0d to %0d, placed %0d cycles after the packets ended",
+                                names[variant], old_limit, new_limit, offset);
+        int accepted;
+        int answered;
+        int irqs;
+        int derivations;
+
+        // the frames since the last derivation are 0 before the frame
+        clear_counts();
+        set_frame_threshold(old_limit);
+        void'(ks_reg_set(KS_REG_CAL_FRAME_THRESHOLD, 0));
+        irqs = fw.irq_seen[4];
+        job = fixed_class_job(tag);
+        tag = tag % 30 + 2;
+        submit_anchor(job, when, anchor, delivered);
+        if (!delivered) return;
+        write_window(anchor, offset, R_CAL_FRAME_THRESHOLD, new_limit, accepted, answered);
+        env.wait_done();
+        if (!job.calibrated) tb_error($sformatf("%s: %s claimed and corrected, but not CALIBRATED", when, job.name()));
+        wait_quiet(irqs, when, derivations);
+        if (derivations > 1) begin
+          tb_error($sformatf("%s: %0d derivations from one frame", when, derivations));
+          return;
+        end
+
+        // the count of 1 reaching the new limit must start one, and reaching neither none
+        if (new_limit <= 1 && derivations == 0)
+          tb_error($sformatf("%s: no derivation, but the frame count of 1 reaches the new threshold %0d", when, new_limit));
+        if (old_limit > 1 && new_limit > 1 && derivations == 1)
+          tb_error($sformatf("%s: a derivation, but the count of 1 reaches neither threshold", when));
+        if (old_limit <= 1 && new_limit > 1) begin
+          if (answered < low - jitter && derivations == 1)
+            tb_error($sformatf("%s: write answered at %0d, before the frame was added, and a derivation started", when, answered));
+          if (accepted > high + jitter && derivations == 0)
+            tb_error($sformatf("%s: write accepted at %0d, after the frame was added, and no derivation started", when, accepted));
+        end
+
+        // the model follows the outcome read
+        if (derivations == 1) begin
+          if (!ks_cal_derive_start()) tb_error($sformatf("%s: the model still has a derivation busy", when));
+          void'(ks_cal_derive_take());
+          void'(ks_reg_set(KS_REG_CAL_FRAME_THRESHOLD, new_limit));
+          if (accepted < first_one) first_one = accepted;
+          sb.hit($sformatf("cal threshold %s with a derivation", names[variant]));
+        end else begin
+          if (ks_cal_threshold_write(new_limit)) begin
+            void'(ks_cal_derive_take());
+            void'(ks_cal_derive_end());
+          end
+          if (answered > last_none) last_none = answered;
+          sb.hit($sformatf("cal threshold %s without a derivation", names[variant]));
+        end
+        outcomes[derivations]++;
+        if (previous_started == 0 && derivations == 1) begin
+          flip = $sformatf("no derivation with the write %s, one with the write %s", previous_window,
+                           window_text(accepted, answered));
+          meeting = previous_accepted;
+        end
+        if (variant == 1 && accepted == meeting) met = 1;
+        previous_started = derivations;
+        previous_accepted = accepted;
+        previous_window = window_text(accepted, answered);
+        $display("order: %s, write %s, %0d derivation%s", when, window_text(accepted, answered), derivations,
+                 pick(derivations == 1, "", "s"));
+        check_counts(when);
+        check_tables(when);
+      end
+      $display("order: CAL_FRAME_THRESHOLD %s, %0d points without a derivation, %0d with one", names[variant], outcomes[0],
+               outcomes[1]);
+      if (flip != "")
+        $display("order: CAL_FRAME_THRESHOLD %s, the add lies between consecutive points: %s (frame added between %0d and %0d)",
+                 names[variant], flip, low, high);
+      else if (new_limit > 1)
+        $display("order: CAL_FRAME_THRESHOLD %s, every point fell on one side", names[variant]);
+      if (new_limit <= 1 && met)
+        $display("order: CAL_FRAME_THRESHOLD %s, exactly one derivation also with the write accepted at %0d, the last write of the raised sweep in force at the add",
+                 names[variant], meeting);
+    end
+    require({"cal threshold raised with a derivation", "cal threshold raised without a derivation",
+             "cal threshold lowered with a derivation"});
+    env.check_counters();
+  endtask
+
+  // A DERIVE write swept over the add of the frame that takes the frames since the last derivation
+  // to a threshold of 2. Exactly one derivation must start. The frame is in its counts with the
+  // frames since at 0 after it, or, with the write ahead of the add, the frames since are 1 and the
+  // frame is counted while the derivation waits or held until it ends.
+  task derive_start_edge_test();
+    int low;
+    int high;
+    int tag = 2;
+    int outcomes[3] = '{0, 0, 0};
+    string kinds[3] = '{"frame before the start", "frame counted while waiting", "frame held"};
+    int previous_kind = -1;
+    string previous_window = "";
+    string flip = "";
+    bit seen;
+    bit delivered;
+    bit [31:0] value;
+    bit [31:0] frames;
+    longint unsigned anchor;
+    ks_job job;
+    order_bring_up();
+    set_min_count(1500);
+    set_scale(9);
+    set_enable(1);
+    fw.csr_delay_max = 0;
+
+    // when the frame that reaches the threshold is added
+    clear_counts();
+    set_frame_threshold(2);
+    run_alone(class_job(20, 9000));
+    check_counts("one frame below the threshold");
+    fw.read_ok(R_CAL_FRAMES, frames);
+    job = fixed_class_job(1);
+    begin
+      int irqs = fw.irq_seen[4];
+      int reached = cal.threshold_reached;
+      int derivations;
+      submit_anchor(job, "timed frame", anchor, delivered);
+      if (!delivered) return;
+      poll_change(R_CAL_FRAMES, 32'hFFFF_FFFF, frames, anchor, 20000, low, high, seen);
+      env.wait_done();
+      if (!seen || !job.calibrated) begin
+        tb_error("the timed frame was not counted");
+        return;
+      end
+      if (cal.threshold_reached != reached + 1) tb_error("the model does not reach the threshold with the timed frame");
+      void'(ks_cal_derive_take());
+      wait_quiet(irqs, "timed frame", derivations);
+      if (derivations != 1) tb_error($sformatf("%0d derivations from the timed frame at the threshold", derivations));
+      check_counts("after the timed frame");
+      check_tables("after the timed frame");
+      fw.set_llr_class(5, reset_table);
+      fw.set_llr_class(6, reset_table);
+    end
+    $display("order: the frame that reaches the threshold is added between %0d and %0d cycles after its packets end",
+             low, high);
+
+    // The sweep starts 24 cycles before the earliest add, so that it also reaches writes whose
+    // derivation holds the frame. With 12 cycles the small build reached none.
+    cal.defer_counts = 1;
+    for (int offset = low - 24; offset <= high + 6; offset++) begin
+      string when = $sformatf("DERIVE placed %0d cycles after the packets ended", offset);
+      int accepted;
+      int answered;
+      int irqs;
+      int derivations;
+      int kind;
+      bit derived;
+      int earlier[32][8];
+
+      clear_counts();
+      cal.defer_counts = 0;
+      run_alone(class_job(20 + tag % 10, 9000));
+      cal.defer_counts = 1;
+      save_tables(earlier);
+      irqs = fw.irq_seen[4];
+      job = fixed_class_job(tag);
+      tag = tag % 18 + 2;
+      submit_anchor(job, when, anchor, delivered);
+      if (!delivered) break;
+      write_window(anchor, offset, R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE, accepted, answered);
+      env.wait_done();
+      if (!job.calibrated || cal.deferred.size() != 1) begin
+        tb_error($sformatf("%s: %s claimed and corrected, but not CALIBRATED", when, job.name()));
+        break;
+      end
+      void'(cal.deferred.pop_front());
+      wait_quiet(irqs, when, derivations);
+      if (derivations != 1) tb_error($sformatf("%s: %0d derivations, exactly one must start", when, derivations));
+
+      // with the frame the classes pass CAL_MIN_COUNT, without it they do not
+      fw.write_ok(R_LLR_READ_SELECT, 5);
+      fw.read_ok(R_LLR_READ0, value);
+      derived = value != table_word(5, 0);
+      fw.read_ok(R_CAL_STATUS, value);
+      if (value[31:16] > 1) begin
+        tb_error($sformatf("%s: CAL_STATUS %h, %0d frames since the last derivation", when, value, value[31:16]));
+        break;
+      end
+      kind = value[31:16] == 0 ? 0 : derived ? 1 : 2;
+      if (value[31:16] == 0 && !derived)
+        tb_error($sformatf("%s: frames since the last derivation 0, but the derivation left the frame out", when));
+      if (answered < low - jitter && kind == 0)
+        tb_error($sformatf("%s: write answered at %0d, before the frame was added, and the frame came before the start", when,
+                           answered));
+      if (accepted > high + jitter && kind != 0)
+        tb_error($sformatf("%s: write accepted at %0d, after the frame was added, and the frame came after the start", when,
+                           accepted));
+      outcomes[kind]++;
+      sb.hit($sformatf("cal derive with the %s", kinds[kind]));
+      if (previous_kind > 0 && kind == 0)
+        flip = $sformatf("the frame after the start with the write %s, before it with the write %s", previous_window,
+                         window_text(accepted, answered));
+      previous_kind = kind;
+      previous_window = window_text(accepted, answered);
+
+      // the model in the order read
+      case (kind)
+        0: begin
+          void'(ks_reg_set(KS_REG_CAL_FRAME_THRESHOLD, 2));
+          cal.count(job);
+          if (!ks_cal_busy()) tb_error($sformatf("%s: the frame does not reach the threshold in the model", when));
+          void'(ks_cal_derive_take());
+        end
+        1: begin
+          void'(ks_cal_derive_start());
+          cal.count(job);
+          void'(ks_cal_derive_take());
+        end
+        default: begin
+          void'(ks_cal_derive_start());
+          void'(ks_cal_derive_take());
+          cal.count(job);
+        end
+      endcase
+      $display("order: %s, write %s, one derivation, %s", when, window_text(accepted, answered), kinds[kind]);
+      check_counts(when);
+      check_tables(when);
+      if (derived) begin
+        fw.set_llr_class(5, reset_table);
+        fw.set_llr_class(6, reset_table);
+      end
+    end
+    cal.defer_counts = 0;
+    $display("order: DERIVE over the add, %0d points with the frame before the start, %0d counted while waiting, %0d held",
+             outcomes[0], outcomes[1], outcomes[2]);
+    if (flip != "") $display("order: DERIVE over the add, the add lies between consecutive points: %s (frame added between %0d and %0d)",
+                             flip, low, high);
+    if (outcomes[0] == 0 || outcomes[1] + outcomes[2] == 0)
+      $display("order: DERIVE over the add, every point fell on one side");
+    require({"cal derive with the frame before the start", "cal derive with the frame held"});
+    env.check_counters();
+  endtask
+
+  // A DERIVE write swept over the end of a derivation (swap and CALIBRATION event). With no
+  // threshold it starts one more derivation or none. With a frame counted while the first waited
+  // and a threshold of 1, exactly one more starts.
+  task derive_end_edge_test();
+    string names[2] = '{"no threshold", "threshold reached"};
+    int meeting = -1;
+    longint unsigned anchor;
+    int low;
+    int high;
+    int end_irq = 0;
+    bit seen;
+    order_bring_up();
+    set_min_count(32'hFFFF_FFFF);
+    set_enable(1);
+    run_alone(class_job(1, 9000));
+    fw.csr_delay_max = 0;
+
+    // the end of a derivation started by DERIVE, from the write's response
+    begin
+      int accepted;
+      int answered;
+      int irqs = fw.irq_seen[4];
+      int derivations;
+      irq_rises.delete();
+      write_window(cycle, 0, R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE, accepted, answered);
+      anchor = write_answered;
+      void'(model_derive("timed derivation"));
+      poll_change(R_CAL_STATUS, CAL_BUSY, CAL_BUSY, anchor, 20000, low, high, seen);
+      wait_quiet(irqs, "timed derivation", derivations);
+      if (!seen || derivations != 1) begin
+        tb_error("the timed derivation was not seen to end");
+        return;
+      end
+      foreach (irq_rises[i]) if (irq_rises[i] > anchor) begin
+        end_irq = int'(irq_rises[i] - anchor);
+        break;
+      end
+      check_status("after the timed derivation");
+    end
+    $display("order: a derivation ends between %0d and %0d cycles after the response of its DERIVE, o_irq rises at %0d",
+             low, high, end_irq);
+
+    foreach (names[variant]) begin
+      int outcomes[3] = '{0, 0, 0};
+      string flip = "";
+      int previous = -1;
+      int previous_accepted = 0;
+      bit met = 0;
+      string previous_window = "";
+      for (int offset = low - 12; offset <= high + 6; offset++) begin
+        string when = $sformatf("DERIVE at the end of a derivation, %s, placed %0d cycles after the first started", names[variant],
+                                offset);
+        int accepted;
+        int answered;
+        int irqs;
+        int derivations;
+        int rise = 0;
+        irqs = fw.irq_seen[4];
+        irq_rises.delete();
+        if (variant == 0) begin
+          write_window(cycle, 0, R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE, accepted, answered);
+          anchor = write_answered;
+          void'(model_derive(when));
+        end else begin
+          start_waiting_derivation(when);
+          run_alone(class_job(2 + outcomes[1] + outcomes[2], 9000));
+          set_frame_threshold(1);
+          write_window(cycle, 0, R_LLR_LOCK, 0, accepted, answered);
+          anchor = write_answered;
+          void'(ks_cal_derive_take());
+        end
+        write_window(anchor, offset, R_CAL_CTRL, CAL_DERIVE | CAL_ENABLE, accepted, answered);
+        wait_quiet(irqs, when, derivations);
+        foreach (irq_rises[i]) if (irq_rises[i] > anchor) begin
+          rise = int'(irq_rises[i] - anchor);
+          break;
+        end
+        if (derivations < 1 || derivations > 2) begin
+          tb_error($sformatf("%s: %0d derivations", when, derivations));
+          return;
+        end
+        if (variant == 1 && derivations != 2)
+          tb_error($sformatf("%s: %0d derivations, the threshold reached by the end must start exactly one more", when,
+                             derivations));
+        if (variant == 0 && answered < low - jitter && derivations != 1)
+          tb_error($sformatf("%s: write answered at %0d while the first was busy, and it started another", when, answered));
+        if (variant == 0 && accepted > high + jitter && derivations != 2)
+          tb_error($sformatf("%s: write accepted at %0d after the first ended, and it started none", when, accepted));
+
+        // the model ends the first, then starts the second the way the block did
+        cal.derivation_ends(irqs + 1);
+        if (derivations == 2 && variant == 0) void'(model_derive(when));
+        derivation_ends();
+        outcomes[derivations]++;
+        sb.hit($sformatf("cal derive at the end with %s gives %0d derivations", names[variant], derivations));
+        if (previous == 1 && derivations == 2) begin
+          flip = $sformatf("ignored with the write %s, another derivation with the write %s", previous_window,
+                           window_text(accepted, answered));
+          meeting = previous_accepted;
+        end
+        if (variant == 1 && accepted == meeting) met = 1;
+        previous = derivations;
+        previous_accepted = accepted;
+        previous_window = window_text(accepted, answered);
+        $display("order: %s, write %s, o_irq rose at %0d, %0d derivations", when, window_text(accepted, answered), rise,
+                 derivations);
+        if (variant == 1) begin
+          set_frame_threshold(0);
+          check_counts(when);
+        end else begin
+          check_status(when);
+        end
+      end
+      $display("order: DERIVE at the end, %s, %0d points with one derivation, %0d with two", names[variant], outcomes[1],
+               outcomes[2]);
+      if (flip != "") $display("order: DERIVE at the end, %s, the end lies between consecutive points: %s", names[variant], flip);
+      else if (variant == 0)
+        $display("order: DERIVE at the end, %s, every point fell on one side", names[variant]);
+      if (variant == 1 && met)
+        $display("order: DERIVE at the end, %s, exactly one more derivation also with the write accepted at %0d, the last write of the first sweep ignored at the end",
+                 names[variant], meeting);
+    end
+    check_counts("after the derivations");
+    check_tables("after the derivations");
+    require({"cal derive at the end with no threshold gives 1 derivations",
+             "cal derive at the end with no threshold gives 2 derivations",
+             "cal derive at the end with threshold reached gives 2 derivations"});
+    env.check_counters();
+  endtask
+
+  // ENABLE cleared and set over the dispatch of a fixed frame. The claim uses ENABLE as it was
+  // before the write, and from the write's response on the new value.
+  task enable_edge_test();
+    string names[2] = '{"cleared", "set"};
+    int low;
+    int high;
+    int tag = 2;
+    bit seen;
+    bit delivered;
+    longint unsigned anchor;
+    ks_job job;
+    order_bring_up();
+    set_min_count(32'hFFFF_FFFF);
+    set_enable(1);
+    fw.csr_delay_max = 0;
+
+    // the claim of the fixed frame, from the end of its packets
+    job = fixed_class_job(1);
+    submit_anchor(job, "timed frame", anchor, delivered);
+    if (!delivered) return;
+    poll_change(R_CAL_STATUS, CAL_CLAIMED, 0, anchor, 20000, low, high, seen);
+    env.wait_done();
+    if (!seen || !job.calibrated) begin
+      tb_error("the timed frame was not claimed and counted");
+      return;
+    end
+    check_counts("after the timed frame");
+    $display("order: the fixed frame is dispatched between %0d and %0d cycles after its packets end", low, high);
+
+    foreach (names[variant]) begin
+      bit old_value = variant == 0;
+      int outcomes[2] = '{0, 0};
+      string flip = "";
+      int previous = -1;
+      string previous_window = "";
+      for (int offset = low - 12; offset <= high + 6; offset++) begin
+        string when = $sformatf("ENABLE %s, placed %0d cycles after the packets ended", names[variant], offset);
+        int accepted;
+        int answered;
+        bit [31:0] status;
+        bit [31:0] frames;
+        bit [31:0] frames_after;
+        bit claimed;
+        set_enable(old_value);
+        fw.read_ok(R_CAL_STATUS, status);
+        if (status[1]) tb_error($sformatf("%s: a frame is still claimed before the job", when));
+        fw.read_ok(R_CAL_FRAMES, frames);
+        job = fixed_class_job(tag);
+        tag = tag % 30 + 2;
+        submit_anchor(job, when, anchor, delivered);
+        if (!delivered) return;
+        write_window(anchor, offset, R_CAL_CTRL, old_value ? 0 : CAL_ENABLE, accepted, answered);
+        cal.enabled = !old_value;
+        env.wait_done();
+        claimed = job.calibrated;
+        fw.read_ok(R_CAL_FRAMES, frames_after);
+        if (frames_after != frames + claimed)
+          tb_error($sformatf("%s: CAL_FRAMES from %0d to %0d, CALIBRATED %0d", when, frames, frames_after, claimed));
+        if (answered < low - jitter && claimed == old_value)
+          tb_error($sformatf("%s: write answered at %0d, before the dispatch, and the claim used the old value", when, answered));
+        if (accepted > high + jitter && claimed != old_value)
+          tb_error($sformatf("%s: write accepted at %0d, after the dispatch, and the claim used the new value", when, accepted));
+        outcomes[claimed]++;
+        sb.hit($sformatf("cal enable %s when %s", names[variant], pick(claimed, "claimed", "not claimed")));
+        if (previous >= 0 && previous != old_value && claimed == old_value)
+          flip = $sformatf("the new value with the write %s, the old one with the write %s", previous_window,
+                           window_text(accepted, answered));
+        previous = claimed;
+        previous_window = window_text(accepted, answered);
+        $display("order: %s, write %s, frame %s", when, window_text(accepted, answered), pick(claimed, "claimed", "not claimed"));
+        check_counts(when);
+      end
+      $display("order: ENABLE %s, %0d points claimed, %0d not claimed", names[variant], outcomes[1], outcomes[0]);
+      if (flip != "")
+        $display("order: ENABLE %s, the dispatch lies between consecutive points: %s (dispatch between %0d and %0d)",
+                 names[variant], flip, low, high);
+      else if (outcomes[0] == 0 || outcomes[1] == 0)
+        $display("order: ENABLE %s, every point fell on one side", names[variant]);
+    end
+    check_tables("after the sweeps");
+    require({"cal enable cleared when claimed", "cal enable cleared when not claimed", "cal enable set when claimed",
+             "cal enable set when not claimed"});
+    env.check_counters();
+  endtask
+endclass
