@@ -390,6 +390,15 @@ int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int
   return 0;
 }
 
+/* the threshold is compared as a level in every cycle with no derivation in progress, so a write
+   at or below the frames since the last derivation starts one at once */
+int ks_cal_threshold_write(int value) {
+  registers_init();
+  registers[KS_REG_CAL_FRAME_THRESHOLD] = value & 0xFFFF;
+  if (cal_phase == CAL_IDLE && cal_threshold_reached()) return ks_cal_derive_start();
+  return 0;
+}
+
 int ks_cal_log2(unsigned int x) {
   if (x == 0) return -1;
   int e = 31;

@@ -285,6 +285,8 @@ unsigned int ks_cal_derive_take(void);
 int ks_cal_derive_end(void);
 int ks_cal_busy(void);
 int ks_cal_holding(void);
+/* a write of CAL_FRAME_THRESHOLD, 1 when it starts a derivation */
+int ks_cal_threshold_write(int value);
 unsigned int ks_cal_held_frames(void);
 
 /* prng */

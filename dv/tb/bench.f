@@ -7,8 +7,10 @@ dv/tb/tests/tb_top_large.sv
 dv/model/ks_code.c
 dv/model/ks_decoder.c
 dv/model/ks_default_code.c
+dv/model/ks_dense_code.c
 dv/model/ks_frame.c
 dv/model/ks_job.c
 dv/model/ks_test_code.c
 dv/model/ks_util.c
+dv/model/ks_expiry.c
 -CFLAGS -O2

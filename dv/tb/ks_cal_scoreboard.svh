@@ -1,20 +1,3 @@
-import "DPI-C" function int ks_cal_clear();
-import "DPI-C" function int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a,
-                                               int class_b, int weight_b);
-import "DPI-C" function int unsigned ks_cal_count(int die_class, int pattern, int bit_value);
-import "DPI-C" function int unsigned ks_cal_frames();
-import "DPI-C" function int unsigned ks_cal_frames_since();
-import "DPI-C" function int unsigned ks_cal_total(int die_class);
-import "DPI-C" function int ks_cal_reset();
-import "DPI-C" function int unsigned ks_cal_derive_tables();
-import "DPI-C" function int ks_cal_derive_start();
-import "DPI-C" function int unsigned ks_cal_derive_take();
-import "DPI-C" function int ks_cal_derive_end();
-import "DPI-C" function int ks_cal_busy();
-import "DPI-C" function int ks_cal_holding();
-import "DPI-C" function int unsigned ks_cal_held_frames();
-import "DPI-C" function int ks_dec_crc_ok(int handle);
-
 localparam int KS_REG_CAL_FRAME_THRESHOLD = 9;
 localparam int KS_JF_DIE_CLASS_A = 12;
 localparam int KS_JF_DIE_CLASS_B = 13;
@@ -48,6 +31,10 @@ class ks_cal_scoreboard;
   int ends_seen;
   int held_last;
 
+  // a test that orders the model's count itself takes flagged frames from here
+  bit defer_counts;
+  ks_job deferred[$];
+
   function new(ks_scoreboard owner);
     sb = owner;
   endfunction
@@ -79,7 +66,6 @@ class ks_cal_scoreboard;
 
   function void on_completion(ks_job job, int flags);
     int status;
-    int result;
 
     if (!(flags & FL_CALIBRATED)) return;
     status = ks_job_field(job.model, KS_JF_STATUS);
@@ -94,6 +80,14 @@ class ks_cal_scoreboard;
       return;
     end
 
+    job.calibrated = 1;
+    if (defer_counts) deferred.push_back(job);
+    else count(job);
+  endfunction
+
+  function void count(ks_job job);
+    int status = ks_job_field(job.model, KS_JF_STATUS);
+    int result;
     result = ks_cal_count_frame(job.code_slot, job.frame, ks_job_field(job.model, KS_JF_DIE_CLASS_A),
                                 ks_job_field(job.model, KS_JF_WEIGHT_A),
                                 ks_job_field(job.model, KS_JF_DIE_CLASS_B),
@@ -101,7 +95,6 @@ class ks_cal_scoreboard;
     if (result < 0) tb_error($sformatf("%s: model refused to count the frame", job.name()));
     if (result == 1) threshold_reached++;
     if (ks_cal_holding()) sb.hit("cal frame held in the model");
-    job.calibrated = 1;
     flagged++;
     if (flagged_by_slot.exists(job.code_slot)) flagged_by_slot[job.code_slot]++;
     else flagged_by_slot[job.code_slot] = 1;

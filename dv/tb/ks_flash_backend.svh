@@ -34,6 +34,8 @@ class ks_packet;
   outcome_e outcome;
   bit behind_stall;
   bit expired;
+  bit window;
+  longint unsigned end_target;
 endclass
 
 class ks_flash_backend;
@@ -481,6 +483,15 @@ class ks_flash_backend;
     length = packet.beats.size();
     packet.end_at = length - 1;
 
+    // the last beat waits for its cycle, and the judge settles the replica at the completion
+    if (plan == PLAN_WINDOW) begin
+      packet.window = 1;
+      packet.settle = 0;
+      packet.port = shortest_port();
+      packet.end_target = cycle + longint'(job.window_offset);
+      sb.hit("packet end placed against the expiry");
+    end
+
     case (plan)
       PLAN_SHORT: begin
         int keep = rng.range(1, length - 1);
@@ -742,6 +753,7 @@ class ks_flash_backend;
           sb.hit(packet.settle ? "stalled packet resumed" : "stalled packet resumed after expiry");
         end
       end
+      if (packet.window) go = beat_index[port] != packet.end_at || cycle + 1 >= packet.end_target;
       if (go) begin
         beat_driving[port] = 1;
         vif.s_tdata[port] <= packet.beats[beat_index[port]];
@@ -762,6 +774,7 @@ class ks_flash_backend;
     beat_driving[port] = 0;
     beat_index[port]++;
     if (beat_index[port] == packet.end_at + 1) begin
+      if (packet.window) packet.job.window_end = cycle;
       if (packet.settle && cycle >= expiry_earliest(packet))
         tb_error($sformatf("%s replica %0d: packet ended %0d cycles after its transfer, where the transfer may expire first",
                            packet.job.name(), packet.replica, cycle - packet.request_cycle));

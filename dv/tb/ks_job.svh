@@ -21,6 +21,11 @@ class ks_job;
   int unsigned seed;
   plan_e plan[8][2];
 
+  // packet end placed against the expiry of its transfer
+  int window_replica = -1;
+  int window_offset;
+  longint unsigned window_end;
+
   // expectation of the descriptor check
   bit accept = 1;
   int cause = CAUSE_NONE;

@@ -27,6 +27,7 @@ class ks_scoreboard;
   int reaped_entries;
   int covered[string];
   ks_cal_scoreboard cal;
+  ks_window_judge judge;
 
   bit irq_completion_enabled;
   longint unsigned irq_deadline;
@@ -187,8 +188,9 @@ class ks_scoreboard;
       foreach (jobs[i]) begin
         ks_job job = jobs[i];
         if (job.accept && !job.completed && job.covers(first, int'(last - first + 1))) begin
-          if (!job.model_done ||
-              !(ks_job_field(job.model, KS_JF_STATUS) inside {ST_CORRECTED, ST_CORRECTED_SINGLE}))
+          // a window job is decided at its completion, which checks its data then
+          if (!job.model_done && job.window_replica < 0 ||
+              job.model_done && !(ks_job_field(job.model, KS_JF_STATUS) inside {ST_CORRECTED, ST_CORRECTED_SINGLE}))
             tb_error($sformatf("%s: data written at %h, but the model has not corrected the job",
                                job.name(), addr));
           job.written_bytes += bytes;
@@ -287,6 +289,11 @@ class ks_scoreboard;
     end
     job = active[tag];
     active.delete(tag);
+
+    if (!job.model_done && job.window_replica >= 0) begin
+      if (judge == null) tb_error($sformatf("%s: packet end in the expiry window with no judge", job.name()));
+      else judge.settle(job, entry);
+    end
 
     // replicas never sensed because their dies were blocked settle with the completion
     if (!job.model_done) flash.settle_unsensed(job);

@@ -1,44 +1,7 @@
 package ks_tb_pkg;
 
   // reference model
-  import "DPI-C" function int ks_code_load_default(int slot);
-  import "DPI-C" function int ks_code_make_test(int slot, int kind, int seed);
-  import "DPI-C" function int ks_code_clear(int slot);
-  import "DPI-C" function int ks_code_image_set(int slot, int address, int unsigned value);
-  import "DPI-C" function int ks_code_commit(int slot);
-  import "DPI-C" function int ks_code_param(int slot, int which);
-  import "DPI-C" function int unsigned ks_code_image_word(int slot, int address);
-  import "DPI-C" function int ks_frame_new_data(int code_slot, int unsigned seed);
-  import "DPI-C" function int ks_frame_set_data_byte(int handle, int index, int value);
-  import "DPI-C" function int ks_frame_encode(int handle);
-  import "DPI-C" function int ks_frame_free(int handle);
-  import "DPI-C" function void ks_frame_free_all();
-  import "DPI-C" function int ks_frame_locator(int handle, int replica, int channel, int die,
-                                               int block, int page);
-  import "DPI-C" function int ks_frame_read(int handle, int replica, int channel_kind,
-                                            int snr_mdb, int offsets, int unsigned seed);
-  import "DPI-C" function int unsigned ks_frame_plane_word(int handle, int replica, int plane,
-                                                           int word_index);
-  import "DPI-C" function int ks_frame_data_byte(int handle, int index);
-  import "DPI-C" function int ks_frame_zero_count(int handle, int replica);
-  import "DPI-C" function int ks_frame_syndrome_weight(int handle, int replica);
-  import "DPI-C" function int ks_llr_table_set(int die_class, int pattern, int value);
-  import "DPI-C" function int ks_llr_table_get(int die_class, int pattern);
-  import "DPI-C" function int ks_llr_table_default(int die_class);
-  import "DPI-C" function int ks_llr_default_entry(int pattern);
-  import "DPI-C" function int ks_reg_set(int which, int value);
-  import "DPI-C" function int ks_reg_get(int which);
-  import "DPI-C" function int ks_classify(int delivered_a, int delivered_b, int zero_count_a,
-                                          int zero_count_b, int syndrome_a, int syndrome_b);
-  import "DPI-C" function int ks_budget(int descriptor_iterations);
-  import "DPI-C" function int ks_die_class_set(int channel, int die, int die_class);
-  import "DPI-C" function int ks_job_new(int code_slot, int frame_handle, int max_passes,
-                                         int descriptor_iterations);
-  import "DPI-C" function int ks_job_pass(int job, int outcome_a, int outcome_b);
-  import "DPI-C" function int ks_job_host_error(int job);
-  import "DPI-C" function int ks_job_field(int job, int which);
-  import "DPI-C" function int ks_job_dma_byte(int job, int index);
-  import "DPI-C" function int ks_job_free(int job);
+  `include "dv/model/ks_model_dpi.svh"
 
   // model constants
   localparam int KS_TEST_SMALL = 0;
@@ -113,7 +76,8 @@ package ks_tb_pkg;
     PLAN_STALL,
     PLAN_STALL_EXPIRE,
     PLAN_TRANSFER_OK_RESPONSE,
-    PLAN_BLOCKED
+    PLAN_BLOCKED,
+    PLAN_WINDOW
   } plan_e;
 
   // completion status and reject causes
@@ -246,6 +210,7 @@ package ks_tb_pkg;
   typedef class ks_scoreboard;
   typedef class ks_flash_backend;
   typedef class ks_job;
+  typedef class ks_window_judge;
 
   `include "ks_random.svh"
   `include "ks_job.svh"
@@ -256,7 +221,9 @@ package ks_tb_pkg;
   `include "ks_scoreboard.svh"
   `include "ks_env.svh"
   `include "ks_tests_cal.svh"
+  `include "ks_tests_order.svh"
   `include "ks_tests.svh"
   `include "ks_tests_load.svh"
+  `include "ks_tests_backpressure.svh"
 
 endpackage

@@ -5,6 +5,7 @@ class ks_tests;
   ks_host_memory mem;
   ks_scoreboard sb;
   ks_tests_cal cal_tests;
+  ks_tests_order order_tests;
 
   function new(ks_env env_value);
     env = env_value;
@@ -13,6 +14,7 @@ class ks_tests;
     mem = env.mem;
     sb = env.sb;
     cal_tests = new(env_value);
+    order_tests = new(env_value);
   endfunction
 
   task run(string name);
@@ -40,6 +42,8 @@ class ks_tests;
         bit found;
         if (cal_tests.handles(name)) begin
           cal_tests.run(name);
+        end else if (order_tests.handles(name)) begin
+          order_tests.run(name);
         end else begin
           run_more(name, found);
           if (!found) tb_error($sformatf("unknown test %s", name));

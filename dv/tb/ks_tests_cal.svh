@@ -116,7 +116,10 @@ class ks_tests_cal;
   task set_frame_threshold(int value);
     fw.write_ok(R_CAL_FRAME_THRESHOLD, value);
     fw.expect_reg(R_CAL_FRAME_THRESHOLD, value & 'hFFFF, "CAL_FRAME_THRESHOLD read back");
-    void'(ks_reg_set(KS_REG_CAL_FRAME_THRESHOLD, value & 'hFFFF));
+    if (ks_cal_threshold_write(value)) begin
+      cal.threshold_reached++;
+      sb.hit("cal derivation started by a threshold write");
+    end
   endtask
 
   // readback against the model

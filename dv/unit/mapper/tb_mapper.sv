@@ -3,13 +3,7 @@ module tb_mapper;
   import ks_pkg::*;
   import ks_mapper_pkg::*;
 
-  import "DPI-C" function int ks_merge(
-    int entry_a,
-    int weight_a,
-    int entry_b,
-    int weight_b
-  );
-  import "DPI-C" function int ks_llr_default_entry(int pattern);
+  `include "dv/model/ks_model_dpi.svh"
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam logic [15:0] BASE = 16'h2000;

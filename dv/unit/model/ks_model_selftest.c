@@ -542,6 +542,19 @@ static void test_cal_count(void) {
   ks_cal_reset();
   CHECK(!ks_cal_busy() && ks_cal_frames() == 0 && ks_cal_total(1) == 0, "reset");
 
+  /* the threshold is a level: a write at or below the frames since starts a derivation at once */
+  ks_cal_threshold_write(0);
+  ks_cal_count_frame(0, frame, 1, 3, 2, 3);
+  ks_cal_count_frame(0, frame, 1, 3, 2, 3);
+  CHECK(ks_cal_threshold_write(3) == 0 && !ks_cal_busy(), "threshold above the frames since");
+  CHECK(ks_cal_threshold_write(2) == 1 && ks_cal_busy() && ks_cal_frames_since() == 0,
+        "threshold written at the frames since");
+  ks_cal_count_frame(0, frame, 1, 3, 2, 3);
+  CHECK(ks_cal_threshold_write(1) == 0 && ks_cal_busy(), "threshold written while busy");
+  ks_cal_derive_take();
+  CHECK(ks_cal_derive_end() == 1, "threshold written while busy is compared at the end");
+  ks_cal_reset();
+
   ks_reg_defaults();
   ks_frame_free(frame);
 }

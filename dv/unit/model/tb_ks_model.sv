@@ -3,17 +3,7 @@
 module tb_ks_model;
 
   import "DPI-C" function int ks_model_selftest();
-  import "DPI-C" function int unsigned ks_crc32c_string(input string text);
-  import "DPI-C" function int ks_code_load_default(input int slot);
-  import "DPI-C" function int ks_code_param(input int slot, input int which);
-  import "DPI-C" function int unsigned ks_code_image_word(input int slot, input int address);
-  import "DPI-C" function int ks_frame_new(input int code_slot, input int channel_kind,
-                                           input int snr_mdb, input int unsigned seed);
-  import "DPI-C" function int unsigned ks_frame_plane_word(input int handle, input int replica,
-                                                           input int plane, input int word_index);
-  import "DPI-C" function int unsigned ks_frame_codeword_word(input int handle,
-                                                              input int word_index);
-  import "DPI-C" function int ks_frame_free(input int handle);
+  `include "dv/model/ks_model_dpi.svh"
 
   localparam int WATCHDOG_CYCLES = 1000;
 

@@ -2,11 +2,7 @@ module tb_writeback;
 
   import ks_pkg::*;
 
-  import "DPI-C" function int unsigned ks_crc32c_byte(
-    int unsigned crc,
-    int byte_value
-  );
-  import "DPI-C" function int unsigned ks_crc32c_string(string text);
+  `include "dv/model/ks_model_dpi.svh"
 
   localparam int NUM_CORES = 4;
   localparam int NUM_PARAMS = NUM_CODES * NUM_VERSIONS;
