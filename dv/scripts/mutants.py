@@ -175,15 +175,28 @@ def draw(args):
     write_table(rows)
 
 
+# the line that a passed proof ends with, by the kind of its script
+PROOF_PASS = {".eqy": "DONE (PASS, rc=0)", ".ys": "Equivalence successfully proven!"}
+
+
+def proof_config(name):
+    """The committed proof script of a mutant: an eqy configuration or a Yosys script."""
+    for suffix in PROOF_PASS:
+        config = Path("dv/mutants/equiv") / name / f"{name}{suffix}"
+        if config.is_file():
+            return config
+    return None
+
+
 def proved(row):
-    """A survivor with a committed eqy proof and its recorded pass, rerun by make mutant-proofs."""
-    folder = Path("dv/mutants/equiv") / row["id"]
-    note = folder / "README.rst"
+    """A survivor with a committed proof and its recorded pass, rerun by make mutant-proofs."""
+    config = proof_config(row["id"])
+    note = Path("dv/mutants/equiv") / row["id"] / "README.rst"
     lines = Path(row["file"]).read_text().splitlines()
     index = int(row["line"]) - 1
     # the proof speaks only of the line it was made on
     unchanged = index < len(lines) and lines[index].strip() == row["old"]
-    return (unchanged and (folder / f"{row['id']}.eqy").is_file() and note.is_file()
+    return (unchanged and config is not None and note.is_file()
             and "(DONE, PASS)" in note.read_text())
 
 

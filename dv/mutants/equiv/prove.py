@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the RTL with eqy."""
+"""Prove a surviving mutant equivalent to the RTL with eqy, or with a Yosys equivalence script."""
 
 import argparse
 import os
@@ -35,20 +35,26 @@ def main():
     rows = {row["id"]: row for row in mutants.read_table()}
     failed = []
     for name in args.ids:
-        config = Path("dv/mutants/equiv") / name / f"{name}.eqy"
-        if name not in rows or not config.is_file():
-            sys.exit(f"{name}: no such mutant or no {config}")
+        config = mutants.proof_config(name)
+        if name not in rows or config is None:
+            sys.exit(f"{name}: no such mutant or no proof in dv/mutants/equiv/{name}")
         work = Path("build/equiv") / name
         shutil.rmtree(work, ignore_errors=True)
         mutate(rows[name], work)
-        result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(work / "eqy"),
-                                 str(config)], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+        if config.suffix == ".eqy":
+            command = ["eqy", "-f", "-j", str(args.jobs), "-d", str(work / "eqy"), str(config)]
+        else:
+            command = ["yosys", "-q", "-l", str(work / "yosys.log"), str(config)]
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True)
-        (work / "eqy.log").write_text(result.stdout)
-        # only a finished proof of every partition counts
-        proved = result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
-        print(f"{'PASS' if proved else 'FAIL'} {name} equivalence, log {work / 'eqy.log'}",
-              flush=True)
+        output = result.stdout
+        if (work / "yosys.log").is_file():
+            output += (work / "yosys.log").read_text()
+        log = work / "proof.log"
+        log.write_text(output)
+        # only a finished proof of every partition or equivalence cell counts
+        proved = result.returncode == 0 and mutants.PROOF_PASS[config.suffix] in output
+        print(f"{'PASS' if proved else 'FAIL'} {name} equivalence, log {log}", flush=True)
         if not proved:
             failed.append(name)
     sys.exit(1 if failed else 0)
