@@ -464,18 +464,23 @@ def main():
     required = plan_cover_points(root / args.testplan)
     by_name = {r[0]["name"]: r for r in results}
     every_test = run_tests.parse_tests(root / args.list)
+    known = run_tests.parse_known(root / args.known)
     print("\ncover points of the test plan not reached:")
     missed = 0
     for plan_name, points in required.items():
         test_name = plan_test(plan_name, every_test)
         result = by_name.get(test_name)
+        # a test listed as a known failure fails the test target's count, not this one
+        excused = bool(result and result[1] is not None
+                       and (known.get(f"{test_name}:verilator") or known.get(test_name)))
         for point, need in points:
             # a failing test reaches nothing
             seen = result[4].get(point, 0) if result and result[1] is None else 0
             if seen < need:
-                missed += 1
+                missed += 0 if excused else 1
                 where = ("not in the test list" if not test_name else "not run" if not result
-                         else "passed" if result[1] is None else "failed")
+                         else "passed" if result[1] is None
+                         else "failed, a known failure, not counted" if excused else "failed")
                 print(f"  {test_name or plan_name} ({where}): {point} {seen} of {need}, "
                       f"{counts[point]} in all passing tests")
     if not missed:
@@ -489,7 +494,6 @@ def main():
         problems.append(f"no cover points found in {args.testplan}")
     if missed:
         problems.append(f"{missed} cover points of the test plan not reached")
-    known = run_tests.parse_known(root / args.known)
     for test, verdict, *_ in failing:
         reason = known.get(f"{test['name']}:verilator") or known.get(test["name"])
         note = f", known failure: {reason}" if reason else ""

@@ -242,9 +242,11 @@ def main():
 
     if not jobs:
         print("no tests selected")
+    # The closing count leaves out the failures listed as known, which are reported on their own
+    # line and do not fail the target.
     if known_failed:
-        print(f"{known_failed} of the failures are listed in {args.known}")
-    print(f"{passed} passed, {failed} failed")
+        print(f"{known_failed} known failures, listed in {args.known}, are not counted below")
+    print(f"{passed} passed, {failed - known_failed} failed")
     sys.exit(1 if failed > known_failed or not jobs else 0)
 
 
