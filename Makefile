@@ -86,7 +86,8 @@ coverage:
 
 # synthesis at the slow corner, outside CI; a unit is built alone with its default parameters
 SYNTH_OUT := build/syn
-SYNTH_SDC := syn/ks.sdc
+# a leaf block with port budgets of its own has its constraints beside the common ones
+SYNTH_SDC = $(firstword $(wildcard syn/$(UNIT).sdc) syn/ks.sdc)
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 
 .PHONY: synth synth-unit
@@ -152,17 +153,21 @@ PNR_CONFIG = $(CURDIR)/$(firstword $(wildcard syn/$(1)/config.mk) syn/config.mk)
 pnr_abstracts = $(foreach block,$(BLOCKS_$(1)),$(call PNR_RESULTS,$(block))/$(block).lef \
 	$(call PNR_RESULTS,$(block))/$(block)_slow.lib)
 PNR_UNITS ?= ks_front_end ks_code_table ks_host_master ks_ingest ks_mapper ks_seq ks_calib ks_dispatcher \
-	ks_llr_tables ks_slot_alloc ks_writeback ks_cal_hold ks_csr_absent ks_top_glue
+	ks_llr_tables ks_slot_alloc ks_writeback ks_cal_hold ks_csr_absent ks_top_glue ks_dec_core
 EQUIV_OUT := build/equiv
+EQUIV_UNITS = $(foreach unit,$(PNR_UNITS),$(BLOCKS_$(unit)) $(unit))
 
-.PHONY: pnr pnr-unit pnr-layout pnr-abstract pnr-check equiv equiv-unit
+.PHONY: pnr pnr-unit pnr-layout pnr-abstract pnr-check equiv equiv-unit $(addprefix pnr-run-,$(PNR_UNITS)) \
+	$(addprefix equiv-run-,$(EQUIV_UNITS))
 
+# Each unit is a target of its own, so that make -j N lays out N units at a time. -k lets every
+# unit run and report after a failure. The flow itself runs serially and stops at its first error
+# (-j1 -S), because its stages leave side files that a parallel make looks for too early.
 pnr:
-	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-run-,$(PNR_UNITS))
+
+$(addprefix pnr-run-,$(PNR_UNITS)): pnr-run-%:
+	@$(MAKE) --no-print-directory -j1 -S pnr-unit UNIT=$*
 
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>"; exit 2; }
@@ -201,11 +206,10 @@ pnr-check:
 
 # equivalence of each routed unit with its RTL, a leaf block alone and before its parent
 equiv:
-	@status=0; \
-	for unit in $(foreach unit,$(PNR_UNITS),$(BLOCKS_$(unit)) $(unit)); do \
-	  $(MAKE) --no-print-directory equiv-unit UNIT=$$unit || status=1; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-run-,$(EQUIV_UNITS))
+
+$(addprefix equiv-run-,$(EQUIV_UNITS)): equiv-run-%:
+	@$(MAKE) --no-print-directory equiv-unit UNIT=$*
 
 equiv-unit:
 	@test -n "$(UNIT)" || { echo "usage: make equiv-unit UNIT=<module>"; exit 2; }

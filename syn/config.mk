@@ -26,17 +26,11 @@ export MACRO_PLACE_HALO = 2 2
 # own straps over each macro, one on its pin edge
 export PDN_TCL = $(CURDIR)/syn/pdn.tcl
 
-# The soft buffer's 16 slot slices are set in a grid. So are the two macros of the slot allocator,
-# which the macro placer stacks 0.3 um apart with the ends of their pin edges facing, where the
-# router leaves violations at the pins, and the 12 of the calibration unit, between which the
-# macro placer left a rail segment that no strap reached.
-ifneq ($(filter ks_soft_buffer ks_slot_alloc ks_calib,$(DESIGN_NAME)),)
-export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
-endif
-
-# The slot slice's six macros are set in the same grid, since the macro placer had not placed
-# them after four minutes.
-ifeq ($(DESIGN_NAME),ks_soft_slot)
+# The two macros of the slot allocator are set in a grid, as the macro placer stacks them 0.3 um
+# apart with the ends of their pin edges facing, where the router leaves violations at the pins.
+# So are the 12 of the calibration unit, between which the macro placer left a rail segment that
+# no strap reached.
+ifneq ($(filter ks_slot_alloc ks_calib,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
 endif
 
@@ -52,15 +46,14 @@ ifeq ($(DESIGN_NAME),ks_seq)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/macro_grid.tcl
 endif
 
-# The decoder core is built from eight lane slices, set in a row along the bottom of the die, and
-# the spine's cells and macros in a strip above the row, where the slices have their ports. With
-# a strip of 80 um and the platform's density, the spine gathered in the middle of the strip and
-# global routing fell short of horizontal tracks there, so the strip is 160 um tall and the
-# density lower.
+# The decoder core is built from eight lane slices in two half rows of four, the upper row
+# mirrored, with the spine's cells and macros in a strip between them, where every slice has its
+# ports. With the spine on one side of a single row, it gathered in the middle of its strip and
+# global routing fell short of horizontal tracks there, so the density stays low.
 ifeq ($(DESIGN_NAME),ks_dec_core)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/dec_core_floorplan.tcl
-export DIE_AREA = 0 0 1064.016 530.01
-export CORE_AREA = 1.026 1.08 1062.99 528.93
+export DIE_AREA = 0 0 690.066 750.33
+export CORE_AREA = 1.026 1.08 689.04 749.25
 export CORE_UTILIZATION =
 export PLACE_DENSITY = 0.35
 endif
@@ -80,12 +73,17 @@ ifeq ($(DESIGN_NAME),ks_top_glue)
 export CORE_UTILIZATION = 10
 endif
 
-# The soft buffer's 16 slot slices fill most of its core, and the grid sets them in four rows and
-# four columns with channels of about 20 um. At 70% utilization, timing-driven global placement
-# had not converged after an hour, so it is placed by wire length and the later repairs time it.
+# The soft buffer's 16 slot slices stand in two rows of eight around a channel of 160 um, which
+# carries the write channel and the read trees and holds the cells, about 2% of the core. Its die
+# is set from the slices for that reason, and placement is timing-driven again, since the cells
+# no longer compete with the slices for room.
 ifeq ($(DESIGN_NAME),ks_soft_buffer)
-export CORE_UTILIZATION = 80
-export GPL_TIMING_DRIVEN = 0
+export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/soft_buffer_floorplan.tcl
+export IO_CONSTRAINTS = $(CURDIR)/syn/soft_buffer_pins.tcl
+export PDN_TCL = $(CURDIR)/syn/soft_buffer_pdn.tcl
+export DIE_AREA = 0 0 1736.586 638.55
+export CORE_AREA = 1.026 1.08 1735.56 637.47
+export CORE_UTILIZATION =
 endif
 
 export CORE_UTILIZATION ?= 40
@@ -93,10 +91,10 @@ export CORE_UTILIZATION ?= 40
 # ks_host_master has more ports than every second track of its edge can take
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The grid leaves 6 um between the slot slice's last column of macros and its right edge, and
-# global routing fell short of tracks for the ports placed there, so that edge takes none.
-ifeq ($(DESIGN_NAME),ks_soft_slot)
-export PLACE_PINS_ARGS += -exclude right:*
+# The soft buffer's read words and port inputs cross a row of slices on M7, so their pins take
+# every third track to spread them over about two slices.
+ifeq ($(DESIGN_NAME),ks_soft_buffer)
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 endif
 
 # Leaf blocks, one level deep. A block is laid out under its parent's name, where the parent's
