@@ -38,7 +38,7 @@ Findings
    * - 5
      - A stalled packet resumes after its transfer timed out and its slot was reused, and overwrites the new job's data.
      - high
-     - A timeout closes the transfer, the ingest checks the transfer id at every bank write and drains the rest, and a slot is freed only after checked writes have landed.
+     - A timeout closes the transfer, the allocator checks the transfer id of every word against the slot table of the cycle in which the soft buffer grants it onto the write channel, a word that fails is dropped and the rest drained, and a slot is freed only after granted writes have landed.
      - tb_sense_path (stalled packet resumed after its slot was reused), tb_top_stall_resume and tb_top_large_stall_resume (the slot given to another transfer before the stalled packet resumes, and packets queued behind it on its port either delivered or timed out as the model predicts)
    * - 6
      - A request to a dead die at the head of an issue-order timeout queue blocks expiry of every later request.
@@ -73,7 +73,7 @@ Findings
    * - 12
      - Loads hold all six banks for 144 cycles and block every ingest port.
      - medium
-     - Arbitration is per macro, so a load blocks only the macros of its slot.
+     - Arbitration is per slot. A load blocks only writes to its own slot, and the other ports' words share the write channel round robin.
      - tb_sense_path measures every port at 1.000 beats a cycle during back-to-back loads
    * - R1
      - The channel controllers descramble every page, so an erased page (all ones) reaches the ingest as a pseudo-random pattern with a zero count near half the bits and is never recognized.
@@ -124,7 +124,7 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - A frame converges at layer L, and layer L + 1's first write follows one cycle later. If the flip bits climb a registered tree and the commit decision comes back through further registers, that write lands in the slices before its squash, the rotation state in the spine and the posterior disagree, and a converged frame fails its CRC.
      - high
      - The stop and commit loop keeps its three stages: the slice's flip register, the spine's verdict and commit registers, and the slice's posterior write register. The commit leaves the spine from a register of its own, one copy per slice, and the nets of the loop have budgets (decoder design, section "Nets between the spine and the slices"). No stage was added, so the bypass and hand-off rules stand.
-     - tb_dec_stop_in_flight (stops in mid-iteration with the next codeword started, on the default and the adverse-order codes), tb_dec_core (same decoded bits and cycle figures as before the split: 4,662 cycles a codeword on the default code); a deliberate test bug on a copy of the RTL, the slices' commit squashed one cycle late, fails both
+     - tb_dec_stop_in_flight (stops in mid-iteration with the next codeword started, on the default and the adverse-order codes), tb_dec_core (same decoded bits and cycle figures as before the split: 4,662 cycles a codeword on the default code, measured again after the sign memory was packed and the core's inputs were registered, with the loop unchanged); a deliberate test bug on a copy of the RTL, the slices' commit squashed one cycle late, fails both
    * - 14
      - Parity failures in lanes 10 and 200 of one layer lie in two slices. An XOR across slices reports the layer clean and the core stops with a nonzero syndrome, and at Z of 128 the copied upper lanes cancel every failure.
      - high
@@ -133,15 +133,20 @@ After the decoder core failed global routing and the soft buffer failed placemen
    * - 15
      - Calibration expects the raw data a fixed three cycles after its read, and the read passes from the writeback through calibration into the soft buffer, which refuses the mapper and the ingest in the same cycle. Slot slices and registered boundaries move the return, so decoded columns are counted against other columns' data, and the chain across three units cannot meet the clock.
      - high
-     - ks_calib registers the writeback's read at its port, and ks_soft_buffer registers every request at its ports (a skid buffer for loads) and decides the load ready and the write grants from these registers. Calibration takes the read latency from SOFT_READ_LATENCY in ks_pkg, and the mapper pairs its data by the data-valid strobe. The latencies are given in the design document, section "Soft buffer" of the sense path. The two paths through ks_cal_hold are registered too: ks_calib drives the hold pulse from registers a cycle after the dispatch handshake, and ks_cal_hold drives the release to the slot allocator from registers.
+     - ks_calib registers the writeback's read at its port, and ks_soft_buffer registers every read request at its ports (a two-entry queue for loads, whose ready comes from a register), and the slot allocator answers each ingest write check from a register, against the slot table of the grant cycle. Calibration takes the read latency from SOFT_READ_LATENCY in ks_pkg, and the mapper pairs its data by the data-valid strobe. The latencies are given in the design document, section "Soft buffer" of the sense path. The two paths through ks_cal_hold are registered too: ks_calib drives the hold pulse from registers a cycle after the dispatch handshake, and ks_cal_hold drives the release to the slot allocator from registers.
      - every tb_top_cal and tb_top_large_cal test and tb_top_large_load_cal under the simulator, bit-exact against the model; tb_calib, tb_sense_path, tb_sense_path_small, tb_mapper, tb_writeback and tb_sense_path_props; assertion a_count_pairs_column of ks_calib, active in every run, that the soft read answered by each data-valid strobe is of the slot and column of the decoded column being counted; assertions a_hold_before_release of ks_calib and a_held_slot_kept of ks_cal_hold, and make formal-slot
    * - 16
      - A unit built of slice blocks and itself placed as a block in the top needs the upper layers for its own grid and buses. Its abstract then blocks them, and the top can neither connect power to it nor route over it. Today's units already strap M6 and route to M7.
      - high
      - One level of blocks only. A leaf routes M2 to M5 under its own grid, whose M5 straps are its supply pins, and its abstract blocks M1 to M5. The parent routes over a block on M6 and M7 and joins its M6 straps to the block's M5 straps. The tops are not assembled, and the top's own logic is a unit of its own (ks_top_glue).
-     - ``make pnr-unit UNIT=ks_soft_slot``: the slot slice routed on M1 to M5 alone, with no violation and both corners met, and its abstract blocks M1 to M5 only. ``make pnr-unit UNIT=ks_top_glue`` passed. ks_soft_buffer from 16 slot slices did not get past global placement in two attempts (implementation document, section "Soft buffer from slot slices"); ``make pnr-unit UNIT=ks_dec_slice``: the lane slice routed within M2 to M5 with its ports on the top edge, and missed in two attempts (939 router violations from channel congestion at best); ``make pnr-layout UNIT=ks_dec_core`` from an abstract of that slice, twice, with the parent's M6 straps joined to every slice's grid and routes over the slices on M6 and M7, missed in global routing (411 tracks of overflow before the repair after it, 89,930 after; implementation document, section "Leaf blocks"); ks_mapper with ks_llr_tables as a trial leaf block passed every check with all supply shapes connected
+     - ``make pnr-unit UNIT=ks_soft_slot``: the slot slice routed on M1 to M5 alone, with no violation and both corners met, and its abstract blocks M1 to M5 only. ``make pnr-unit UNIT=ks_top_glue`` passed. ks_soft_buffer from 16 slot slices did not get past global placement in two attempts with the write data of every port broadcast, and with one shared write channel and the slices in two rows around it it passed global placement and then missed setup by 960 ps after the clock tree and global routing, so it is not laid out (implementation document, section "Soft buffer from slot slices"); ``make pnr-unit UNIT=ks_soft_slot`` on the shared write channel routed on M2 to M5 with its ports on the channel edge; ``make pnr-unit UNIT=ks_dec_slice``: the lane slice, with every macro pin edge facing one of two cell regions, routed within M2 to M5 with no violation and both corners met, and its abstract blocks M1 to M5 (second attempt; the first routed clean but missed setup at its outputs under tighter port budgets, and two earlier layouts in five macro columns missed with up to 939 router violations); ``make pnr-layout UNIT=ks_dec_core`` from that abstract, with the eight slices in two half rows around the spine's strip, the parent's M6 straps joined to every slice's grid and routes over the slices on M6 and M7, passed ``make pnr-check``: every net routed, no router violation, setup met at WC and hold at BC, all supply shapes connected (implementation document, sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"); ks_mapper with ks_llr_tables as a trial leaf block passed every check with all supply shapes connected
    * - 17
      - With two corners a block's abstract gives a slow and a fast timing model, while the parent's stock block rules look for one typical model. One model at both corners checks hold at the fast corner with slow or typical delays, which passes where it should fail.
      - medium
      - The parent's settings give its WC corner each block's slow model and its BC corner each block's fast model, and leave the typical model out. The sign-off check reads back the model of each block at each corner and fails the parent unless every block instance was timed by its slow model at WC and its fast model at BC.
-     - ``make pnr-check`` of ks_mapper with ks_llr_tables as a trial block, on a copy of the settings: passed with the fast model at BC (24.6 ps of hold slack), and failed ("block ks_llr_tables fast model at bc 0 of 1") with the typical model at BC, which gave 29.4 ps; the sign-off report of ks_dec_core from its slices was not reached, as neither layout of the core got past global routing
+     - ``make pnr-check`` of ks_mapper with ks_llr_tables as a trial block, on a copy of the settings: passed with the fast model at BC (24.6 ps of hold slack), and failed ("block ks_llr_tables fast model at bc 0 of 1") with the typical model at BC, which gave 29.4 ps; the sign-off report of ks_dec_core from its eight slices (``make pnr-layout UNIT=ks_dec_core``): every slice instance timed by its slow model at WC and its fast model at BC (8 of 8 at each corner), 19.7 ps of hold slack at BC
+   * - 18
+     - Once the soft buffer has one shared write channel, a port holds tready low only for the channel. A code with Z of 128 and 8 circulants in every column (640 circulants, row degree 40) delivers a column's hard plane every 6 cycles while the syndrome accumulator takes 8, so later hard planes are overwritten before they are folded in, the syndrome weight is wrong, and a readable replica is excluded. The same holds at Z of 256 with 13 to 16 circulants a column.
+     - medium
+     - The port also holds tready low while its accumulator has not finished the previous column, and full rate is stated only for columns of at most 12 circulants at Z of 256 and 6 at Z of 128.
+     - tb_ingest_full_rate and tb_ingest_full_rate_small (4 and 2 ports): two packets back to back on every port at one beat a cycle, on a code of Z 128 with 8 circulants in every column (640 circulants, row degree 40), one of Z 256 with 16, and both, also after a reset with words waiting. Every syndrome weight, zero count and bank word matches the model, and every port holds tready low under a valid beat (291 of 1,252 cycles at Z of 128, 255 of 1,216 at Z of 256). tb_top_backpressure and tb_top_large_backpressure: jobs on codes with such information columns at one beat a cycle, every completion and data byte compared with the model, tready low under a valid beat in 528 and 1,968 cycles. tb_ingest_rate_limits and tb_ingest_rate_limits_small: codes of 6 and 12 circulants a column, which must keep full rate, keep tready high on both builds, also for a packet cut after whole columns and followed at once by the next

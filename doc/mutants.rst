@@ -6,14 +6,16 @@ The mutation tests measure whether the unit tests notice a small fault in the RT
 Table and runner
 ----------------
 
-The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The first 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Rows M031 to M034 were added with ``dv/scripts/mutants.py draw --count 4 --seed 20261220 rtl/dec/ks_dec_forward.sv`` over the forward stage of the decoder core, and rows M035 to M039 with ``dv/scripts/mutants.py draw --count 5`` over the calibration files (``rtl/calib``, package excluded). Rows M040 to M049 were added with ``dv/scripts/mutants.py draw --count 10 --seed 20261220 rtl/dec/ks_dec_slice.sv rtl/dec/ks_dec_spine.sv`` over the lane slice and the spine of the decoder core. Rows M050 and M051 were added with ``dv/scripts/mutants.py draw --count 2 --seed 20261220 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv`` when the soft buffer was rebuilt from slot slices, in place of M011, which left the table then because its line is gone. Both fell on ks_soft_buffer. Row M025 left the table when the register slave replaced its line in the code table. Rows M060 to M062 were drawn with ``dv/scripts/mutants.py draw --count 1 --seed 20261221 rtl/ingest/ks_code_table.sv``, which keeps the share of the ingest unit, and ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/common/ks_csr_slave.sv`` over the register slave, and renumbered from M040 to M042. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows. Rows M024, M026 and M031 to M034 left the table when the decoder core was built of lane slices and a spine. Their lines, in ks_dec_core, ks_dec_qfifo and ks_dec_forward, are gone, and the forward stage is no longer a module of its own.
+The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The first 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Rows M031 to M034 were added with ``dv/scripts/mutants.py draw --count 4 --seed 20261220 rtl/dec/ks_dec_forward.sv`` over the forward stage of the decoder core, and rows M035 to M039 with ``dv/scripts/mutants.py draw --count 5`` over the calibration files (``rtl/calib``, package excluded). Rows M040 to M049 were added with ``dv/scripts/mutants.py draw --count 10 --seed 20261220 rtl/dec/ks_dec_slice.sv rtl/dec/ks_dec_spine.sv`` over the lane slice and the spine of the decoder core. Rows M050 and M051 were added with ``dv/scripts/mutants.py draw --count 2 --seed 20261220 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv`` when the soft buffer was rebuilt from slot slices, in place of M011, which left the table then because its line is gone. Both fell on ks_soft_buffer. Their lines are gone since the soft buffer gained one shared write channel, and rows M063 and M064 were drawn in their place with ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. Both fell on ks_soft_buffer again, and were given tb_sense_path, the test that instantiates the soft buffer, in place of the unit's first test, tb_code_table. Row M025 left the table when the register slave replaced its line in the code table. Rows M060 to M062 were drawn with ``dv/scripts/mutants.py draw --count 1 --seed 20261221 rtl/ingest/ks_code_table.sv``, which keeps the share of the ingest unit, and ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/common/ks_csr_slave.sv`` over the register slave, and renumbered from M040 to M042. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows. Rows M024, M026 and M031 to M034 left the table when the decoder core was built of lane slices and a spine. Their lines, in ks_dec_core, ks_dec_qfifo and ks_dec_forward, are gone, and the forward stage is no longer a module of its own.
 
 ``make mutants`` runs every row of the units listed in ``dv/mutants/units.txt``. For each row the runner copies ``rtl/`` and ``dv/``, replaces the line, builds the test and runs it under the simulator from a random initial state of the unit, as ``make test`` does. A mutant is killed when its test fails and survives when the test passes. A survivor must get a test that kills it or a proof that it is equivalent to the RTL. At most two survivors may be waived instead, each with a reason in ``dv/mutants/waivers.txt``. The runner reports a waived mutant as waived, and a mutant whose proof has passed as equivalent without running its test. ``make mutants`` fails on any survivor, and on any mutant that does not build, whose line is gone or whose test hits the wall-clock limit.
 
 Results
 -------
 
-The table gives the results of ``make mutants`` in the last run of ``.ci/run``, on the decoder core built of lane slices, the soft buffer built of slot slices and the register slave, which ended with ``4 equivalent, 41 killed, 1 waived`` for the 46 rows. M018, M020, M021 and M047 are proved equivalent (below), and M020's proof was run again on the changed slot allocator (``dv/mutants/equiv/prove.py --jobs 2 M020``) and passed. M060 is waived, the only waiver, because it is equivalent under the register bus protocol, which holds a request until it is answered (``dv/mutants/waivers.txt`` gives the reason). No eqy proof of it was run, because eqy leaves the request free to change before its acknowledge, where the two differ. M036, M040, M042, M043 and M050 first survived and are now killed (below).
+The table gives the results of ``make mutants`` in the last run of ``.ci/run``, on the decoder core built of lane slices, the soft buffer built of slot slices and the register slave, which ended with ``4 equivalent, 41 killed, 1 waived`` for the 46 rows. M018, M020, M021 and M047 are proved equivalent (below), and M020's proof was run again on the changed slot allocator (``dv/mutants/equiv/prove.py --jobs 2 M020``) and passed. M060 was then waived, as equivalent under the register bus protocol, which holds a request until it is answered. It has since been proved equivalent under that protocol (below), its waiver is withdrawn, and its row run alone with ``dv/scripts/mutants.py run --ids M060`` counts it as equivalent. M036, M040, M042, M043 and M050 first survived and are now killed (below). After the 1R1W RAM wrapper began packing narrow memories and the decoder core registered its request inputs, rows M016, M023 and M040 to M049 were run again (``dv/scripts/mutants.py run --ids`` with the simulator commands of ``tools/tools.mk``) and kept their verdicts: 11 killed and M047 equivalent. The proof of M047 was not repeated to its end on the packed wrapper. A run of ``dv/mutants/equiv/prove.py M047`` was stopped after 25 minutes with 76 of its 1,470 partitions passed and none failed.
+
+The soft buffer's shared write channel and the accumulator that counts one packet while the next accumulates changed the files of rows M005, M014, M020, M021, M063 and M064. ``dv/scripts/mutants.py run --ids M005 M014 M063 M064 --jobs 2``, with the simulator commands of the make include in tools/, then gave ``3 killed, 1 waived``. M064 survived tb_sense_path before its waiver, as it changes nothing at 4 or 16 slots, and is the only waiver (``dv/mutants/waivers.txt`` gives its reason). The proofs of M020 and M021 were run again on the changed modules and passed (below).
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +114,7 @@ The table gives the results of ``make mutants`` in the last run of ``.ci/run``, 
      - killed
    * - M014
      - ingest
-     - rtl/ingest/ks_ingest_syndrome.sv:274
+     - rtl/ingest/ks_ingest_syndrome.sv:320
      - ``r2_valid_r <= 1'b0;``
      - ``r2_valid_r <= 1'b1;``
      - tb_sense_path
@@ -154,14 +156,14 @@ The table gives the results of ``make mutants`` in the last run of ``.ci/run``, 
      - killed
    * - M020
      - ingest
-     - rtl/ingest/ks_slot_alloc.sv:195
+     - rtl/ingest/ks_slot_alloc.sv:183
      - ``for (int s = 0; s < NUM_SLOTS; s++) begin``
      - ``for (int s = 0; s <= NUM_SLOTS; s++) begin``
      - tb_sense_path
      - equivalent
    * - M021
      - ingest
-     - rtl/ingest/ks_ingest_syndrome.sv:305
+     - rtl/ingest/ks_ingest_syndrome.sv:398
      - ``for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk``
      - ``for (genvar k = 0; k <= CHUNKS; k++) begin : g_chunk``
      - tb_sense_path
@@ -175,7 +177,7 @@ The table gives the results of ``make mutants`` in the last run of ``.ci/run``, 
      - killed
    * - M023
      - common
-     - rtl/common/ks_ram_1r1w.sv:27
+     - rtl/common/ks_ram_1r1w.sv:28
      - ``if (i_wr_en) memory[i_wr_addr] <= i_wr_data;``
      - ``if (!(i_wr_en)) memory[i_wr_addr] <= i_wr_data;``
      - tb_ks_ram
@@ -231,14 +233,14 @@ The table gives the results of ``make mutants`` in the last run of ``.ci/run``, 
      - killed
    * - M038
      - calib
-     - rtl/calib/ks_calib.sv:370
+     - rtl/calib/ks_calib.sv:388
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``
      - tb_calib
      - killed
    * - M039
      - calib
-     - rtl/calib/ks_calib.sv:362
+     - rtl/calib/ks_calib.sv:374
      - ``for (int bin = 0; bin < BINS; bin++) begin``
      - ``for (int bin = 0; bin <= BINS; bin++) begin``
      - tb_calib
@@ -313,27 +315,13 @@ The table gives the results of ``make mutants`` in the last run of ``.ci/run``, 
      - ``assign run = decoding_r || !flush_r;``
      - tb_dec_core
      - killed
-   * - M050
-     - ingest
-     - rtl/ingest/ks_soft_buffer.sv:184
-     - ``assign o_write_busy = requested | slice_busy;``
-     - ``assign o_write_busy = requested & slice_busy;``
-     - tb_sense_path
-     - killed
-   * - M051
-     - ingest
-     - rtl/ingest/ks_soft_buffer.sv:163
-     - ``write[s][r] = 1'b1;``
-     - ``write[s][r] = 1'b0;``
-     - tb_sense_path
-     - killed
    * - M060
      - ingest
      - rtl/ingest/ks_code_table.sv:332
      - ``if (request) begin``
      - ``if (!(request)) begin``
      - tb_code_table
-     - waived
+     - equivalent
    * - M061
      - common
      - rtl/common/ks_csr_slave.sv:33
@@ -348,8 +336,22 @@ The table gives the results of ``make mutants`` in the last run of ``.ci/run``, 
      - ``error_r <= 1'b1;``
      - tb_ks_csr_slave
      - killed
+   * - M063
+     - ingest
+     - rtl/ingest/ks_soft_buffer.sv:321
+     - ``if (group_cal_valid_r) begin``
+     - ``if (!(group_cal_valid_r)) begin``
+     - tb_sense_path
+     - killed
+   * - M064
+     - ingest
+     - rtl/ingest/ks_soft_buffer.sv:37
+     - ``localparam int INDEX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;``
+     - ``localparam int INDEX_W = (NUM_SLOTS >= 1) ? $clog2(NUM_SLOTS) : 1;``
+     - tb_sense_path
+     - waived
 
-M050 lets o_write_busy mark a slot only while a checked write waits at the port of the soft buffer and another reaches the slot's macros at once, so a released slot could return to the free list with a write still on its way. It first survived tb_sense_path, whose releases never fell in the two cycles between a write's check and its macro write. The assertion a_busy_through_write of ks_soft_buffer, that the slot of a granted write is marked busy in the cycle of the grant and in the next, when the macros take the write, now kills it.
+M050 first survived tb_sense_path and was then killed by an assertion of ks_soft_buffer on the slot of a granted write. Its line, like that of M051, went with the port registers when the soft buffer gained its shared write channel.
 
 The first run of the table left six survivors. Three of them are now killed by checks added to the unit tests.
 
@@ -369,7 +371,7 @@ The first run of the table left six survivors. Three of them are now killed by c
 Equivalent mutants
 ------------------
 
-M018, M020, M021 and M047 cannot be seen at the ports of the modules that their tests drive. Each is proved equivalent with eqy, which compares the module with a copy that holds the mutant. The proof of each mutant and a note of its result are kept in ``dv/mutants/equiv/<id>/``, and ``dv/mutants/equiv/prove.py <id>`` runs it from the repository root. A proof counts only if eqy proves every partition, and ``make mutant-proofs`` reruns all of them. The first three take about 40 minutes on 8 cores.
+M018, M020, M021, M047 and M060 cannot be seen at the ports of the modules that their tests drive. Each is proved equivalent with eqy, which compares the module with a copy that holds the mutant, except M060, whose proof is a Yosys script that runs the same equivalence passes on the whole code table under the register bus protocol (``dv/mutants/equiv/M060/README.rst``). The proof of each mutant and a note of its result are kept in ``dv/mutants/equiv/<id>/``, and ``dv/mutants/equiv/prove.py <id>`` runs it from the repository root. A proof counts only if eqy proves every partition, or Yosys every matched pair, and ``make mutant-proofs`` reruns all of them. The first three take about 40 minutes on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -379,17 +381,20 @@ M018, M020, M021 and M047 cannot be seen at the ports of the modules that their 
      - reason
      - proof
    * - M018
-     - The reset value of ``base_high_next_r`` in ks_front_post reaches the ring addresses only in the first two cycles after a reset, and no completion write can be issued before CQ_ENABLE is set in the third.
-     - On ks_front_end, with both sides starting from their state after one reset cycle. abc pdr proves 1,799 partitions in about 14 minutes.
+     - The reset value of ``base_high_next_r`` in ks_front_post reaches the ring addresses only in the first two cycles after a reset, and no completion write can be issued before CQ_ENABLE is set in the fourth.
+     - On ks_front_end, with both sides starting from their state after one reset cycle. abc pdr proves 1,801 partitions in about 70 minutes on 2 jobs.
    * - M020
      - The extra loop iteration in ks_slot_alloc writes only to elements outside its arrays.
-     - The sat strategy proves 2,215 partitions in about 68 minutes on 2 jobs.
+     - The sat strategy proves 2,219 partitions in 1 hour 44 minutes on 2 jobs.
    * - M021
      - The extra popcount instance in ks_ingest_syndrome drives an element outside its array, so its output reaches nothing.
-     - The sat strategy proves 6,563 partitions in about 4 minutes.
+     - The sat strategy proves 7,192 partitions in about 63 minutes on 2 jobs.
    * - M047
      - The extra loop iteration in ks_dec_slice reads and writes only outside its vectors.
      - The sat strategy proves 1,501 partitions in about 21 minutes on 3 jobs.
+   * - M060
+     - The code table's operation registers are read only in the states after an access, in which the register bus holds the request and the image address does not change, so loading them in every cycle without an access gives them the same values.
+     - On the code table inside an environment that holds each request until its acknowledge, with the RAMs as ports. Yosys's equivalence passes prove 2,797 matched pairs in about 8 minutes.
 
 M047's proof compares ks_dec_slice with its mutated copy, with ports, registers and memories matched by name. With each register in a partition of its own, the slice gave about 18,000 partitions, too many for the machine the proof was run on, so the matched nets are collected into one partition. eqy then proved all 1,501 partitions in about 21 minutes on 3 jobs.
 
@@ -397,7 +402,7 @@ M047's proof compares ks_dec_slice with its mutated copy, with ports, registers 
 
 ``make mutant-proofs JOBS=2`` was rerun on the RTL before the register slave, with two jobs on a machine shared with other work, and proved all three again with every partition. It took 2 hours 13 minutes in all.
 
-The register slave left the modules that these proofs read unchanged, and only added its file to the common file list, which none of them instantiates, so the proofs were not run again. While the slave also answered the front end's own region, the proof of M018 was run once on ks_front_end in that state (``dv/mutants/equiv/prove.py --jobs 2 M018``) and failed on two of 1,802 partitions, those of the AW register slice in the completion posting. That state is not the current RTL.
+The register slave left the modules that these proofs read unchanged, and only added its file to the common file list, which none of them instantiates, so the proofs were not run again. While the slave first answered the front end's own region, the proof of M018 was run once on ks_front_end in that state (``dv/mutants/equiv/prove.py --jobs 2 M018``) and failed on two of 1,802 partitions, those of the AW register slice in the completion posting. Region 0x0 now answers through the slave again, and the proof keeps the slave's request register (``csr.req_valid_r``) unmatched as well, so that its reset value stays inside the partitions with those of the other registers that delay the first write of CQ_ENABLE. With that, eqy proved all 1,801 partitions on the current RTL (``dv/mutants/equiv/prove.py --jobs 2 M018``, about 70 minutes).
 
 .. list-table::
    :header-rows: 1
@@ -410,16 +415,16 @@ The register slave left the modules that these proofs read unchanged, and only a
      - 1,799 of 1,799
      - 63 minutes
    * - M020
-     - 2,215 of 2,215
-     - 68 minutes
+     - 2,219 of 2,219
+     - 1 hour 44 minutes
    * - M021
-     - 6,563 of 6,563
-     - 14 minutes
+     - 7,192 of 7,192
+     - 63 minutes
 
 M040 writes the check state of a layer at every edge of the layer instead of at its hand-off. The last write of the layer holds the final state, and the row is not read again before it, so the decode is unchanged. M043 loads the old check state of the slice at every edge instead of at the layer's first, from the RAM output, which still holds the row read at the first edge. Both first survived tb_dec_core. The slice now asserts that a check-state write carries the state of the write-phase register (a_check_write_at_handoff) and that the old check state is taken from the RAM only in the cycle after its read (a_old_state_fresh), and each assertion fails on its mutant.
 
 M042 lets a load of one buffer move the other buffer from free to loading. Free and loading behave alike, and the buffer states drive only assertions, so it first survived tb_dec_core. The testbench now follows the free and loading states of each buffer from the port events of the core's buffer table and compares them with the spine's state, which kills it.
 
-The M020 row is from a run of its proof alone after the allocator's packet end was guarded, at the same two jobs. Before that change it proved 2,147 of 2,147 partitions in 56 minutes.
+The M020 row is from a run of its proof alone (``dv/mutants/equiv/prove.py --jobs 2 M020``) on the allocator that registers its write check, on a machine shared with other work. Nearly all of its time went to the partition that holds the mutated loop. The run before, after the allocator's packet end was guarded, proved 2,215 of 2,215 partitions in 68 minutes, and before that change it proved 2,147 of 2,147 in 56 minutes.
 
 M036 changes the reset value of ``column_valid_r`` in ks_cal_count from 0 to 1. The register is reloaded from ``group_valid_r`` in every cycle outside reset, so it differs only in the first cycle after reset, and the frame counts it adds into are cleared at the start of every claimed frame. It first survived tb_calib. The counting pipeline of ks_cal_count must be idle in the first cycle after reset, so that a frame can be claimed at the first dispatch after reset, and the assertion a_idle_after_reset now states this. It fails on the mutant in tb_calib's resets, which kills it.

@@ -33,7 +33,7 @@ Each request must hold a credit and carry a request id whose kind bit matches th
 Transfer timeouts
 ~~~~~~~~~~~~~~~~~
 
-A transfer expires between 1 and 1.25 TIMEOUT cycles after its issue (4 cycles more for the rounding of the tick) unless its packet has ended, and in that window the order is free. The flash back end keeps every outcome 16 cycles clear of the window. A packet that is still queued when it could no longer end 16 cycles before 1 TIMEOUT, taking two cycles a beat plus 32 for the block's backpressure, is held until 16 cycles after the latest expiry and then streamed whole, so the block drains it and counts it in DROPPED_PACKETS. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of that bound, and a stall that resumes in time is cut short where it would pass it. A packet settled as delivered that ends later than 16 cycles before 1 TIMEOUT fails the test, because its outcome cannot be predicted. The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
+A transfer expires between 1 and 1.25 TIMEOUT cycles after its issue (4 cycles more for the rounding of the tick) unless its packet has ended, and in that window the order is free. The flash back end keeps every outcome 16 cycles clear of the window. A packet that is still queued when it could no longer end 16 cycles before 1 TIMEOUT, taking two cycles a beat plus 32 for the block's backpressure, is held until 16 cycles after the latest expiry and then streamed whole, so the block drains it and counts it in DROPPED_PACKETS. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of that bound, and a stall that resumes in time is cut short where it would pass it. A packet settled as delivered that ends later than 16 cycles before 1 TIMEOUT fails the test, because its outcome cannot be predicted. Only the test expiry_window places a packet end in the window on purpose, and it lets the model decide the outcome from the completion. The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
 
 A replica that a pass does not sense must lie on a die blocked by an earlier expiry, from that expiry until 5.25 TIMEOUT cycles (plus 4) after the expired request's issue, with a quarter timeout more for the other sense to wait for a credit. Such a replica is settled as blocked when the other replica's transfer is issued, or, when the pass transfers neither replica, at the next pass's first sense or at the completion.
 
@@ -105,6 +105,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - code_swap
      - A new version of code 1 with another length is committed while six jobs are bound to the first. Writes to the bound version get SLVERR, the old jobs finish on the old code and new jobs on the new one.
      - status 0
+   * - backpressure
+     - Jobs on two codes whose information columns are heavier than the full-rate limits (Z of 128 with 8 circulants a column, Mb of 12 and Nb of 36, and Z of 256 with 16, Mb of 16 and Nb of 28, each with the dual-diagonal parity of the test codes), at 6 to 9 dB and 4 to 12 iterations, 3 x NUM_SLOTS + 4 jobs in batches (16 on the small build), with every stream at one beat a cycle. The syndrome accumulator takes longer than a column's beats, so the block itself must hold tready low under a valid beat. The cycles in which it does are counted on each port and printed, and the test fails if there are none.
+     - status 0, tready low under a valid beat
    * - large_smoke
      - The large build, six jobs with tags above 100.
      - none
@@ -156,6 +159,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_stall_resume
      - The test stall_resume on the large build. It runs 33 jobs.
      - stalled packet resumed after expiry, slot reused under a stalled packet, outcome timeout, packet queued behind a stalled one delivered, packet queued behind a stalled one expired, die blocked by an earlier expiry
+   * - large_backpressure
+     - The test backpressure on the large build. It runs 52 jobs.
+     - status 0, tready low under a valid beat
    * - large_tags_full
      - A completion ring of 8 entries that firmware leaves full, 128 jobs on every tag, and then a job on each tag freed by the 7 completions in the ring, so that all 128 tags are busy while the ring is full. A descriptor for a busy tag follows. JOBS_ACCEPTED, CQ_TAIL and STATUS are read in that state, then firmware frees the ring and every job must complete.
      - all tags in flight with the completion ring full, reject cause 2, completion ring wrap
@@ -229,6 +235,21 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - cal_take_edge
      - Classes 2 and 29, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. A derivation waits for firmware's lock, and firmware swaps while the load of a fixed default-code frame runs, so the take follows the end of that load. The swap time and the take are found from the end of the frame's packets, and CAL_SCALE (9 to 14), CAL_MIN_COUNT (2,048 to 0xFFFFFFFF) and CLEAR are each written at every cycle from 14 before to 4 after the take, and CLEAR also every 24 cycles over the walk. After CAL_SCALE or CAL_MIN_COUNT, both copies of every class must hold the model's tables for the old value or for the new one, never a mix, and the next derivation must use the new value. After CLEAR, each class must hold its earlier table or the one derived from the counts before CLEAR, and every count must be zero.
      - cal CAL_SCALE written before the take, cal CAL_SCALE written after the take, cal CAL_MIN_COUNT written before the take, cal CAL_MIN_COUNT written after the take, cal class derived from counts before CLEAR, cal class kept after CLEAR, cal interrupt
+   * - cal_threshold_edge
+     - Classes 5 and 6 and CAL_MIN_COUNT of 0xFFFFFFFF, so that derivations change no table. The add of a fixed test-code frame (the cycle CAL_FRAMES steps) is found by reads of CAL_FRAMES from the end of its packets. With the frames since the last derivation at 0 (CLEAR before each point), CAL_FRAME_THRESHOLD is then written at every cycle from 12 before to 6 after that interval, one frame a point, raised from 1 to 2 and lowered from 2 to 1. Raised, the frame reaches only the old value, so one derivation or none is taken, and a write answered 4 cycles or more before the interval must give none and one accepted 4 cycles or more after it one. Lowered, exactly one derivation must start. The model follows the outcome read, and every count, CAL_FRAMES, CAL_STATUS and both copies of every table are compared with it at every point. Both builds.
+     - cal threshold raised with a derivation, cal threshold raised without a derivation, cal threshold lowered with a derivation
+   * - cal_derive_start_edge
+     - Classes 5 and 6, CAL_MIN_COUNT of 1,500 (one frame below it, two above), CAL_SCALE of 9 and CAL_FRAME_THRESHOLD of 2. After CLEAR and one frame, DERIVE is written at every cycle from 24 before to 6 after the add of the fixed frame that reaches the threshold. Exactly one derivation must start. The frames since the last derivation and the table of class 5 tell whether the frame came before the start (0, derived with the frame), was counted while the derivation waited (1, with the frame) or was held until it ended (1, without), and no other combination is accepted. The model is run in the order read, and the counts, CAL_STATUS and both copies of every table are compared with it. Both builds.
+     - cal derive with the frame before the start, cal derive with the frame held
+   * - cal_derive_end_edge
+     - CAL_MIN_COUNT of 0xFFFFFFFF. The end of a derivation started by DERIVE (the swap and the CALIBRATION event) is found by reads of CAL_STATUS from the write's response, and a second DERIVE is written at every cycle from 12 before to 6 after it. With no threshold it starts one more derivation or none, a write answered 4 cycles or more before the end none and one accepted 4 cycles or more after it one. In the second sweep firmware's lock holds the first derivation while a frame is counted and CAL_FRAME_THRESHOLD is set to 1, the sweep is anchored at the write that gives the lock back, and exactly one more derivation must follow. The model follows the number of derivations read. CAL_STATUS and CAL_FRAMES are compared with it after every point, every count after every point of the second sweep, and both copies of every table at the end. The rise of o_irq is printed beside each write. Both builds.
+     - cal derive at the end with no threshold gives 1 derivations, cal derive at the end with no threshold gives 2 derivations, cal derive at the end with threshold reached gives 2 derivations
+   * - cal_enable_edge
+     - CAL_MIN_COUNT of 0xFFFFFFFF. The claim of a fixed test-code frame is found by reads of CAL_STATUS from the end of its packets, and CAL_CTRL is written at every cycle from 12 before to 6 after it, clearing ENABLE in one sweep and setting it in the other. Either claim is accepted, but a write answered 4 cycles or more before the claim must give the new value and one accepted 4 cycles or more after it the old one. CALIBRATED and CAL_FRAMES must agree, and every count is compared with the model at every point. Both builds.
+     - cal enable cleared when claimed, cal enable cleared when not claimed, cal enable set when claimed, cal enable set when not claimed
+   * - expiry_window
+     - TIMEOUT of 256 and then 258, one job at a time on dies drawn without repeats and replicas on two ports. The last beat of one replica's packet (A and B in turn) is held and handed over at every cycle from 24 cycles before 1 TIMEOUT to 8 cycles after 1.25 TIMEOUT (plus 4 for 258) after the transfer's handshake. The model decides from the completion whether the replica was delivered or timed out, and a completion that fits neither fails. A packet that ended before 1 TIMEOUT must be delivered, and one that ended after the latest expiry must time out with DROPPED_PACKETS counting its drained last beat. TIMEOUTS must rise with every expiry and DROPPED_PACKETS by at most one, BLOCKED_DIES must show the blocked die until DIE_UNBLOCK, and every corrected job's data is checked. The number of points on each side in each region is printed. Both builds.
+     - packet end placed against the expiry, packet end before the expiry window, packet end after the expiry window, outcomes timeout and delivered, status 0, status 1
 
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, TIMEOUTS, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.
@@ -292,6 +313,11 @@ Besides its own testbench (tb_dec_core), the decoder core has two tests that cov
      - AWGN frames that the model decodes to convergence at a layer other than the last of an iteration: six on the default code, and three or four on each adverse-order test code (overlapping layers at Z of 128 and 256, column degree 16 at both, Mb of 2 at both, row degrees 4 and 64). The frames of one code run back to back in both buffers, and each must be started before the frame ahead of it stops.
      - stop in mid-iteration on default code, stop in mid-iteration on overlapping layers, stop in mid-iteration on column degree 16, stop in mid-iteration on mb 2, stop in mid-iteration on row degrees 4 and 64, stop at a degree-64 layer ahead of a degree-4 layer, next codeword started before the stop
 
+Requests through the core's input registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core registers its load, schedule, start, unload and release inputs once, so every request reaches the spine and the slices one cycle after its port. tb_dec_core follows the free and loading states of both buffers from the port events, delayed by that cycle, and checks them every cycle against the core's buffer table. Its case "default code, start with the last load column" offers each start in the cycle of the last load column, and its writeback task loads a buffer from the cycle after its release. Assertions of ks_dec_core check that each input register follows its port by exactly one cycle, that the per-slice copies of the load controls agree, that a registered start is always taken by the spine, and that the unload answers nine cycles after its request. Each slice asserts that no decode read of a buffer meets a load column of that buffer on its way to the RAM. A test bug planted for one run, the start passed to the spine without the register while the loads stay registered, failed tb_dec_core at its buffer-state check.
+
 Parity failures in an even number of slices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -345,6 +371,165 @@ To show that the tests see the faults of findings 13 and 14 of the design review
      - fails (iteration count)
 
 The OR without the mask cannot be seen at the ports, because every upper lane at a Z of 128 repeats the lane 128 below it (decoder design, section "Stop verdict across slices"). The late squash and the extra flip register are found by tb_dec_core, whose frames carry random information bits, and by an assertion, but not by the data checks of tb_dec_stop_in_flight.
+
+Sense path and soft buffer tests
+--------------------------------
+
+The sense path and the soft buffer have tests of their own for the shared write channel and the backpressure of the streams. The model provides codes whose columns all hold a chosen number of circulants (ks_code_make_dense), which load the syndrome accumulator beyond one circulant a beat. Each test runs with the port and slot counts of both builds (4 ports and 16 slots, 2 ports and 4 slots, the latter under the same name with the suffix ``_small``) and starts the unit under test from a random two-state state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus and checks
+   * - tb_ingest_full_rate
+     - Every port streams two packets back to back at one beat a cycle, on a code of Z 128 with 8 circulants in every column (Mb of 16, Nb of 80, 640 circulants, row degree 40), on one of Z 256 with 16 (Mb of 16, Nb of 40), and on both codes at once, and again after a reset taken while every port holds words behind its accumulator, with a stale beat and a slot request in the first cycle after it. Every report (syndrome weight and zero count) and both replicas of every slot, read back through the load port, are compared with the model. Every port must hold tready low under a valid beat in some cycle, and the cycles are printed.
+   * - tb_ingest_rate_limits
+     - The same streams on codes of 6 circulants a column at Z of 128 and 12 at Z of 256, which the specification runs at full rate: each code alone, both codes at once, both while loads read two other slots, and a first packet cut with TLAST on the last beat of a column (11 columns and one more on each port) followed at once by a whole packet. The short packet's report must carry the syndrome weight of the columns it delivered and the zeros of its hard beats, from the model (ks_frame_partial_syndrome_weight). tready must stay high under every valid beat.
+   * - tb_ingest_closed_word
+     - Port 0 streams into a slot that loads read in every cycle and then calibration reads, with a cycle of overlap. The port may take at most two words and four beats of the packet (the word waiting, the next word and the input register) and must hold tready low, and the packet must land and read back once the reads stop. The transfer of a waiting word is then closed, and in a second run its slot is freed, while the loads go on. The port must drain the packet at once, DROPPED_PACKETS must count it, SLOTS_FREE must show the slot held after the close and free after the release, and the slot's next owner must read back its own data.
+   * - tb_soft_buffer
+     - The soft buffer alone, described below. tb_soft_buffer_seed7 runs the large parameters on seed 7.
+
+Soft buffer unit test
+~~~~~~~~~~~~~~~~~~~~~
+
+tb_soft_buffer drives every input of ks_soft_buffer from one clocked process and checks every output as it stood in the cycle that the clock edge ends. The ports show their words as the ingest does, each held up to and including its answer, with the next word at the earliest in the cycle after the answer. The allocator is a table of transfers receiving on one port with the slot's generation, and i_wr_ok gives its check of the id that the port showed in the previous cycle. A packet ends with a word without column data.
+
+The reference keeps the last two words granted to every column of every slot and replica, each with the cycle in which its grant was seen. A read is taken from its queue SOFT_READ_LATENCY - 1 cycles before its data-valid strobe, and it must return the last word whose grant was seen before that cycle. A grant seen in the cycle a read of the same slot is taken is an error, because the specification keeps every read and write of one slot in different cycles. Columns not written since the last reset are not compared.
+
+The checks are these: one grant a cycle at most, a grant only for a word whose check passed in the cycle before, a rejection in the cycle after every failed check and never after a passed one, a grant in every cycle after one in which a port requested the channel and no read of its slot was pending, a wait of at most NUM_PORTS cycles from the first cycle in which a word can be decided to its answer unless its slot was read, o_write_busy set for a slot in exactly the two cycles after each grant of a data word, calibration data exactly SOFT_READ_LATENCY cycles after the read and load data no earlier and in order, every read compared with the reference, and no ready, strobe or answer in reset.
+
+The cases are: a load, a calibration read and a word in the first cycle after reset, every port completing a word in the same cycle at 12 and at 6 cycles a word (Z of 256 and 128), the words of one port held by loads and then calibration reads of their slot while the other ports write other slots within the bound, a close while a word waits behind a read (rejected in the next cycle), every port showing its next word in the cycle after each answer (the ports must finish within NUM_PORTS cycles of each other), reset with words waiting followed by a word in the first cycle after it, and six rounds of random packets, periods, loads, calibration reads, closes and one reset.
+
+Results
+~~~~~~~
+
+Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the test named. Every test of this section passes under the simulator. Under Verilator, tb_soft_buffer (all three), tb_ingest_full_rate, tb_ingest_rate_limits, tb_ingest_closed_word and tb_top_backpressure were run and pass with the same figures. tb_ingest_full_rate_small, tb_ingest_rate_limits_small, tb_ingest_closed_word_small and tb_top_large_backpressure were not run under Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - measurement
+     - result
+   * - tb_ingest_full_rate, Z of 128 with 8 circulants a column, two packets a port
+     - 0.767 beats a cycle on each of 4 ports, tready low under a valid beat in 291 of 1,252 cycles
+   * - tb_ingest_full_rate, Z of 256 with 16 circulants a column
+     - 0.789 beats a cycle, tready low in 255 of 1,216 cycles
+   * - tb_ingest_rate_limits, every case
+     - tready low under a valid beat in 0 cycles on every port of both builds (required 0)
+   * - tb_soft_buffer, longest wait for the channel
+     - 4 cycles with 4 ports (limit 4), 2 cycles with 2 ports
+   * - tb_top_backpressure
+     - tready low under a valid beat in 528 cycles over 16 jobs on 2 ports
+   * - tb_top_large_backpressure
+     - tready low under a valid beat in 1,968 cycles over 52 jobs on 4 ports
+
+Deliberate test bugs on copies of the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bug below was planted in a copy of the repository, never in rtl/. The repository tree without build/ and .git was copied to build/plant/<bug>/, the one line shown was replaced in the copy, and ``make test-one TB="..." SIMULATORS=sim JOBS=2`` was run inside the copy on the default seeds. Bugs in the soft buffer, the arbiter and the allocator ran all nine runs of this section's unit tests: tb_soft_buffer, tb_soft_buffer_small and tb_soft_buffer_seed7 (the soft buffer runs), and tb_ingest_full_rate, tb_ingest_rate_limits and tb_ingest_closed_word with their ``_small`` forms (the ingest runs). Bugs in the ingest and the syndrome accumulator ran the six ingest runs. tb_top_backpressure was run once, on D11. A run counts as caught when a testbench check, an assertion or the cycle watchdog failed it. The unmodified RTL passes every one of these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 16 31 30 18
+
+   * - bug
+     - line of the copy
+     - old text, new text
+     - caught by
+     - passed
+   * - D1
+     - ks_soft_buffer.sv:198
+     - ``.i_advance(grant_valid)``, ``.i_advance(1'b0)`` (fixed priority)
+     - tb_soft_buffer, tb_soft_buffer_seed7 by the wait check (port 3 waited 5 cycles while port 0 was held, ports waited 83 and 167 cycles back to back)
+     - tb_soft_buffer_small, six ingest runs
+   * - D2
+     - ks_rr_arb.sv:27
+     - ``above_r <= ~(o_grant | (o_grant - 1'b1));``, ``above_r <= ~((o_grant << 1) | o_grant | (o_grant - 1'b1));`` (port after the winner skipped)
+     - tb_soft_buffer, tb_soft_buffer_seed7 by the wait check (ports 1 and 3 waited 84 and 83 cycles back to back)
+     - tb_soft_buffer_small, six ingest runs
+   * - D3
+     - ks_soft_buffer.sv:188
+     - ``reading_next[slot_index(...)]``, ``reading[slot_index(...)]`` (grant looks at this cycle's reads)
+     - three soft buffer runs by a check (word granted in the cycle its load was taken), assertions a_channel_not_read and a_read_or_write
+     - six ingest runs
+   * - D4
+     - ks_slot_alloc.sv:207
+     - ``state_nxt[s][...] == XFER_RECEIVING``, ``state_r[s][...] == XFER_RECEIVING`` (a close in this cycle passes the check)
+     - six ingest runs by the assertion a_checked_slot_held only, every model comparison passed
+     - three soft buffer runs (allocator modeled)
+   * - D5
+     - ks_soft_buffer.sv:187
+     - ``request[p] = eligible[p] && i_wr_ok[p] &&``, ``request[p] = eligible[p] &&`` (closed transfer's word written)
+     - tb_soft_buffer, tb_soft_buffer_seed7 by a check (granted and rejected at once, granted a word whose check failed), assertions a_granted_open, a_dropped_closed, a_answer_onehot
+     - tb_soft_buffer_small, six ingest runs
+   * - D6
+     - ks_soft_buffer.sv:263
+     - ``write_busy_r <= channel_write_nxt | channel_write_r;``, ``write_busy_r <= channel_write_nxt;`` (busy ends before the macro write)
+     - three soft buffer runs by the o_write_busy check and assertion a_busy_register, six ingest runs by a_busy_register only
+     - none
+   * - D7
+     - ks_slot_alloc.sv:131
+     - ``assign returnable = pending_r & ~i_write_busy;``, ``assign returnable = pending_r;`` (slot returned while its word is in flight)
+     - none
+     - all nine
+   * - D8
+     - ks_soft_buffer.sv:253
+     - ``channel_replica_r <= granted_req.xfer.replica;``, ``channel_replica_r <= i_wr_req[channel_port_r].xfer.replica;``
+     - all nine by comparing read-back data with the reference or the model
+     - none
+   * - D9
+     - ks_soft_buffer.sv:254
+     - ``SLOT_ADDR_W'(granted_req.column)``, ``SLOT_ADDR_W'(i_wr_req[0].column)``
+     - all nine by comparing read-back data with the reference or the model
+     - none
+   * - D10
+     - ks_ingest.sv:207
+     - ``(!w_valid_r || w_done)``, ``!w_valid_r`` (register held a cycle after the answer)
+     - tb_ingest_rate_limits by the tready check (tready low in 1 cycle within the full-rate limits)
+     - the other five ingest runs
+   * - D11
+     - ks_ingest.sv:207
+     - ``... && !b_loading && ...``, the term removed (next beat not held while the beat ahead loads the register)
+     - none
+     - six ingest runs, tb_top_backpressure
+   * - D12
+     - ks_ingest_syndrome.sv:175
+     - ``HARD_COUNT_W'(HARD_DEPTH - 1)``, ``HARD_COUNT_W'(HARD_DEPTH)`` (accumulator hold one entry later)
+     - none
+     - six ingest runs
+   * - D13
+     - ks_ingest.sv:502
+     - ``2'(i_wr_reject)``, ``2'(i_wr_reject && !w_req_r.end_packet)`` (rejected packet end not counted)
+     - none
+     - six ingest runs
+   * - D14
+     - ks_ingest.sv:207
+     - ``(!w_valid_r || w_done) && ...``, the term removed (tready not held while the last word waits)
+     - tb_ingest_closed_word and its small form by a check (199 beats taken of a packet whose slot is read, at most 16), assertions a_write_hold, a_write_register_free, a_port_holds
+     - tb_ingest_full_rate, tb_ingest_rate_limits, both forms
+   * - D15
+     - ks_ingest.sv:207
+     - ``... && !hard_almost_full && ...``, the term removed (no hold for the accumulator)
+     - tb_ingest_full_rate and its small form by the report check (syndrome weight 1028 against 1004 from the model), assertions a_column_waits_for_accumulator, a_hard_room, a_packet_entries, and the watchdog
+     - tb_ingest_rate_limits, tb_ingest_closed_word, both forms
+   * - D16
+     - ks_ingest.sv:502
+     - ``+ 2'(i_wr_reject)``, the term removed (rejects not counted)
+     - tb_ingest_closed_word and its small form by the DROPPED_PACKETS check (1, expected 2)
+     - tb_ingest_full_rate, tb_ingest_rate_limits, both forms
+
+The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. Every bug except D7, D11, D12 and D13 is caught by at least one test. The escapes are these:
+
+* D7 escapes because a word on the channel reaches its macros two cycles after its grant, before a new owner of the slot can be granted a word or have one of its columns read. The early return shows at the ports only as SLOTS_FREE rising one or two cycles sooner. It is probably equivalent at the ports, which has not been proved.
+* D11 needs a beat that needs the write register right behind a beat that loads it, such as a packet cut with TLAST on the first beat of a column or a one-beat packet right after a packet end. tb_ingest_rate_limits cuts a packet only on the last beat of a column, which loads the register once, and tb_top_backpressure sends whole packets.
+* D12 escapes because every beat admitted pushes at most one entry, a cycle after it is admitted, so the queue fills but never overflows. The bug removes a spare entry without changing any result in these runs, which has not been proved.
+* D13 needs a rejected packet-end word. Every reject in the tests falls on a column word held by reads of its slot, and an end word is never held by reads, so only a close in the cycle that the end word is checked would show it.
+
+The escapes of caught bugs in other runs have plain causes. With two ports a port cannot request in the cycle of its answer, so the other port wins the next grant under fixed priority as under round robin (D1, D2 on the small build). The ingest runs bound no channel wait and show their words at most once every 6 cycles, which four ports fit under any order. In tb_ingest_closed_word the reads of the slot start before the word arrives and the transfer is closed only while the reads hold the word, so the request is blocked whatever the read rule and the transfer check (D3, D5). The small soft buffer run drew no close at a word that no read held (D5). At full rate the channel answers each word before the next word of its port is complete, so the write register hold acts only while reads hold a word (D10 on the small build, D14).
 
 Not covered yet
 ---------------

@@ -54,7 +54,7 @@ m_ring_reset_disabled the ring is reset only while it is disabled
 Slot allocator
 --------------
 
-The proof top holds ks_slot_alloc and ks_soft_buffer with 4 slots, 2 ports and 4 tags, wired as in ks_sense_path. The bank macros are replaced by a stub (ks_ram_1p_stub.sv), because no property depends on buffer data. First-beat checks, bank writes, closes, frees, load ends and calibration and load reads are free inputs, so stale transfers and writes from any port are covered. The one rule on them is that a port holds a write request unchanged until the soft buffer grants or refuses it, as the ingest does. A grant counts as ownership from the cycle it is presented.
+The proof top holds ks_slot_alloc and ks_soft_buffer with 4 slots, 2 ports and 4 tags, wired as in ks_sense_path. The bank macros are replaced by a stub (ks_ram_1p_stub.sv), because no property depends on buffer data. First-beat checks, port words, closes, frees, load ends and calibration and load reads are free inputs, so stale transfers and writes from any port are covered. The one rule on them is that a port holds its word unchanged up to and including the cycle in which the soft buffer answers it, as the ingest does. A grant counts as ownership from the cycle it is presented.
 
 =================== =========================================================================
 property            statement
@@ -64,10 +64,14 @@ a_grant_order       grants follow the order of the requests
 a_grant_generation  every grant carries the slot's next generation
 a_start_owner       a first beat passes only for the current generation of an owned slot, and
                     its answer names the owner
-a_write_holder      a write passes only for the current generation of an owned slot, on a
-                    transfer in progress, from the port that started it
+a_write_holder      a write check passes only for the current generation of an owned slot,
+                    on a transfer in progress, from the port that started it, as the table
+                    stands in the cycle the result is given
+a_grant_checked     a word is granted onto the write channel only in a cycle whose check
+                    passed
 a_return_released   a slot returns to the free list only after its release, and never while
-                    a write to it is still reaching its bank
+                    a word of it passes its check or a granted write to it is still
+                    reaching its bank
 a_slots_conserved   free, owned and returning slots add up to NUM_SLOTS
 a_grant_wait        a waiting request is granted within 1 cycle while a slot is free (3
                     cycles when the request queue is held in RAM, simulation only)
@@ -75,7 +79,7 @@ a_return_bound      a released slot is back on the free list within NUM_SLOTS + 
                     however long or short other slots are held
 =================== =========================================================================
 
-The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or two cycles later if a write checked in the release cycle is still on its way to its macro, since the soft buffer grants it from its port register a cycle after the check. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once.
+The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or two cycles later if a word granted in the release cycle is still on the write channel or in its slice on its way to the macros. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once.
 
 ================ ============================================================================
 assumption       statement
@@ -134,7 +138,7 @@ tag table      a_acquire_free to a_job_once (8)          full proof by induction
                                                          depth 4
 tag table      a_release_bound                           full proof by induction,     pass
                                                          depth 4
-slot allocator a_grant_free to a_grant_wait (8)          full proof by induction,     pass
+slot allocator a_grant_free to a_grant_wait (9)          full proof by induction,     pass
                                                          depth 4
 slot allocator a_return_bound                            full proof by induction,     pass
                                                          depth 8
@@ -157,6 +161,8 @@ Two earlier runs at load averages of about 50 and 65 failed, with the slot and s
 The slot folder was run again alone (``make formal-slot JOBS=2``) after the soft buffer was rebuilt from slot slices with registered ports. It passed all three tasks in about 8.5 minutes at a load average of about 20 (prove 1.5 min, progress 6.8 min, cover 8.4 min after the start). A first run at a load average of about 70 proved the properties and failed the progress task by an induction counterexample of a_return_bound at the old bound of NUM_SLOTS + 2, and a second run at the same load passed the prove task and ran the two others past their limit. The sequencer and tag folders were not run again, since nothing they read changed.
 
 ks_cal_hold now registers the load ends and calibration's release on their way to the allocator, so every release reaches it a cycle later. The proof takes load ends as free inputs, so it covers that timing unchanged, and ``make formal-slot JOBS=2`` passed all three tasks again after the change, in less than 3.5 minutes.
+
+The soft buffer's shared write channel changed what the slot proof top wires together: the allocator registers its write check against the table of the next cycle, and the soft buffer answers from registers. The helpers now tie the channel register and the slices' write registers to the granted words, and a_grant_checked was added. ``make formal-slot JOBS=2`` passed all three tasks on that RTL, with the soft buffer's busy output from a register (prove 101 s, progress 283 s, cover 221 s after the start, on a machine shared with other work).
 
 Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
 

@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the rows of ks_dec_core, ks_dec_slice and ks_dec_spine from the decoder core built of lane slices, the rows of ks_soft_buffer and ks_soft_slot from the soft buffer built of slot slices, the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the runs on the merged RTL given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer contains its 16 slices, each of 4,750 cells and 6 macros, and 19,183 registers in all, most of them the write data registers of the ports and the group registers of the two OR trees. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the rows of ks_soft_buffer and ks_soft_slot from the soft buffer built of slot slices, the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 16,296 registers of its own, most of them the group registers of the two OR trees. A slice has 796 registers, most of them the write word at its macros. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -49,22 +49,22 @@ ks_mapper       53,256    0       68                ``make synth-unit UNIT=ks_ma
 ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_dispatcher``
 ks_llr_tables   14,836    0       2                 ``make synth-unit UNIT=ks_llr_tables``
 ks_dec_core     231,071   314     47                ``make synth-unit UNIT=ks_dec_core``
-ks_dec_slice    20,151    38      17                ``make synth-unit UNIT=ks_dec_slice``
-ks_dec_spine    67,005    10      7                 ``make synth-unit UNIT=ks_dec_spine``
+ks_dec_slice    20,070    36      54                ``make synth-unit UNIT=ks_dec_slice``
+ks_dec_spine    68,011    5       5                 ``make synth-unit UNIT=ks_dec_spine``
 ks_writeback    21,455    0       7                 ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
 ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_slot_alloc``
-ks_calib        46,947    12      17                ``make synth-unit UNIT=ks_calib``
+ks_calib        48,408    12      14                ``make synth-unit UNIT=ks_calib``
 ks_cal_hold     64        0       507               ``make synth-unit UNIT=ks_cal_hold``
 ks_csr_absent   37        0       924               ``make synth-unit UNIT=ks_csr_absent``
-ks_soft_buffer  133,257   96      28                ``make synth-unit UNIT=ks_soft_buffer``
-ks_soft_slot    4,750     6       98                ``make synth-unit UNIT=ks_soft_slot``
+ks_soft_buffer  56,429    16      29                ``make synth-unit UNIT=ks_soft_buffer``
+ks_soft_slot    3,930     6       490               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
-ks_large        1,457,683 1,390   52                ``make synth``
-ks_small        587,547   364     -1                ``make synth-unit UNIT=ks_small``
+ks_large        1,520,336 1,306   1                 ``make synth``
+ks_small        632,590   343     1                 ``make synth-unit UNIT=ks_small``
 =============== ========= ======= ================= ===============================
 
-The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 801 fakeregfile_128x64 and 392 fakeregfile_32x46, most of them in the four decoder cores.
+The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 717 fakeregfile_128x64 and 392 fakeregfile_32x46, most of them in the four decoder cores, 84 register files fewer than before the message-sign memories and the schedule copies were packed two entries to a word.
 
 The latest path of each unit is listed below. A run of ks_large before the calibration unit was merged missed the clock by 13 ps on the path from the pending mask of expired dies in the flash port, through the pick of the lowest pending die, to the read of the owner table. That pick is now registered a cycle ahead of the read. A later run, with calibration and the decoder bypass in, missed by 59 ps on the path from i_rst_n through the fanout of the synchronous reset to the long-packet event register of the sense path. With the reset registered in ks_top it missed by 91 ps, on the path from the head of the decoder schedule queue through the scoreboard lookup to the iteration counter of the issue stage, and the class total of the calibration derivation was at -20 ps in the estimate report. The queue head is now a register of its own and the class total became a tree of two-input adders, one level a cycle. On that RTL ks_large met the clock with 34 ps to spare, its latest path being the first adder level of the class total, and ks_small missed by 31 ps on the second level, where synthesis had built a ripple chain of 33 bits. Its estimate report also gave -6 ps from the reset register through the reset gate of the front end to o_csr_awready. The class total is now summed in halves of the counts, and each large or port-facing unit has a reset register of its own (see "Timing measures in the RTL").
 
@@ -81,9 +81,13 @@ ks_small        slave without front   560,781   11                u_seq.engine.s
 ks_large        slave without front   1,405,908 -54               u_calib.add_r to a write data pin of the count store
 ks_large        merged                1,457,683 52                u_calib.count.z256_r to count.group_count_r
 ks_small        merged                587,547   -1                u_calib.row_r to row_r, saturating add of a count
+ks_small        split count add       592,750   2                 u_calib.count.z256_r to count.group_count_r
+ks_large        split count add       1,454,036 1                 u_spine.u_sched.head_entry_r to u_issue.layer_r, core 3
+ks_small        current               632,590   1                 u_writeback.z256_r to crc.group_r
+ks_large        current               1,520,336 1                 u_calib.count.z256_r to count.group_count_r
 =============== ===================== ========= ================= =================================================
 
-The rows "merged" are the current RTL, with the decoder core built of lane slices, the soft buffer built of slot slices, the registered requests between units and the count store of calibration written from registers, which closed the miss of 54 ps in ks_large. In ks_small the saturating add that now fills the write register of the count store misses the clock by 1 ps. Each build was synthesized once on the merged RTL, since synthesis repeats its netlist and figure for the same input.
+The rows "merged" are the RTL with the decoder core built of lane slices, the soft buffer built of slot slices, the registered requests between units and the count store of calibration written from registers, which closed the miss of 54 ps in ks_large. In ks_small the saturating add that fills the write register of the count store missed the clock by 1 ps. That add now takes two cycles (see "Timing measures in the RTL"), and the rows "split count add" are the merged RTL with this change alone. The changes made to other units at the same time are not in these runs: a register stage at the decoder core's inputs, one shared write channel of the soft buffer and the ingest, and the front end's register region behind the register slave. Each build was synthesized once on each RTL, since synthesis repeats its netlist and figure for the same input. On the split RTL ks_small meets the clock with 2 ps to spare, its latest path being the frame's Z select into a group count of calibration, the latest path of ks_large on the merged RTL. ks_large meets it with 1 ps to spare, on the path from the head entry of the decoder schedule queue to the layer register of the issue stage, in the fourth core. No path of calibration is among the paths of its estimate report. That report also times the decoder core alone, as a module of its own, and there gives -30 ps from i_rst_n to o_done_valid at the core's own port budget and -12 ps from the valid register of the write phase (valid8_r), through four levels of buffers of about 250 pins each, to the write-phase state of a lane slice (wp_state_r). These module figures do not count in the result, which comes from the timing of the whole block, but they are the next paths to watch in the core. On two threads of a machine loaded by other runs, ks_small took 33 minutes of wall time (374 s of processor time, 3.1 GB at the peak) and ks_large 30 minutes (690 s, 6.1 GB). The rows "current" are the RTL that this document describes, with all of these changes in. Both builds meet the clock with 1 ps to spare, ks_large on the Z select of calibration and ks_small on the Z select of the writeback's CRC update, so a few picoseconds in either unit decide the result.
 
 =============== ============================================================= ============================================
 unit            latest path                                                   logic
@@ -97,17 +101,17 @@ ks_mapper       i_rst_n to o_csr_rsp                                          re
 ks_dispatcher   g_cores[3].g_buffers[0].state_r to o_start                    buffer state to the start payload
 ks_llr_tables   i_class_b to o_table_b                                        table of a die class, input to output
 ks_dec_core     i_rst_n to o_unload_valid                                     reset gate on the unload valid
-ks_dec_slice    u_fifo read data register to p4_r                             new posterior of the write phase
-ks_dec_spine    u_sched.head_entry_r to u_sched.queue_count_r                 schedule queue head to its count
+ks_dec_slice    valid8_r to wp_parity_r                                       lane-group valid copy to the write-phase parity
+ks_dec_spine    u_sched.head_entry_r to u_sched.head_entry_r                  schedule queue head update
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
 ks_slot_alloc   i_wr_xfer to o_wr_ok                                          transfer check of an ingest write
-ks_calib        derive.row_r to derive.pair_r                                 first adder level of a class total
-ks_soft_buffer  i_rst_n to o_wr_grant                                         reset gate of the load skid head into the write grants
-ks_soft_slot    select_r to a macro's write data pin                          port select of the write data
+ks_calib        claim_class_r to add_r                                        same-class select into the frame counts to add
+ks_soft_buffer  load_req_r to channel_data_r                                  load request through the channel grant to the write word
+ks_soft_slot    i_channel_write to wdata_r                                    write strobe to the enable of the write word
 ks_top_glue     i_rst_n to o_freq_valid                                       port gate
 ks_large        u_calib.count.z256_r to count.group_count_r                   Z select of the frame to a group count
-ks_small        u_calib.row_r to row_r                                        saturating add of a stored count
+ks_small        u_writeback.z256_r to crc.group_r                             Z select to a CRC group update
 =============== ============================================================= ============================================
 
 Timing measures in the RTL
@@ -119,14 +123,14 @@ The whole-block timing of ks_large counts long wires in full, and synthesis does
 path                                            measure
 =============================================== ============================================================
 reset to the completion address skid register   The completion ring addresses of the next post and of the head of the retry queue are summed a cycle ahead from registers, and the issue only picks one by the retry queue level. A retry waits a cycle after the one before it, so that the address of the new head is ready.
-load slot to the soft-buffer macro addresses    Every request is registered at the port of the soft buffer, and the slices register their macro controls, decoded from the port registers without the arbitration outcome, since a refused load or write always targets a slot that is read anyway. The write grants and the load ready come from the port registers. The read word returns through two registered levels of four-input OR, one group of four slices a level, and the read latency is SOFT_READ_LATENCY (design document, section "Soft buffer" of the sense path).
+load slot to the soft-buffer macro addresses    Calibration and load reads are registered at the port of the soft buffer (the loads in a two-entry queue, so the load ready comes from a register), the granted write is registered in the channel register, and the slices register their macro controls and write word. The grant itself is still decided in the cycle of the ports' words and read requests, which the soft buffer's first layout found too long (section "Soft buffer from slot slices"). The read word returns through two registered levels of four-input OR, one group of four slices a level, and the read latency is SOFT_READ_LATENCY (design document, section "Soft buffer" of the sense path).
 reset to the done valid of a decoder core       Every ks_fifo registers its pop valid, so reset reaches an output through one gate beside one flop. The internal push and pop leave reset out, as reset clears the count and pointers they move.
 next page of the writeback DMA                  The page after the current one is summed in two 26-bit halves over two cycles. The first burst of a task waits two cycles for it, and later page crossings are at least eight bursts apart.
 i_rst_n through the reset fanout                ks_top_glue registers i_rst_n and resets the units from registers, and gates only the port handshakes with i_rst_n itself. The first transfer after reset moves to the second cycle.
 schedule queue head to the issue counters       The head entry of the decoder schedule queue is a register of its own. Both candidates for the next head are formed a cycle ahead and the pop selects one.
 calibration class total                         The low and the high halves of the 16 counts of a class are summed by two trees of two-input adders, one level a cycle. The halves are joined in a fifth cycle and compared with the minimum count in a sixth, long before the class is written. No adder is wider than 20 bits.
 reset register to the port handshakes           Each of the front end, the host master, the sequencer, the sense path and the decoder cores has a reset register of its own, so the reset gate of a valid or ready output hangs on a net of one unit.
-calibration count store                         The saturated sums of a class are registered a cycle before the write, in the register that holds the class read for the add, and the write enable of the RAM is a register too, so no adder drives a macro pin. Synthesized alone, ks_calib had 28 ps to spare before the change, on the path from add_r to the write data of a count store macro, and 43 ps after it (48,436 cells), its latest path then being the same-class select into the count additions (add_r). In the timing of that netlist with ideal clocks the saturating add into the register has 106 ps to spare and the write data pins of the count store about 1.4 ns.
+calibration count store                         The saturated sums of a class are registered a cycle before the write, in the register that holds the class read for the add, and the write enable of the RAM is a register too, so no adder drives a macro pin. Synthesized alone, ks_calib had 28 ps to spare before the write was registered, on the path from add_r to the write data of a count store macro, and 43 ps after it (48,436 cells). The saturating add into that register then missed the clock by 1 ps in ks_small, so it now takes two cycles. The low 17 bits of each count are summed with the frame count and registered with their carry, and in the next cycle the carry is added into the high 15 bits, which saturate the count. A commit of a class takes a cycle more. With the split, ks_small meets the clock with 2 ps to spare elsewhere (``make synth-unit UNIT=ks_small``), and no register of the count store is among the 500 latest endpoints of its timing with ideal clocks, which end at -4.4 ps.
 =============================================== ============================================================
 
 Every valid and ready output of a unit keeps its gate on the internal reset, and ks_top_glue adds the gate on i_rst_n at the ports (see Constraints).
@@ -156,7 +160,7 @@ Macro pins and the power grid
 
 Every fakeram7 and fakeregfile macro has its signal pins on M4 along one short edge, 24 nm wide and between the ends of its M4 supply bars, and nothing on M5 above them. Where an M5 routing track happens to lie over that pin edge, the router reaches the pins with vias from M5, and the stacked accesses short one another and come too close to the supply bars. Whether a track lies there depends only on where the macro lands on the 48 nm M5 track pitch, so the same unit can route clean in one placement and fail in the next. This fits the earlier failure of the front end with the platform's grid (568 violations at the pins of one macro), which could not be rerun as it was.
 
-``syn/pdn.tcl`` gives every macro a grid of its own. One of its M5 ground straps is centred on the pin edge (on the left in R0 and MX, on the right in MY and R180), so no M5 track over the pins is free and every pin is reached on M4 from the side. Further straps follow at the core pitch of 5.4 um and take the macro's M4 supply bars up to M6. The halo of 2 um keeps the core straps off the macro. Each macro is placed by the flow's macro placer with a halo of 2 um, except in ks_soft_buffer, ks_slot_alloc and ks_calib, whose macros ``syn/macro_grid.tcl`` sets in a grid in R0, and the decoder lane slice, whose macros ``syn/macro_columns.tcl`` sets in columns.
+``syn/pdn.tcl`` gives every macro a grid of its own. One of its M5 ground straps is centred on the pin edge (on the left in R0 and MX, on the right in MY and R180), so no M5 track over the pins is free and every pin is reached on M4 from the side. Further straps follow at the core pitch of 5.4 um and take the macro's M4 supply bars up to M6. The halo of 2 um keeps the core straps off the macro. Each macro is placed by the flow's macro placer with a halo of 2 um, except in ks_slot_alloc and ks_calib, whose macros ``syn/macro_grid.tcl`` sets in a grid in R0, the slot slice, whose macros ``syn/ks_soft_slot/macros.tcl`` sets in one column for each plane, and the decoder lane slice, whose macros ``syn/dec_slice_floorplan.tcl`` sets in columns facing its cell regions.
 
 The front end was placed twice more with both macros set by hand on a free M5 track (R0 and MY), to test the grid against this case.
 
@@ -200,24 +204,26 @@ The units of PNR_UNITS below were synthesized, laid out and checked by one run o
 unit            cells   macros die (um2) cells     setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
                                          (um2)
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
-ks_front_end    21,394  2      8,016     3,474     209.6    21.9     426.0    33.8     0, 0       84       ``make pnr``
-ks_code_table   6,945   9      78,569    31,253    41.7     11.9     383.5    61.1     0, 0       60       ``make pnr``
-ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       36       ``make pnr``
-ks_ingest       37,443  0      12,755    5,279     253.1    32.0     440.1    65.2     0, 0       132      ``make pnr``
-ks_mapper       67,488  0      18,750    8,492     366.4    31.6     482.5    46.1     0, 0       205      ``make pnr``
-ks_seq          108,408 13     43,576    18,569    112.3    14.5     393.0    24.6     0, 0       224      ``make pnr-unit UNIT=ks_seq``
-ks_calib        56,023  12     19,412    8,180     199.0    18.2     417.2    43.0     0, 0       135      ``make pnr``
-ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       46       ``make pnr``
+ks_front_end    21,224  2      8,061     3,464     221.0    22.4     421.4    33.2     0, 0       531      ``make -j2 pnr``
+ks_code_table   6,945   9      78,569    31,253    41.7     11.9     383.5    61.1     0, 0       250      ``make -j2 pnr``
+ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       546      ``make -j2 pnr``
+ks_ingest       55,655  0      19,115    7,918     336.0    30.1     480.9    53.0     0, 0       935      ``make -j2 pnr``
+ks_mapper       67,488  0      18,750    8,492     366.4    31.6     482.5    46.1     0, 0       1,925    ``make -j2 pnr``
+ks_seq          108,408 13     43,576    18,569    112.3    14.5     393.0    24.6     0, 0       782      ``make -j2 pnr``
+ks_calib        56,286  12     19,417    8,168     272.7    14.4     451.2    38.1     0, 0       279      ``make -j2 pnr``
+ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       64       ``make -j2 pnr``
 ks_llr_tables   16,401  0      5,778     2,344     131.6    34.3     361.5    39.7     0, 0       72       ``make pnr``
-ks_slot_alloc   20,528  2      8,003     3,285     139.5    27.2     384.2    42.5     0, 0       91       ``make pnr``
+ks_slot_alloc   20,595  2      8,045     3,306     237.4    26.0     450.9    43.8     0, 0       115      ``make pnr-unit UNIT=ks_slot_alloc``
 ks_writeback    25,905  0      8,237     3,540     305.0    25.0     464.9    39.9     0, 0       87       ``make pnr``
 ks_cal_hold     89      0      47        11        501.2    10.1     562.8    73.1     0, 0       17       ``make pnr``
 ks_csr_absent   49      0      18        3         538.2    27.0     580.6    67.8     0, 0       17       ``make pnr``
 ks_top_glue     502     0      189       41        454.1    9.6      543.3    59.9     0, 0       17       ``make pnr``
 ks_dec_spine    90,080  10     33,922    15,074    289.9    16.8     461.9    48.6     0, 0       211      ``make pnr-unit UNIT=ks_dec_spine``
+ks_dec_slice    36,228  36     49,600    12,272    64.7     7.7      431.6    -8.2     0, 0       516      ``make pnr-unit UNIT=ks_dec_slice``
+ks_dec_core     155,918 13     517,777   416,937   8.8      19.7     354.5    47.9     0, 0       1,781    ``make pnr-layout UNIT=ks_dec_core``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine, and on three for ks_seq and ks_dec_spine. Every unit in the table passed ``make pnr-check``. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. The ks_cal_hold rows are of a later run, after its release output was registered, and its flow time there is the sum of the elapsed times of the stages at a load average of about 20.
+The rows of ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_calib, ks_seq and ks_dispatcher are from one run of ``make -j2 pnr`` (two units at a time, PNR_CORES=2) on the current RTL, started once every change of the RTL was in. That run had laid out and checked these eight units, all passing, when this was written, and it had not yet reached ks_llr_tables and the units after it in PNR_UNITS, ks_dec_core the last of them. ks_slot_alloc, whose write check is now registered, was laid out alone on the same RTL (its row), since the run would not reach it in time. The RTL of ks_llr_tables, ks_writeback, ks_cal_hold, ks_csr_absent and ks_top_glue has not changed since their rows were measured, and the decoder core's rows are from its own runs on the current RTL (section "Decoder core in two half rows"). ks_code_table, ks_host_master, ks_mapper, ks_seq and ks_dispatcher gave the same figures as before. The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine, and on three for ks_seq, ks_dec_spine, ks_dec_slice and ks_dec_core. The flow times of the run of ``make -j2 pnr`` were taken while the run of ``.ci/run`` shared the machine, so they do not compare with the others. ks_calib was laid out again by ``make pnr-unit UNIT=ks_calib`` after its saturating count add was split over two cycles, on the RTL of the run "split count add" of ks_small, at a load average of 30 to 70, so its flow time does not compare with the others. Every unit in the table passed ``make pnr-check``. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). Hold at WC is shown but is not a rule of the check. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. The ks_cal_hold rows are of a later run, after its release output was registered, and its flow time there is the sum of the elapsed times of the stages at a load average of about 20.
 
 ks_top_glue holds the top's own logic around its units: the reset registers, the gates of the port handshakes and the OR of the register responses. Its first layout stopped in global placement, since the core of 33 um2 at 40% utilization could not hold the flow's buffers on its 343 ports (25 um2). The second, at 10% utilization, passed.
 
@@ -226,7 +232,7 @@ ks_soft_buffer (111,874 cells after synthesis, 96 fakeram7_256x256 macros, a die
 Soft buffer from slot slices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The soft buffer is now built from 16 slot slices (ks_soft_slot), each laid out once as a leaf block and placed by the parent's flow (``syn/blocks.mk``). ``make pnr-unit UNIT=ks_soft_buffer`` lays out the slice first and then the soft buffer from its abstract. A slice holds one slot's six fakeram7_256x256 macros (two replicas of three planes), the port select of the write data and the registered macro controls, and has 4,647 ports. Its macros are set by ``syn/macro_grid.tcl`` in two rows of three, each with a channel of about 36 um on its pin side, and its ports are kept off the right edge.
+The soft buffer is built from 16 slot slices (ks_soft_slot), each laid out once as a leaf block and placed by the parent's flow (``syn/blocks.mk``). ``make pnr-unit UNIT=ks_soft_buffer`` lays out the slice first and then the soft buffer from its abstract. A slice holds one slot's six fakeram7_256x256 macros (two replicas of three planes) and their registered controls. The four runs of the slice in the table below and the first two attempts at the soft buffer were made on an earlier RTL, in which a slice also held the port select of the write data and took the write data of all four ports, so it had 4,647 ports. Its macros were set by ``syn/macro_grid.tcl`` in two rows of three, each with a channel of about 36 um on its pin side, and its ports were kept off the right edge.
 
 =============================== ==================== ==================== ==================== ====================
 figure                          run 1                run 2                run 3                run 4
@@ -248,7 +254,7 @@ router violations, opens                                                  0, 0  
 flow time (s)                   stopped after 4 min  74 to the failure    151                  76
 =============================== ==================== ==================== ==================== ====================
 
-The first run was stopped while the flow's macro placer was still placing the six macros, before any layout. In the second, global routing fell short of tracks at the right edge, where the grid leaves 6 um between the last column of macros and the die edge and 552 nets of the ports placed there had to pass it on M2 to M5. The third and fourth runs are those of ``make pnr-unit UNIT=ks_soft_slot``, before and after the M5 obstruction over the macro pin edges was added to ``syn/pdn_block.tcl``, and both passed ``make pnr-check``. The fourth has the settings as committed. Its wires reach M5 and no higher, its abstract blocks M1 to M5, and ``make equiv-unit UNIT=ks_soft_slot`` proved its routed netlist equal to the RTL. Its abstract took another 67 s.
+The first run was stopped while the flow's macro placer was still placing the six macros, before any layout. In the second, global routing fell short of tracks at the right edge, where the grid leaves 6 um between the last column of macros and the die edge and 552 nets of the ports placed there had to pass it on M2 to M5. The third and fourth runs are those of ``make pnr-unit UNIT=ks_soft_slot``, before and after the M5 obstruction over the macro pin edges was added to ``syn/pdn_block.tcl``, and both passed ``make pnr-check``. The fourth had the leaf grid that is still in use. Its wires reach M5 and no higher, its abstract blocks M1 to M5, and ``make equiv-unit UNIT=ks_soft_slot`` proved its routed netlist equal to the RTL. Its abstract took another 67 s.
 
 The soft buffer itself (63,475 cells after synthesis, 18,559 registers and the 16 slices as black boxes timed by their slow model) was laid out by ``make pnr-layout UNIT=ks_soft_buffer`` from the slice's abstract of run 3 (both attempts were made before run 4), with the slices set by ``syn/macro_grid.tcl`` in four rows and four columns. In the first attempt, at 70% utilization (a core of 1,023,025 um2), the floorplan and the power grid were built without error, and timing-driven global placement had not converged after 60 minutes. Its overflow swung between 0.14 and 0.37 as the timing-driven passes reweighted the nets, the buffers of its virtual repairs added 213% to the area of the cells, and its estimate of the worst slack fell from -1.3 ns to -15.6 ns. The run was stopped. A report of the placement before the repairs showed the latest paths running from the registered write requests through the slot decode into the slices' write enables, for which the slice's model leaves about 900 ps of the period outside the slice.
 
@@ -268,11 +274,108 @@ run time when stopped           60 minutes in placement        65 minutes in pla
 
 Most of the estimated wire is the write data. Every slice takes all four ports' write data of the three planes, 3,072 bits, so each bit is a net to all 16 slices across the die, and the slices' read words, 1,536 bits each, run to the OR tree of their group. A row of slices is 210 um tall, which holds about 3,280 M6 tracks, so the write data alone would take nearly all of the parent's horizontal tracks over a row of slices. Two rows of slices facing a channel that carries the write data on every layer, with the write-data ports of each slice on its edge toward the channel, would be the next step. ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
 
+The soft buffer is therefore built around one registered write channel of one column of three planes (768 bits) with its slot, replica and column, which the ports share and which reaches every slice. The slice loses its port select. The figures below size the slice and the soft buffer for that channel before either is laid out. Track counts are taken at the pitches of the platform's technology LEF (M3 36 nm, M4 and M5 48 nm, M6 and M7 64 nm), and the global router of the flow reduces the capacity of every layer by 25%.
+
+The slice has about 2,330 ports. The write side has 768 data bits, the write strobe, the replica and the column address (8 bits), and the read side has the read strobe, the calibration flag and the column address. The outputs are the read word of both replicas and three planes (1,536 bits), its two strobes and the write-busy flag. Every port is placed on the edge that faces the channel, the top edge in the slice's own layout, because the channel carries the write data and the read trees of the groups as well. Each fakeram7_256x256 macro (33.25 by 84.0 um) has 523 signal pins on M4 along its left edge in R0, at a pitch of 0.144 um. The six macros are set in three columns, one for each plane, with replica 0 below and replica 1 above, all in R0 with a channel of 36 um on the pin side. The two macros of a column share their write data, so each channel carries 256 write-data nets, 512 read nets and 20 controls (address, enable and write enable of each macro), which is 789 nets. These nets reach the top edge through the channel and on M5 over the macros, which are obstructed on M1 to M4 only.
+
+=================================== ============================= ===================================================
+figure of the slot slice            value                         derivation
+=================================== ============================= ===================================================
+die                                 212.8 x 208.2 um (44,302 um2) core of 210.8 x 206.0 um with margins of 1 um
+macros                              6 in 3 columns of 2           column pitch 69.25 um (36 um channel and a macro)
+macro rows                          4.1 um and 98.1 um above the  10 um between the rows, 24 um above them for the
+                                    core's bottom edge            port buffers and the turns toward the channels
+ports on the top edge               about 2,330 of 4,120 free M5  212.8 um at 48 nm, less the leaf's M5 strap pairs
+                                    tracks (57%)                  every 5.4 um
+nets in one column channel          789 of 1,700 M3 and M5 tracks 36 um at 36 and 48 nm, 1,270 after the reduction
+                                    (46%)
+macro area                          16,758 um2 (38% of the die)   6 x 2,793 um2
+=================================== ============================= ===================================================
+
+The soft buffer sets its 16 slices in two rows of eight with a channel of 160 um between them. The lower row is in R0 and the upper row is mirrored about the x axis (MX), so that every slice has its ports on the channel. Neighbouring slices are 4 um apart, which is two macro halos and leaves no cell rows between them, and the outer slices stand one halo (2 um) from the core's ends, because rows shorter than about 14 um beside a macro get no tap cells. The four slices of a read group form a square of two columns across the channel, with slots 4g and 4g+1 in the lower row and 4g+2 and 4g+3 above them, so that each group's OR tree lies in the channel between its own slices. The arbitration and the write channel register are expected in the middle of the channel, between the port pins and the slices. The read outputs leave on the top edge and the port inputs enter on the bottom edge, both over the middle of the die, at every third M5 track (0.144 um), so that 3,074 read outputs span 443 um and cross the upper row on M7 above two slices.
+
+=================================== ============================= ===================================================
+figure of the soft buffer           value                         derivation
+=================================== ============================= ===================================================
+core                                1,734.5 x 596.4 um            8 slices of 212.8 um, 7 gaps of 4 um and a halo of
+                                    (1,034,528 um2)               2 um at each end across, and 2 rows of 208.2 um,
+                                                                  the channel and 10 um above and below
+die                                 1,736.6 x 598.6 um            core with margins of 1 um
+                                    (1,039,483 um2)
+blocks                              708,830 um2, 69% of the core  16 x 44,302 um2
+standard cells                      about 64,000 cells, 2% of the the synthesis of the soft buffer from slices
+                                    core
+ports                               about 6,330                   four ports of 768 data bits with their requests,
+                                                                  two read requests, two read words of 1,536 bits,
+                                                                  grants, rejects and the busy flags
+=================================== ============================= ===================================================
+
+Between an outer group and an inner one, the channel carries the write data toward every slice (768 bits and a few dozen request bits) and the outer group's read words toward the output registers in the middle (1,536 bits for loads and 1,536 for calibration), about 3,840 nets. Inside a group, the read words of the two slices on one side of the group's middle (3,072 bits) also cross toward its OR tree. The last OR level is one flat OR of the four groups, which synthesis does not split by distance, so between an inner group and the middle both groups' words cross. Either cut carries about 6,912 nets. The parent routes M2 to M7 in the channel and M6 and M7 over the slices. Its M6 straps (pairs of 0.288 um every 5.4 um) take 14% of the M6 tracks, and M7 has no straps.
+
+=================================== ========= ========= ======== ====================
+region                              layer     direction tracks   after the reduction
+=================================== ========= ========= ======== ====================
+channel, 160 um                     M4        across    3,333    2,500
+channel, 160 um                     M6        across    2,150    1,612
+over a row of slices, 208.2 um      M6        across    2,797    2,098
+over one slice, 212.8 um            M7        up        3,325    2,494
+=================================== ========= ========= ======== ====================
+
+Between an outer and an inner group, the 3,840 nets take 93% of the channel's own 4,112 tracks on M4 and M6, or 46% with M6 over both rows (8,308 tracks). The worst cuts take 83% of those 8,308 tracks, and M2 in the channel, which the cells use little at 2% density, is left as a reserve. The 3,074 read outputs take 62% of the M7 tracks over the two slices they cross, and the port inputs as many over the lower row. Each slice's ports take 57% of the M5 tracks on its edge, and the parent's M5 straps stay 2 um off the slices. The longest nets of the parent run from the write channel register in the middle to the outermost slices (about 870 um) and from the OR tree of an outer group to the output registers (about 650 um).
+
+The slice of the shared write channel (3,930 cells after synthesis, 796 registers and 2,331 ports) was laid out by ``make pnr-unit UNIT=ks_soft_slot`` with the settings of ``syn/ks_soft_slot/config.mk`` and passed ``make pnr-check``. Every port lies on the top edge on M5, and the wires reach M5 and no higher (33,069 um on M2, 171,085 um on M3, 72,652 um on M4 and 166,995 um on M5). Global routing ended with 5 tracks of overflow, which detailed routing filled. ``make equiv-unit UNIT=ks_soft_slot`` proved the routed netlist equal to the RTL in 10 s of checker time, and proved it again on the later RTL with the registered write-busy output of the soft buffer, in which the slice differs only in the layout of an assertion. A trial of the same settings on a provisional form of the slice, written before the RTL was merged and not kept, had also passed (268.5 ps of setup slack at WC, 12.8 ps of hold slack at BC).
+
+=============================== ====================================================
+figure of the routed slice      value
+=============================== ====================================================
+die, utilization                212.8 x 208.2 um (44,301 um2), 41%
+cells after layout              13,063, with the 6 macros
+setup slack at WC               483.9 ps
+hold slack at BC                16.0 ps
+setup slack at BC               620.4 ps
+hold slack at WC                60.9 ps
+router violations, opens        0, 0
+flow time                       183 s to the final report on two threads, and 44 s
+                                for the abstract
+=============================== ====================================================
+
+The slice's timing models ask much of the parent at the write pins. The slow model puts 161 ps of clock insertion and 155 ps of setup on i_channel_data, so the write word must reach a slice 366 ps before the clock edge with the uncertainty counted, and i_channel_write, which enables the 768 registers of the write word inside the slice, must arrive within 784 ps of the edge.
+
+The soft buffer was laid out once on this floorplan, by ``make pnr-layout UNIT=ks_soft_buffer`` on two threads from the slice's abstract above, on the RTL before the ports' known flags were dropped (four registers, no port changed). It did not pass. Synthesis gave 56,429 cells and 16,296 registers around the 16 slices, with a setup estimate of +29 ps. The slices and ports were placed as planned, and the 6,320 ports took every third M5 track over the middle two fifths of the top and bottom edges. Global placement, timing-driven and with the flow's routability passes, converged where the first two attempts had not. Its last routing estimate put the top 5% of the die at 1.43 times the target across the channel and 1.09 along it, down from 2.40 and 1.38 at the first estimate.
+
+The power grid of that run fell into five parts, the two margins, the two rows and the channel, which only the slices' own pins joined. With the slices in full rows, the M5 straps stop at each row and the M6 straps only run along it. A grid with a part cut off failed the supply check of ks_calib's final report. ``syn/soft_buffer_pdn.tcl`` now adds pairs of M7 straps every 10.8 um across the rows, which take about 7% of the M7 tracks, and a trial of that grid on the same floorplan reported no part cut off. It has not been laid out.
+
+Timing failed for three reasons, and the clock tree was the largest. The tree of 16,296 registers and 16 slice clock pins along a row of 1.7 mm has 700 to 963 ps of latency, and the port budgets count from the ideal edge at the port. A register that drives an output therefore loses that latency from the 1,117 ps it has, and a register that takes an input straight from a port needs as much delay for hold. o_write_busy misses by 960 ps, since it is the OR of the slices' busy outputs, launched inside the slices after their own 161 ps of insertion. The registers that take the port inputs directly (xfer_r and the write word) kept up to 864 ps of hold violation at WC after 35,686 hold buffers. Second, the write channel register takes the word of one of the four ports in the cycle of the grant, and the grant depends on the inputs through the read-request decode and the arbiter, so the select of the 768-bit port multiplexer starts at the ports' input budget (-1,705 ps at placement, from i_rst_n through o_load_rd_ready to channel_data_r). Third, the channel register drives all 16 slices in one cycle, and the far slices missed by 779 ps after the clock tree, as a slice needs the word 366 ps before its clock edge. These paths are in the RTL of the soft buffer.
+
+Global routing did not converge either. The first routes left 6,924,539 tracks of overflow on 652,557 gcell edges (gcells of 0.57 um). After 44 passes and about 62 minutes the overflow had levelled off near 700,000 tracks on about 550,000 edges, with between 81 and 58,909 edges short of tracks from one pass to the next, and the run was stopped. The congestion report of the twentieth pass puts nearly all of its worst gcells in the channel between x = 250 and 1,125 um (the middle of the die is at 868 um), where the port multiplexer, the write channel register and the output registers meet the port nets and the read words of all four groups, and the rest in the 10 um margin under the input pins, which carries their nets sideways. The slices themselves, and M6 and M7 over them, were hardly congested.
+
+=========================================== ============================================================
+figure                                      first attempt on the write channel
+=========================================== ============================================================
+die, utilization                            1,736.6 x 598.6 um (1,039,483 um2), 69% with the slices
+channel                                     160.1 um
+global placement                            converged at iteration 546, overflow 0.099, 12.7e6 um of
+                                            wire, worst slack estimate -1.16 ns
+buffers added                               43,748 before the clock tree, 35,686 for hold
+clock tree latency, skew                    700 to 963 ps, 263 ps
+setup slack at WC after the clock tree      -960.4 ps (o_write_busy[3]), 5,273 ends failing, fmax
+                                            380.7 MHz
+hold slack at WC after the clock tree       -863.6 ps (i_wr_req[82] to xfer_r[1][14])
+global routing                              about 700,000 tracks of overflow after 44 passes,
+                                            stopped
+router violations, hold at BC, sign-off     not reached
+flow time                                   2,644 s to the end of the clock tree (1,365 s of
+                                            global placement, 1,087 s of the clock tree and
+                                            its repairs), and about 3,700 s of global routing
+=========================================== ============================================================
+
+A second attempt was not made. Of the changes the paths above need in the RTL, only o_write_busy from a register of the soft buffer was made in this round. The grant decided on registered port words and a register copy of the write channel for each group move the collision of a write with a calibration read into the slice and change its ports and the specification, and a registered reset for the slices let a write reach the macros in the cycle after a short reset. Without them a second layout could not meet the clock. The margins above and below the rows are now 30 um, so that the port and output registers and the hold buffers of the inputs can sit by the pins, and this setting, like the M7 straps, has not been laid out. The clock latency of a unit this wide against port budgets that count from the ideal edge is not a matter of the RTL, and was not taken up in this round. ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
+
 ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit in synthesis, and the routed unit meets setup with 147.9 ps to spare.
 
 The first layout of ks_slot_alloc left its two macros to the macro placer, which stacked them at the left edge of the die in MY and R180, 0.3 um apart, so that the ends of their pin edges met. Detailed routing stopped with 41 violations at those pins (spacing, end-of-line and corner spacing on M4 against the supply bars), with setup and hold met (82.8 ps and 26.1 ps). With the macros set in the grid side by side, at a pitch of 43.6 um and each with its pin edge facing open core, the second layout routed without violations.
 
-ks_dec_core (224,100 cells after synthesis and 291 register-file macros, 196 fakeregfile_128x64 and 95 fakeregfile_32x46) did not finish in two attempts of ``make pnr-unit UNIT=ks_dec_core`` on two threads. Its macros are set by ``syn/macro_columns.tcl`` in columns of one macro size each, in order of name, all in R0 with the pin edge facing a channel of standard cells on its left. Macros within a column are 2.16 um apart, so no row lies between them. In both attempts the floorplan, the power grid, placement and clock tree synthesis finished, and global routing then failed with congestion. The worst region lay around the forwarding stage of that RTL, which selects every read among the posterior memory and four stages of the write pipeline, each a vector of 2,048 bits, and feeds the shifter. After placement in the second attempt, about half of the named cells of the forwarding stage lay in one region of 150 by 175 um that holds the worst spot of global routing, with parts of the posterior, shifter and write logic. Only M6 crosses a macro column from side to side.
+ks_dec_core (224,100 cells after synthesis and 291 register-file macros, 196 fakeregfile_128x64 and 95 fakeregfile_32x46) did not finish in two attempts of ``make pnr-unit UNIT=ks_dec_core`` on two threads. Its macros were set by a script of the time in columns of one macro size each, in order of name, all in R0 with the pin edge facing a channel of standard cells on its left. Macros within a column are 2.16 um apart, so no row lies between them. In both attempts the floorplan, the power grid, placement and clock tree synthesis finished, and global routing then failed with congestion. The worst region lay around the forwarding stage of that RTL, which selects every read among the posterior memory and four stages of the write pipeline, each a vector of 2,048 bits, and feeds the shifter. After placement in the second attempt, about half of the named cells of the forwarding stage lay in one region of 150 by 175 um that holds the worst spot of global routing, with parts of the posterior, shifter and write logic. Only M6 crosses a macro column from side to side.
 
 ======================================= ======================================== ========================================
 figure                                  first attempt                            second attempt
@@ -316,7 +419,7 @@ block_<block>_fast_bc          every instance timed by ``<block>_fast.lib`` at B
 
 The mechanism was first tried on units that had been laid out flat, with ks_llr_tables as a leaf block of ks_mapper, from a copy of the settings outside the project that named that pair in the block list. The leaf routed to M5 with 147.4 ps of setup slack at WC and 37.5 ps of hold slack at BC (16,328 cells, a die of 5,762 um2, no router violation). Its abstract took 229 s, nearly all of it in the three timing models. The mapper around it (55,993 cells with the block, a die of 27,782 um2) passed every check in 278 s of flow time, with 44.1 ps of setup slack at WC and 24.6 ps of hold slack at BC, all supply shapes connected and the block timed by its slow model at WC and its fast model at BC. Its routed netlist was proved equal to its RTL with the block compared at its pins (``make equiv-unit`` on the same copy, 87 s with the reference). The same sign-off with the block's typical model at BC, as the stock rules give it, reported 29.4 ps of hold slack, 4.8 ps more than the fast model allows, and the check failed with "block ks_llr_tables fast model at bc 0 of 1". This pair is not kept as blocks, and both units stay flat in PNR_UNITS.
 
-The decoder lane slice (ks_dec_slice, 20,151 cells after synthesis, 26 fakeregfile_128x64 and 12 fakeregfile_32x46 macros) is laid out by ``make pnr-unit UNIT=ks_dec_slice`` in a tall die of 118.7 by 363.7 um (27% utilization), with its macros in five columns of ``syn/macro_columns.tcl`` and channels of 12.9 um, and with every port on the top edge (``syn/pins_top.tcl``), which faces the spine in the parent. It did not finish in two attempts. In the first, each macro had M5 straps of its own, as in the flat grid but without M6. These straps join nothing above M5, so the macros were cut off from the core grid, which the slot slice of the soft buffer showed at the same time. The router left violations at the pin edges of three of the four columns of fakeregfile_128x64, where it had reached the pins with vias from M5, and the run was stopped. The second attempt had the leaf grid of ``syn/pdn_block.tcl``, with the core straps over the macros and the obstruction over every pin edge. The violations at the pin edges were gone, but global routing fell short of tracks in the channels just left of the pin edges, most of all where the channel left of the second column meets the streets between its blocks, and the router ended with 939 violations (shorts and end-of-line spacing on M2 to M5), which it put down to more nets than tracks there. The trial of the leaf settings on ks_code_table found the same shortfall beside pin edges under an obstruction, so the obstruction is likely to have taken part of these tracks. The final report then refused the extraction, with 392 faults of the layout. The timing of both attempts was met after clock tree synthesis. The ports were all placed on the top edge. A wider die, or channels wider than 12.9 um, would be the next step, and was not tried.
+The decoder lane slice (ks_dec_slice, 20,151 cells after synthesis, 26 fakeregfile_128x64 and 12 fakeregfile_32x46 macros) was first laid out by ``make pnr-unit UNIT=ks_dec_slice`` in a tall die of 118.7 by 363.7 um (27% utilization), with its macros in five columns all facing left and channels of 12.9 um, and with every port on the top edge (``syn/pins_top.tcl``), which faces the spine in the parent. It did not finish in two attempts. In the first, each macro had M5 straps of its own, as in the flat grid but without M6. These straps join nothing above M5, so the macros were cut off from the core grid, which the slot slice of the soft buffer showed at the same time. The router left violations at the pin edges of three of the four columns of fakeregfile_128x64, where it had reached the pins with vias from M5, and the run was stopped. The second attempt had the leaf grid of ``syn/pdn_block.tcl``, with the core straps over the macros and the obstruction over every pin edge. The violations at the pin edges were gone, but global routing fell short of tracks in the channels just left of the pin edges, most of all where the channel left of the second column meets the streets between its blocks, and the router ended with 939 violations (shorts and end-of-line spacing on M2 to M5), which it put down to more nets than tracks there. The trial of the leaf settings on ks_code_table found the same shortfall beside pin edges under an obstruction, so the obstruction is likely to have taken part of these tracks. The final report then refused the extraction, with 392 faults of the layout. The timing of both attempts was met after clock tree synthesis. The ports were all placed on the top edge. The slice has since been laid out with its pin edges facing wide regions (section "Decoder lane slice in facing columns").
 
 =================================== ============================================ ============================================
 figure                              first attempt                                second attempt
@@ -360,6 +463,132 @@ Neither run reached detailed routing, so neither has a sign-off report, router v
 
 The spine was also laid out alone, by ``make pnr-unit UNIT=ks_dec_spine``, to learn its size and whether it could be a leaf block of its own. Its first layout left the ten macros to the flow's macro placer, which packed two of them 2.9 um apart, and the router ended with 54 violations on M4 at the pins in that gap (setup slack +202.1 ps after the clock tree, 34 tracks of global routing overflow, 172 s of flow time to the final report, which refused the extraction). With the macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the second layout passed (row ks_dec_spine of the table above, on three threads). It was laid out as a flat unit up to M7, not as a leaf, and is not in PNR_UNITS, since the core takes the spine flat. Its equivalence check ended undecided (section "Equivalence").
 
+Decoder lane slice in facing columns
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two attempts above ran short of tracks in the 12.9 um channels, each of which held the pin edge of one macro column and the back of another. Macros block M1 to M3 over their whole area and M4 over all but the pin edge, so within a leaf only M5 crosses a macro column and no horizontal layer does. The slice is therefore laid out again with every pin edge facing a wide standard-cell region. ``syn/dec_slice_floorplan.tcl`` reads the macros and their masters from the netlist and sets them in four columns around two regions. The outer columns are mirrored (MY) so that their pins face inward, and the two inner columns stand back to back, 1.08 um apart, with no row between them. Each memory is cut in order of its bit columns into one part for each region, so the left region holds the macros of lanes 0 to 15 and the right region those of lanes 16 to 31, the two lane groups whose controls the slice already registers apart. Within a region the macros go to the shorter of its two columns, so the two rows of a posterior bit column face each other across the region, and the memories of the tallest macros are placed first, from the top, which faces the spine.
+
+The figures below are of the netlist of ``make synth-unit UNIT=ks_dec_slice`` on the RTL with five sign macros, and of the platform's technology LEF. The packed sign memory of three macros shortens two columns and changes nothing else.
+
+=================================== ================================================================
+item                                figure
+=================================== ================================================================
+fakeregfile_128x64                  26 (16 posterior, 5 Q FIFO, 5 signs), 8.36 x 33.6 um, 210 signal pins on M4 along one long edge, 6.25 pins per um
+fakeregfile_32x46                   12 (check state), 6.08 x 16.8 um, 152 signal pins on M4, 9.0 pins per um
+macro pins                          7,284, of which 3,642 face each region (13 large and 6 small macros)
+macro area                          8,529 um2
+column height                       288.2 um at most (macros 2.16 um apart, no row between)
+region width                        61.7 um, between two pin edges
+top band                            15.3 um between the column tops and the port edge
+die, core                           160.0 x 310.0 um (49,600 um2), core 157.9 x 307.8 um
+cells and macros                    20,151, 11,397 um2, 23.4% of the core
+standard cells                      2,868 um2, about 7.5% of the two regions
+ports                               878, all on the top edge, 42.1 um of its 157.9 um on M5
+=================================== ================================================================
+
+A leaf routes on M2 to M5. The global router takes 25% off every layer (the platform's layer adjustment), which the figures below include. A vertical layer is counted across the width of a region or of the die, and a horizontal one per um of a region's height or across the height of the top band.
+
+=========== ========== =========== ============== ============================ ===========================
+layer       direction  pitch (nm)  tracks per um  in one region                in the top band
+=========== ========== =========== ============== ============================ ===========================
+M2          horizontal 270 / 7     22.2           16.7 per um of height        255
+M3          vertical   36          27.8           1,286                        3,292 across the die
+M4          horizontal 48          20.8           15.6 per um of height        239
+M5          vertical   48          20.8           963, and 130 over a column   2,463 across the die
+=========== ========== =========== ============== ============================ ===========================
+
+M2 keeps six of the seven tracks of a row, since the seventh lies on the rail. A region takes 12.5 pin nets per um of its height from its two 128x64 pin edges, against 32.3 horizontal tracks per um on M2 and M4, so the pin stubs take under 40% of the horizontal tracks beside the edges before cells and other nets are counted. Vertically a region offers 2,250 tracks for its 3,642 pins, or 0.62 a pin, where a channel of the attempts above offered 470 tracks for the 1,500 pins of its column, or 0.31 a pin. Most pin nets end at a register or multiplexer beside their edge, since each region holds every memory of its lanes. The nets that cross between the regions are those of the sign memory, whose words hold every lane, and the controls, which go to both lane groups. They pass through the top band, which has 494 horizontal tracks on M2 and M4.
+
+Four slices side by side take 640 um, so a half row of the core with channels of 12 um between the slices is about 680 um long, and the core with two half rows of 310 um and the spine between them is about as tall as it is wide (section "Decoder core in two half rows").
+
+The slice's ports keep the budgets of ``syn/ks_dec_slice.sdc``, which are those of its place in the core (decoder design, section "Nets between the spine and the slices"). Every slice input comes from a register of the core or the spine, and every slice output leaves a register of the slice. The parent's clock tree is balanced to the clock pin of each slice, and the slice's own tree lies behind that pin, so every output leaves the slice that much later and every path from an input must hold that long. The first attempt below gave each input 60% of the period outside the slice and each output 75%, which its tree of 291 to 569 ps at WC could not meet. The second gives half the period to each side. The commit (W6 to W7) and the flip and parity bits (W5 to W6) are named with these figures on their own lines.
+
+=============================== ============== ==================================================
+port                            maximum delay  the slice keeps
+=============================== ============== ==================================================
+every input                     833.3 ps       783 ps and its own clock tree to its first register or macro pin, after the 50 ps of uncertainty
+i_commit_valid, i_commit_column 833.3 ps       the same, to the posterior write register (W7)
+every output                    833.3 ps       783 ps from the clock at its pin to the port
+o_flip, o_parity                833.3 ps       the same, from the W5 register
+every port, minimum             +83.3 ps in,   as in ``syn/ks.sdc``
+                                -83.3 ps out
+=============================== ============== ==================================================
+
+The first attempt (``make pnr-unit UNIT=ks_dec_slice`` on the RTL before the sign memory was packed, 38 macros) routed without a violation. Global routing left 5 tracks of overflow on 5 gcell edges, none of the die above what detailed routing can fill, and 103% at the tightest spot (85.5, 77.5 um), at the foot of the inner columns. The clock tree of 5,232 sinks took 291 to 569 ps at WC (174 to 325 ps at BC), the macros' clock pins being the earliest. Every output missed setup by about 335 ps, since it leaves its register about 700 ps after the clock at the slice's pin against the 367 ps that a budget of 75% leaves. The hold repair put 14,516 buffers on the paths from the inputs, about 420 ps on each at WC, to cover the tree, which held hold at both corners but left the Q subtract from i_aligned and the forward capture 43 ps short of setup at WC under the input budget of 60%. The second attempt keeps the floorplan and the die and changes only the budgets as in the table above.
+
+The second attempt (``make pnr-unit UNIT=ks_dec_slice`` on the packed sign memory, 36 macros) passed ``make pnr-check``. Global routing left 1 track of overflow on 1 gcell edge, 105% at the tightest spot (62.7, 206.3 um), beside the pin edge of the left inner column, and the router ended without a violation. The hold repair put 11,008 buffers on the paths from the inputs.
+
+=================================== ============================================ ============================================
+figure                              first attempt                                second attempt
+=================================== ============================================ ============================================
+port budgets outside the slice      60% on inputs, 75% on outputs                50% on both
+macros                              38 (five sign macros)                        36 (three sign macros)
+die, core utilization               160.0 x 310.0 um (49,600 um2), 27.4%         the same die, 25.3%
+cells after layout                  41,973 (13,314 um2)                          36,228 (12,272 um2)
+global routing overflow             5 tracks, 0.0% of the die above 100%         1 track, 0.1% of the die above 100%
+router violations, opens            0, 0                                         0, 0
+clock tree latency at WC            291 to 569 ps                                278 to 519 ps (after the clock tree)
+setup slack at WC                   -335.1 ps, outputs; -43.6 ps from i_aligned  +64.7 ps
+hold slack at BC                    +1.3 ps                                      +7.7 ps
+setup slack at BC                   -15.2 ps                                     +431.6 ps
+hold slack at WC                    +20.2 ps                                     -8.2 ps
+flow time                           284 s                                        516 s
+=================================== ============================================ ============================================
+
+The flow time is the sum of the stages' own times on three threads of a machine loaded far above its eight cores. Hold at WC is not a rule of the check, which times hold at BC only. Both attempts show that M2 to M5 carry a slice of 32 lanes in this die, with global routing at 105% of capacity at its tightest spot, so the slice keeps 32 lanes and the leaf keeps to M5.
+
+Decoder core in two half rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core is laid out from the slice's abstract with the eight slices in two half rows and the spine's cells and macros in a strip between them. ``syn/dec_core_floorplan.tcl`` sets slices 0 to 3 in R0 along the bottom of the core and slices 4 to 7 in MX along the top, both in lane order from the left, so that every slice turns its port edge toward the strip and lane i lies below lane i + 128. The shifter's level of 128 lanes then runs straight across the strip, and its other levels span at most the half row. The spine's macros stand in a line along the middle of the strip. The parent's clock tree is balanced to the clock pins of the blocks, and each block is timed by its slow model at WC and its fast model at BC (section "Leaf blocks").
+
+=================================== ================================================================
+item                                figure
+=================================== ================================================================
+slice                               160.0 x 310.0 um, 878 ports on the edge toward the strip
+half row                            4 slices with channels of 12.0 um between them (6.0 um at the ends), 688.0 um
+strip                               688.0 x 120.2 um (82,700 um2)
+die, core                           690.1 x 750.3 um (517,800 um2), core 688.0 x 748.2 um
+slices                              396,800 um2, 77% of the core
+spine                               15,074 um2 of cells and macros in its own layout, 18% of the strip
+slice port nets                     106 controls to all eight slices, and 771 nets of one slice each (6,168 in all)
+=================================== ================================================================
+
+The parent routes on M2 to M7. Over a slice, whose abstract blocks M1 to M5, it has M6 and M7 only, and its M6 straps (two of 0.288 um with their spacing in every 5.4 um) take 14% of M6. The figures below include the global router's 25% adjustment.
+
+=========== ========== =========== ============== ===================== =====================
+layer       direction  pitch (nm)  tracks per um  along the strip       over each half row
+=========== ========== =========== ============== ===================== =====================
+M2          horizontal 270 / 7     22.2           2,000
+M4          horizontal 48          20.8           1,875
+M6          horizontal 64          15.6           1,406                 3,120
+M7          vertical   64          15.6           8,050 across the die  8,050 across the die
+=========== ========== =========== ============== ===================== =====================
+
+The widest horizontal demand is the shifter's. A rotation by s lanes crosses the middle of the row with 8 x s nets in each half row and as many again that wrap from the end of one half row to the start of the other, 32 x s in all. Over the levels of 1 to 64 lanes this gives 4,064 nets of the eight-bit shifter and 508 of the unload's one-bit shifter, 4,572 against 5,282 tracks along the strip and 6,240 on M6 over the two half rows. Vertically, each slice's 878 ports face 7,700 tracks on M3, M5 and M7 in the strip over its width of 160 um.
+
+Every net into a slice leaves a register of the spine or of the core's input stage, and every net out of a slice leaves a slice register, each with half the period outside the slice (section "Decoder lane slice in facing columns"). The longest such net runs from the middle of the strip to the far end of a half row, about 350 um, which takes about 270 ps of buffers at the rate of the earlier core layout (760 ps across about 1,000 um). Every core input reaches the slices through one register of the core, so the core's input budget of 500 ps and the slice's budget no longer sit in series.
+
+The first attempt (``make pnr-layout UNIT=ks_dec_core`` from the abstract of the slice's second attempt, on the RTL with the core's input registers) passed ``make pnr-check``. Synthesis gave 70,673 cells, 20,332 registers and 5 macros beside the 8 slices. The parent's clock tree took 346 to 562 ps at WC to its registers and the clock pins of the slices. The paths from the core's inputs to its input registers needed that much delay for hold, and the hold repair added 53,849 buffers, most of them on these paths. Global routing ended with 305 tracks of overflow on 301 gcell edges, none of the die above what detailed routing can fill, and 107% at the tightest spot (143.6, 427.5 um), at the foot of the upper half row. The router started at 14,194 violations and ended without one. Every supply shape was connected, and each of the eight slices was timed by its slow model at WC and its fast model at BC.
+
+=================================== ================================================
+figure                              first attempt
+=================================== ================================================
+die, utilization with the blocks    690.1 x 750.3 um (517,777 um2), 81%
+strip for the spine, density        120.2 um, 0.35
+clock tree balanced to              clock pins of the blocks
+cells after layout                  155,918 with the 8 slices and 5 macros (18,733 um2 of cells), 53,849 of them hold buffers
+global routing overflow             305 tracks, 0.0% of the die above 100%
+router violations, opens            0, 0
+setup slack at WC                   +8.8 ps
+hold slack at BC                    +19.7 ps
+setup slack at BC, hold slack at WC +354.5 ps, +47.9 ps
+slice models                        8 of 8 slow at WC, 8 of 8 fast at BC
+flow time                           1,781 s
+=================================== ================================================
+
+The flow time is the sum of the stages' own times on three threads of a machine loaded far above its eight cores. ks_dec_core is now in PNR_UNITS, so ``make pnr`` lays out the slice and then the core.
+
 Equivalence
 ~~~~~~~~~~~
 
@@ -368,40 +597,42 @@ Equivalence
 =============== ================ ===================================
 unit            result           measured by
 =============== ================ ===================================
-ks_front_end    equal            ``make equiv``
-ks_code_table   equal            ``make equiv``
-ks_host_master  equal            ``make equiv``
-ks_ingest       equal            ``make equiv``
+ks_front_end    equal            ``make equiv-unit UNIT=ks_front_end``
+ks_code_table   equal            ``make equiv-unit UNIT=ks_code_table``
+ks_host_master  equal            ``make equiv-unit UNIT=ks_host_master``
+ks_ingest       undecided        ``make equiv-unit UNIT=ks_ingest``
 ks_mapper       equal            ``make equiv``
 ks_seq          equal            ``make equiv-unit UNIT=ks_seq``
-ks_calib        equal            ``make equiv``
+ks_calib        equal, 332 s     ``make equiv-unit UNIT=ks_calib``
 ks_dispatcher   equal            ``make equiv``
 ks_llr_tables   equal            ``make equiv``
-ks_slot_alloc   equal            ``make equiv``
+ks_slot_alloc   equal            ``make equiv-unit UNIT=ks_slot_alloc``
 ks_writeback    equal            ``make equiv``
 ks_cal_hold     equal            ``make equiv``
 ks_csr_absent   equal            ``make equiv``
 ks_top_glue     equal            ``make equiv``
-ks_soft_slot    equal, 5 s       ``make equiv-unit UNIT=ks_soft_slot``
-ks_dec_slice    equal, 42 s      ``make equiv-unit UNIT=ks_dec_slice``
+ks_soft_slot    equal, 10 s      ``make equiv-unit UNIT=ks_soft_slot``
+ks_dec_slice    equal, 67 s      ``make equiv-unit UNIT=ks_dec_slice``
 ks_dec_spine    undecided        ``make equiv-unit UNIT=ks_dec_spine``
+ks_dec_core     undecided        ``make equiv-unit UNIT=ks_dec_core``
 =============== ================ ===================================
 
-The netlist of ks_dec_slice is that of its second layout, which did not pass (section "Leaf blocks"). A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). No routed netlist of ks_dec_core exists, so its check was not run. The check of the routed ks_dec_spine ended undecided (exit 2) when its budget of 3,000 s ran out (2,432 s of checker time on a loaded machine), with 805 registers unpaired and 115,690 compare points undecided, among them the shifter's output o_aligned. The checker's own note suggests naming the reset (i_rst_n low) in the job, which was not tried, and the spine is not proved.
+The netlist of ks_dec_slice is that of its second layout in facing columns, which passed (section "Decoder lane slice in facing columns"), and its time includes the reference. The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) starts from i_rst_n held low for two ticks, as does that of ks_dec_spine (``EQUIV_RESET_UNITS`` in the document "Tools"). It ended undecided (exit 2) when its budget of 3,000 s ran out, with 1,802 s of checker time on a machine loaded far above its eight cores, 129,243 compare points undecided (among them o_done) and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). ks_dec_core is therefore not proved, and its check counts as failed. The check of the routed ks_dec_spine ended undecided (exit 2) when its budget of 3,000 s ran out (2,432 s of checker time on a loaded machine), with 805 registers unpaired and 115,690 compare points undecided, among them the shifter's output o_aligned. The checker's own note suggests naming the reset (i_rst_n low) in the job. Two checks of the spine's synthesized netlist (``make synth-unit UNIT=ks_dec_spine``) were then run by hand with ``tools/equiv.sh``, and neither is a make target. With the reset held for two ticks, the check ended undecided at 3,000 s (1,416 s of checker time), with 114,960 compare points undecided, o_aligned among them, and 805 fewer registers in the netlist than in the reference. The reset sets only about 580 registers of either design. Most of the missing registers are likely the copies of the shift amount and the Z flag that the shifter registers for each group of 16 lanes, which synthesis joins as equal. A netlist synthesized with equal registers kept apart still had 426 fewer, and its check with the registers paired one to one ended undecided at 3,000 s as well (2,128 s of checker time). The spine is not proved. Keeping the shifter apart as a module of its own, checked alone and compared at its pins in the core, was not tried, since it needs a netlist of the core that keeps the shifter's hierarchy through layout.
 
-The rows measured by ``make equiv`` are from one run over PNR_UNITS on the routed netlists of the ``make pnr`` run above, which passed every unit and took 4 minutes. ks_seq was proved again on the netlist of its second layout by ``make equiv-unit UNIT=ks_seq``. That run, like ``make equiv``, recorded the verdict but not the checker's time. The times of the other rows are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
+The rows of ks_front_end, ks_code_table, ks_host_master and ks_slot_alloc are checks of the netlists of this RTL's layouts (section "Results" above), run unit by unit. The check of the new layout of ks_ingest, whose syndrome accumulator was rebuilt, ended undecided (exit 2) after about 60 minutes on the loaded machine, with 50 registers of the reference without a partner and five compare points of about 1,770 gates each not decided, so ks_ingest is not proved on the current RTL. The checker's note suggests naming the reset, as the job already does for ks_dec_spine and ks_dec_core, which was not tried for ks_ingest. ks_mapper and ks_calib gave the same figures as their earlier layouts of the same RTL, which were proved, and their new netlists were not checked again. The other rows measured by ``make equiv`` are from one run over PNR_UNITS on the routed netlists of an earlier ``make pnr`` run, which passed every unit and took 4 minutes, on RTL that is unchanged for those units. ks_seq was proved again on the netlist of its second layout by ``make equiv-unit UNIT=ks_seq``. That run, like ``make equiv``, recorded the verdict but not the checker's time. ks_calib was proved again on the netlist of its layout with the split count add by ``make equiv-unit UNIT=ks_calib``, at a load average of about 30. The times of the other rows are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-``make netsim`` runs the top-level test tb_top_single on the synthesized netlist of ks_small (563,790 cells and 341 macros, with the reset registered in ks_top) with the platform's cell models, without their timing, and the macro models of the RTL. Every register and macro word starts unknown. The test's own checks run together with the testbench's assertion that no ready or valid output is high in reset, and with a check bound into the netlist (``dv/gate``) that every valid, ready and interrupt output is known on every cycle out of reset, and wlast on every write beat. The run passed with one job accepted and completed in 19,810 cycles, and the control outputs known on all 19,800 cycles out of reset. It took about 8 minutes on a loaded machine. The run was repeated on the netlist of the second ks_small run above (564,188 cells, with the reset registers of ks_top_glue and the register slave in every region) and passed with the job completed in 19,927 cycles and the control outputs known on all 19,917 cycles out of reset. It was run again on the netlist of the merged RTL (587,547 cells and 364 macros, the run of ks_small at -1 ps above) and passed with the job completed in 19,814 cycles and the control outputs known on all 19,804 cycles out of reset.
+``make netsim`` runs the top-level test tb_top_single on the synthesized netlist of ks_small (563,790 cells and 341 macros, with the reset registered in ks_top) with the platform's cell models, without their timing, and the macro models of the RTL. Every register and macro word starts unknown. The test's own checks run together with the testbench's assertion that no ready or valid output is high in reset, and with a check bound into the netlist (``dv/gate``) that every valid, ready and interrupt output is known on every cycle out of reset, and wlast on every write beat. The run passed with one job accepted and completed in 19,810 cycles, and the control outputs known on all 19,800 cycles out of reset. It took about 8 minutes on a loaded machine. The run was repeated on the netlist of the second ks_small run above (564,188 cells, with the reset registers of ks_top_glue and the register slave in every region) and passed with the job completed in 19,927 cycles and the control outputs known on all 19,917 cycles out of reset. It was run again on the netlist of the merged RTL (587,547 cells and 364 macros, the run of ks_small at -1 ps above) and passed with the job completed in 19,814 cycles and the control outputs known on all 19,804 cycles out of reset. A fourth run was made on the netlist of the RTL with the count store add split (592,750 cells and 364 macros, the run of ks_small at 2 ps above). It passed with the job completed in 19,814 cycles and the control outputs known on all 19,804 cycles out of reset, as on the merged RTL, since the test leaves calibration disabled. The netlist of the current RTL (632,590 cells and 343 macros, the run "current" of ks_small above) passed ``make netsim`` with the job completed in 19,933 cycles and the control outputs known on all 19,923 cycles out of reset. The job takes more cycles than before, because the front end's register region now answers through the register slave and the decoder core registers its inputs.
 
 A first run of the same check that took o_m_wlast as a control output failed, because wlast is unknown out of reset until the first write beat. AXI only needs it known while wvalid is high, as the check now requires.
 
 Not run
 -------
 
-- Layout of ks_soft_buffer and ks_dec_core to the end (see above), a third layout of the decoder lane slice, ``make pnr-unit UNIT=ks_dec_core`` as a whole (it stops at the slice), the equivalence check of ks_dec_core, of ks_sense_path as a whole, and of ks_large and ks_small.
+- Layout of ks_soft_buffer to the end (see above), ``make pnr-unit UNIT=ks_dec_core`` as one call (the slice and the core were laid out by ``make pnr-unit UNIT=ks_dec_slice`` and ``make pnr-layout UNIT=ks_dec_core``), a decided equivalence check of ks_dec_spine and ks_dec_core (both undecided, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - ``make pnr`` as a whole after ks_seq's macros were set in the grid. ks_seq alone passed ``make pnr-unit`` and ``make equiv-unit`` with that setting.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
+- A second layout of ks_soft_buffer on the shared write channel, and with it the grid's M7 straps, which were only tried on the floorplan.

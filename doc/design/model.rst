@@ -3,7 +3,7 @@ Reference model
 
 The reference model is a C library that computes, from the specification alone, every value that the testbenches compare with the RTL. It builds codes and their images, encodes frames, generates soft reads on fixed seeds, maps and merges LLRs, decodes layer by layer in the schedule order of the code, checks the CRC, classifies replicas, decides the completion of a job and derives calibration tables. Its arithmetic is that of the section "Codeword and arithmetic rules". The library keeps no hidden random state and starts no threads. Every random draw comes from xoshiro256** seeded through splitmix64 with a seed that the caller passes, so a test on a fixed seed sees the same frames on every run and in both simulators.
 
-The functions take and return int, unsigned int or a string, so the testbenches import them over DPI-C as they are declared in dv/model/ks_model.h. The sources compile as C11 and also as C++, because Verilator builds C files with the C++ compiler.
+The functions take and return int, unsigned int or a string, so the testbenches import them over DPI-C as they are declared in dv/model/ks_model.h. The imports are written once, in dv/model/ks_model_dpi.svh, which every testbench includes by its path from the repository root. The sources compile as C11 and also as C++, because Verilator builds C files with the C++ compiler.
 
 Default code
 ------------
@@ -126,7 +126,8 @@ LLR path           ks_llr_table_set and _get, ks_llr_table_default, ks_weighted,
 decoder            ks_decode, ks_dec_converged, ks_dec_layers, ks_dec_iterations, ks_dec_word, ks_dec_posterior, ks_dec_data_byte, ks_dec_crc_ok, ks_dec_trace and ks_dec_trace_parity (layer, flip count and failing checks of each layer processed by the last decode)
 registers          ks_reg_set, ks_reg_get, ks_reg_defaults (reset values of the interface specification, including CAL_MIN_COUNT, CAL_SCALE and CAL_FRAME_THRESHOLD), ks_budget, ks_die_class_set
 jobs               ks_job_new, ks_job_pass, ks_job_host_error, ks_job_field, ks_job_dma_byte, ks_job_free
-calibration        ks_cal_clear, ks_cal_count_frame, ks_cal_count, ks_cal_count_set, ks_cal_total, ks_cal_frames, ks_cal_frames_since, ks_cal_log2, ks_cal_entry, ks_cal_derive
+calibration        ks_cal_clear, ks_cal_count_frame, ks_cal_count, ks_cal_count_set, ks_cal_total, ks_cal_frames, ks_cal_frames_since, ks_cal_log2, ks_cal_entry, ks_cal_derive, and ks_cal_threshold_write (a CAL_FRAME_THRESHOLD write, which starts a derivation at once when the frames since the last one reach it)
+expiry             ks_job_matches (a reported completion against a finished job) and ks_expiry_outcome (the replica outcome, delivered or timed out, whose completion equals the reported one)
 CRC                ks_crc32c_byte (one update step, start at 0xFFFFFFFF and invert at the end), ks_crc32c_string, ks_crc32c_frame
 ================== ================================================================================
 

@@ -50,7 +50,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make -k lint test elab mutants coverage formal
 ```
 
-This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. `make coverage` measures line and branch coverage of the RTL and the cover points of the test plan from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)), and `make formal` runs the proofs of the tag table, the slot allocator and the sequencer's pass bound. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores. Other targets, outside CI: `make test-one TB=<name>` (with `SIMULATORS=sim` for the simulator alone), `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`, `make pnr` and `make pnr-unit UNIT=<module>` (layout of a unit and its checks), `make equiv` and `make equiv-unit UNIT=<module>` (equivalence of a routed unit with its RTL) and `make netsim` (the synthesized ks_small in one top-level test). Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. `make coverage` measures line and branch coverage of the RTL and the cover points of the test plan from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)), and `make formal` runs the proofs of the tag table, the slot allocator and the sequencer's pass bound. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores. Other targets, outside CI: `make test-one TB=<name>` (with `SIMULATORS=sim` for the simulator alone), `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`, `make pnr` and `make pnr-unit UNIT=<module>` (layout of a unit and its checks, and `make -j N pnr` lays out N units at a time), `make equiv` and `make equiv-unit UNIT=<module>` (equivalence of a routed unit with its RTL) and `make netsim` (the synthesized ks_small in one top-level test). Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -60,15 +60,18 @@ Every figure names the make target that measured it. Targets are the requirement
 | --- | --- | --- | --- |
 | decoder core, cycles per codeword at 8 iterations on the default code, back to back | 4,662 | at most 5,200 | `make test-one TB=tb_dec_core` |
 | decoder core, cycles per codeword at 8 iterations on the adverse-order test codes, back to back, with the bypass (without it, measured before the core was built of lane slices) | 1,060 (1,215) overlapping layers, 1,836 (2,471) column degree 16, 476 (551) Mb of 2, 2,380 (2,535) row degrees 4 and 64 | fewer with the bypass | `make test-one TB=tb_dec_core` |
-| large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,799 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
-| large build, the same run with every stream port at one beat a cycle | 514,803, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_full_rate_long) |
-| large parameter set with 8, 6, 4 and 2 slots instead of 16, the same run at one beat a cycle | 514,799, 514,801, 514,801 and 514,802, every slot held | none (these builds are not shipped) | `make load` (tb_top_large_slots8_load_full_rate_long and the 6, 4 and 2 forms) |
-| large build with calibration enabled, the same run over 40 completions | 1,165.5 cycles a codeword | at least 461,538, and the figure without calibration | `make test-one TB=tb_top_large_load_cal` (simulator run) |
-| small build, the same run over 100 completions | 128,700 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
-| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.64 iterations), over 400 completions | 625,181 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
-| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.62 iterations), every stream port at one beat a cycle, over 400 completions | 696,199 (861.8 cycles a codeword), tready low under a valid beat in 0 of 1,378,916 port cycles | none, held by the streams at 864 cycles a codeword | `make load` (tb_top_large_load_snr_full_rate_long) |
-| large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,799, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
-| large build with one dead die and one job in eight on it, over 400 completions | 566,868, of which 483,255 for jobs on other dies | at least 461,538 | `make load` (tb_top_large_load_dead_die_long) |
+| large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,801 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
+| large build, the same run with every stream port at one beat a cycle | 514,801, slots held 16.00 on average and 16 at peak, tready low under a valid beat in 0 of 1,864,800 port cycles | at least 461,538 | `make load` (tb_top_large_load_full_rate_long) |
+| large parameter set with 8, 6, 4 and 2 slots instead of 16, the same run at one beat a cycle | 514,798, 514,801, 514,801 and 514,799, every slot held | none (these builds are not shipped) | `make load` (tb_top_large_slots8_load_full_rate_long and the 6, 4 and 2 forms) |
+| large build with calibration enabled, the same run over 400 completions | 514,802 (1,165.5 cycles a codeword) | at least 461,538, and the figure without calibration | `make load` (tb_top_large_load_cal_long) |
+| small build, the same run over 100 completions | 128,701 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
+| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.60 iterations), over 400 completions | 623,777 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
+| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.56 iterations), every stream port at one beat a cycle, over 400 completions | 696,084 (862.0 cycles a codeword), tready low under a valid beat in 0 of 1,379,144 port cycles | none, held by the streams at 864 cycles a codeword | `make load` (tb_top_large_load_snr_full_rate_long) |
+| the same on the shared write channel of the soft buffer, short form | 661,011 (907.7 cycles a codeword), tready low under a valid beat in 0 of 145,232 port cycles | none | `make test-one TB=tb_top_large_load_snr_full_rate` |
+| the block's own stream backpressure on codes beyond the full-rate limits (Z of 128 with 8 circulants a column, Z of 256 with 16), every completion and data byte compared with the model | tready low under a valid beat in 528 cycles (small build) and 1,968 (large build) | above 0 | `make test-one TB="tb_top_backpressure tb_top_large_backpressure"` |
+| ingest at one beat a cycle on every port with packets back to back, codes at the full-rate limits (12 circulants a column at Z of 256, 6 at Z of 128) | tready never low under a valid beat | never low | `make test-one TB=tb_ingest_rate_limits` |
+| large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,801, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
+| large build with one dead die and one job in eight on it, over 400 completions | 558,067, of which 484,123 for jobs on other dies | at least 461,538 | `make load` (tb_top_large_load_dead_die_long) |
 | fixed point against floating-point sum-product at FER 1e-2, one replica | 0.07 dB | at most 0.25 dB | `make fer` |
 | fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.06 dB | at most 0.25 dB | `make fer` |
 | gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
@@ -76,36 +79,38 @@ Every figure names the make target that measured it. Targets are the requirement
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 152 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
-| setup slack of ks_large at the slow corner, synthesis estimate | 52 ps (latest path in the count of a calibration frame) | 0 or more at 600 MHz | `make synth` (outside CI) |
-| setup slack of ks_small at the slow corner, synthesis estimate | -1 ps (latest path in the saturating add of the calibration count store) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
-| setup slack of ks_dec_core built of eight lane slices and a spine, synthesis estimate (slice, spine) | 47 ps (17 ps, 7 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_core` (and `UNIT=ks_dec_slice`, `UNIT=ks_dec_spine`, outside CI) |
-| setup slack of ks_soft_buffer built of 16 slot slices, synthesis estimate (slice) | 28 ps (98 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
-| routed ks_front_end: setup slack at WC, hold slack at BC, router violations | 209.6 ps, 21.9 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_code_table: setup slack at WC, hold slack at BC, router violations | 41.7 ps, 11.9 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_host_master: setup slack at WC, hold slack at BC, router violations | 363.0 ps, 21.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_ingest: setup slack at WC, hold slack at BC, router violations | 253.1 ps, 32.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_mapper: setup slack at WC, hold slack at BC, router violations | 366.4 ps, 31.6 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_seq: setup slack at WC, hold slack at BC, router violations | 112.3 ps, 14.5 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_seq` (outside CI, laid out again with its macros in a grid, see below) |
-| routed ks_calib: setup slack at WC, hold slack at BC, router violations | 199.0 ps, 18.2 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_dispatcher: setup slack at WC, hold slack at BC, router violations | 363.1 ps, 29.4 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
+| setup slack of ks_large at the slow corner, synthesis estimate | 1 ps (latest path in the count of a calibration frame) | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_small at the slow corner, synthesis estimate | 1 ps (latest path in the CRC update of the writeback) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
+| setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 5 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
+| setup slack of ks_soft_buffer built of 16 slot slices on the shared write channel, synthesis estimate (slice) | 29 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
+| routed ks_front_end: setup slack at WC, hold slack at BC, router violations | 221.0 ps, 22.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_code_table: setup slack at WC, hold slack at BC, router violations | 41.7 ps, 11.9 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_host_master: setup slack at WC, hold slack at BC, router violations | 363.0 ps, 21.0 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_ingest: setup slack at WC, hold slack at BC, router violations | 336.0 ps, 30.1 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_mapper: setup slack at WC, hold slack at BC, router violations | 366.4 ps, 31.6 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_seq: setup slack at WC, hold slack at BC, router violations | 112.3 ps, 14.5 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_calib: setup slack at WC, hold slack at BC, router violations | 272.7 ps, 14.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_dispatcher: setup slack at WC, hold slack at BC, router violations | 363.1 ps, 29.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_llr_tables: setup slack at WC, hold slack at BC, router violations | 131.6 ps, 34.3 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_slot_alloc: setup slack at WC, hold slack at BC, router violations | 139.5 ps, 27.2 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
+| routed ks_slot_alloc: setup slack at WC, hold slack at BC, router violations | 237.4 ps, 26.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_slot_alloc` (outside CI) |
 | routed ks_writeback: setup slack at WC, hold slack at BC, router violations | 305.0 ps, 25.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
 | routed ks_cal_hold: setup slack at WC, hold slack at BC, router violations | 501.2 ps, 10.1 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
 | routed ks_csr_absent: setup slack at WC, hold slack at BC, router violations | 538.2 ps, 27.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
 | routed ks_top_glue: setup slack at WC, hold slack at BC, router violations | 454.1 ps, 9.6 ps, 0 | 0 or more, 0 or more, 0 | `make pnr` (outside CI) |
-| routed ks_soft_slot, the slot slice of the soft buffer as a leaf block on M2 to M5: setup slack at WC, hold slack at BC, router violations | 104.1 ps, 17.6 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_soft_slot` (outside CI) |
-| routed ks_dec_spine laid out alone: setup slack at WC, hold slack at BC, router violations | 289.9 ps, 16.8 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dec_spine` (outside CI) |
-| ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,804 cycles out of reset | passes | `make netsim` (outside CI) |
-| mutants killed or proved equivalent | 45 of 46 (4 by proof), 1 waived as equivalent under the register bus protocol | every row, at most 2 waived | `make mutants` |
+| routed ks_dec_slice, the lane slice of the decoder core as a leaf block on M2 to M5: setup slack at WC, hold slack at BC, router violations | 64.7 ps, 7.7 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dec_slice` (outside CI) |
+| routed ks_dec_core from eight lane slices in two half rows around the spine: setup slack at WC, hold slack at BC, router violations | 8.8 ps, 19.7 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-layout UNIT=ks_dec_core` (outside CI) |
+| routed ks_soft_slot, the slot slice of the shared write channel as a leaf block on M2 to M5: setup slack at WC, hold slack at BC, router violations | 483.9 ps, 16.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_soft_slot` (outside CI) |
+| routed ks_dec_spine laid out alone, before its schedule copies were packed: setup slack at WC, hold slack at BC, router violations | 289.9 ps, 16.8 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dec_spine` (outside CI) |
+| ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
+| mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured on the RTL before the decoder core was built of lane slices and the soft buffer of slot slices, and before the requests between units were registered. On the current RTL the shorter forms of the same tests in `make test` (tb_top_load, tb_top_large_load, tb_top_large_load_cal, tb_top_large_load_snr_full_rate and the others), which fail below the target, pass, and `make load` was not rerun. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
+The figures of `make load` were measured on the current RTL, under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed), with the decoder core's registered inputs, the soft buffer's shared write channel and the front end's register region behind the register slave. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
 
-Every unit of PNR_UNITS (ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent and ks_top_glue, the logic of ks_top around its units) was laid out on the current RTL by one run of `make pnr` and proved equal to its RTL by one run of `make equiv`, which passed every unit. In that run of `make pnr`, ks_seq left 34 router violations at the pins of its macros and failed. With its macros set in a grid it then passed `make pnr-unit UNIT=ks_seq` and `make equiv-unit UNIT=ks_seq`, and `make pnr` as a whole was not run again. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The slot slice lays out and is proved equal to its RTL, but the soft buffer from its 16 slices did not converge in global placement in two attempts. The lane slice did not route in two attempts (939 router violations at best), and the core laid out from an abstract of that slice failed global routing twice. The design document's section on implementation gives every figure of the layouts and says what was and was not run.
+PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region, passed on its second attempt, and the core with four slices above and four below the spine passed on its first, each slice timed by its slow model at WC and its fast model at BC. The slice is proved equal to its RTL, but the equivalence check of the core ended undecided. The soft buffer does not lay out yet: its slot slice on the shared write channel passes and is proved, but the soft buffer from 16 slices in two rows around the channel missed the clock by 960 ps after the clock tree and did not converge in global routing. One run of `make -j2 pnr` on the current RTL laid out ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_calib, ks_seq and ks_dispatcher, every one passing, and had not reached the other units when these figures were taken. ks_slot_alloc was laid out alone on the same RTL. The units not laid out again have the same RTL as in their rows. The equivalence check of the new ks_ingest ended undecided, so it is not proved on the current RTL. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
-Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run gave 99.9% of lines and 99.3% of branches of the RTL with every cover point of the test plan reached ([doc/coverage.rst](doc/coverage.rst)). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run` took 44 minutes on 8 cores, with 204 test runs passed and none failed and every other target passing but coverage, which failed on two exclusions whose lines had moved. They were given their new lines, and `make coverage` then passed on the same test runs.
+Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with layout runs, took 62 minutes. Its tests gave 240 passed and 6 failed, four of them the two expiry-window tests listed in `dv/known_failures.txt`, and lint, elab, formal and mutants passed. The other two were tb_top_cal_derive_start_edge, whose sweep no longer reached a frame held by a derivation on the merged RTL, and coverage failed on that test, on cover point names that held commas, which separate the test plan's cover points, and on one exclusion whose line had moved. The sweep now starts earlier and passes under both simulators on both builds, the cover points were renamed, the exclusion was given its new line, and `.ci/run` was not run again as a whole after these changes.
 
-The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the decoder core and the soft buffer are not laid out, and the synthesis estimate of ks_small misses the clock by 1 ps.
+The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is not laid out, the equivalence checks of the decoder core and of the new ks_ingest are undecided, and `make pnr` and `make equiv` have not passed every unit in one run.
 
 ## Layout
 
