@@ -385,6 +385,32 @@ Timeouts
 
 A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. A write that changes TIMEOUT restarts the tick, and requests already outstanding age at the new rate from then on. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
 
+A packet ends at its TLAST beat, or for a long packet at the beat that completes its length. Its end counts against the expiry of its transfer D cycles after that beat is taken (tvalid and tready high), once the port has counted the packet's syndrome weight and the sequencer has taken its report. The transfer is delivered if its end counts no later than the cycle in which the transfer expires, and has timed out otherwise. D is at least 19 + c and at most 19 + c + q + (NUM_PORTS - 1) + r cycles, with the terms below.
+
+===== ==============================================================================================
+term  meaning
+===== ==============================================================================================
+c     circulants in the last base column of the code, 1 to 16 (2 for the default code)
+q     circulants that the port's syndrome count still holds ahead of the last column when the last beat is taken
+r     cycles with i_fresp_valid high from 64 cycles before the last beat until the end counts, because a response is always taken ahead of a packet end
+===== ==============================================================================================
+
+NUM_PORTS - 1 stands for the packet ends of other ports that can be taken first. A packet is alone on its port if no other packet ended on that port in the 256 cycles before its first beat. For a packet alone on its port, q is 0 if every column of the code has at most 8 circulants when Z is 256 or at most 4 when Z is 128, as in the default code, and at most 4 for any other code that keeps one beat a cycle (section "Sense streams"). In every other case q is at most 5d + 14e, where d is the largest circulant count of the five columns that the port received before the last column and e is the number of packet ends among those five columns. A short packet (TLAST before its length) fails its replica with the PACKET flag instead of delivering it, its D can be as low as 10, and the upper bound holds with c taken as 16. For a packet of the right length, the upper bound of D, called D_max below, is:
+
+=============================================================================== ===== =====
+code and case, with no response offered (r = 0)                                 large small
+=============================================================================== ===== =====
+default code, packet alone on its port                                          24    22
+12 circulants in every column at Z of 256, packet alone                         38    36
+6 circulants in every column at Z of 128, packet alone                          32    30
+16 circulants in every column (worst legal code), packet alone                  118   116
+16 circulants in every column, right after another packet on the port           132   130
+=============================================================================== ===== =====
+
+The expiry falls later than 1 TIMEOUT and no later than 1.25 TIMEOUT + 4 cycles after the issue of the transfer (the cycle in which its request is accepted). A transfer is therefore delivered if its last beat is taken at least D_max + r cycles before 1 TIMEOUT after its issue. It has timed out if its last beat is taken later than 1.25 TIMEOUT + 4 - (19 + c) cycles after its issue, or never. In between, either outcome is allowed, and the completion and TIMEOUTS say which.
+
+An expiry closes the transfer in the slot table. A packet whose words have all been written before the close takes effect is received in full, but its replica still counts as timed out and its data is not used. Once the close has taken effect, the next word of the packet is refused, the rest of the packet is drained, and the packet is counted once in DROPPED_PACKETS. The close takes effect for words checked from 10 cycles after the expiry on. It can take effect up to s = 7 + 8n cycles later while the sequencer applies other events, where n is the number of other requests, of any job, that expire in the TIMEOUT / 4 cycles up to and including this expiry. For a job alone in the block whose other replica has settled, s is 0. The last word of a packet is checked 3 to 2 + NUM_PORTS + w cycles after its last beat is taken, where w is 0 for a packet alone on its port on a code that keeps one beat a cycle, and at most q + 16 otherwise. A packet of a transfer that timed out is therefore not counted in DROPPED_PACKETS if its last beat is taken no later than 1 TIMEOUT + 8 - NUM_PORTS - w cycles after its issue, and counted once if its last beat is taken later than 1.25 TIMEOUT + 10 + s cycles after its issue. In between, it may be counted or not. A delivered packet is never counted in DROPPED_PACKETS.
+
 The sequence count has 14 bits, and the slot generation 11 bits. The lateness limit also requires that fewer than 16,384 requests of one tag, and fewer than 2,048 allocations of one slot, fall within 4 TIMEOUT cycles. With the default timeout this holds because a slot is held for at least one packet time and every pass of a tag waits for a sense.
 
 Sense streams
@@ -400,7 +426,7 @@ TLAST before the last beat                                                      
 no TLAST on the last beat                                                                               replica fails (PACKET flag) at that beat, which also ends the transfer for die ownership, and the rest is drained up to TLAST, LONG_PACKETS counted
 transfer id of a transfer not open (stale, closed by a timeout or failure, wrong generation, free slot) drained, DROPPED_PACKETS counted
 transfer already received, or being received on another port                                            drained, DROPPED_PACKETS counted
-transfer closed by a timeout while its packet is arriving                                               the rest is drained, DROPPED_PACKETS counted
+transfer closed by a timeout while its packet is arriving                                               the rest is drained and DROPPED_PACKETS counted, unless every word was written before the close took effect (section "Timeouts")
 ======================================================================================================= ===================================================================================================================================================
 
 Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write still waits for the shared write channel when its next column is complete, or while its syndrome accumulator is behind. A port keeps one beat a cycle for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. With heavier columns it can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
@@ -431,7 +457,7 @@ SQ_TAIL write and the fetch                     the fetch sees the new tail the 
 CQ_HEAD write and a completion waiting for room the completion is written after the write, in order
 recipe or die-class write and jobs in flight    taken by passes whose senses are issued or whose replicas are classified after the write
 threshold register write and jobs in flight     taken by passes classified after the write
-a packet end and the expiry of its transfer     order free: the replica is either delivered or timed out, and the completion says which
+a packet end and the expiry of its transfer     delivered or timed out, and counted in DROPPED_PACKETS or not, within the windows of section "Timeouts", and the completion says which
 two ports starting one transfer                 the lower port wins
 a late response and a new request of the tag    the sequence count differs, so the late response is dropped
 =============================================== ===========================================================

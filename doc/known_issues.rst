@@ -6,7 +6,7 @@ Each line is an open item of the current design or testbench, with its reason. T
 Weaknesses
 ----------
 
-- The interface specification does not state when a packet counts as ended against the expiry of its transfer. The sequencer takes the end from the ingest report, which follows the last beat by 22 cycles on the test code (22 to 25 in tb_sense_path, seen by a probe outside the suite) and later on codes near the full-rate limits, and no upper bound of that delay is measured. It also does not state whether a packet whose last beat comes after the expiry counts in DROPPED_PACKETS, which depends on whether its last word is granted before the sequencer's close reaches the slot allocator. tb_top_expiry_window and tb_top_large_expiry_window sweep packet ends across the expiry window and fail against the window of the specification: a packet whose last beat is taken up to 13 cycles (small build) or 18 cycles (large build) before 1 TIMEOUT after its transfer can time out, and on the large build a packet whose last beat came a cycle after the latest expiry timed out without DROPPED_PACKETS counting it. The flash back end of the other tests keeps every transfer outcome 16 cycles clear of the window, fewer than the 18 cycles seen on the large build, so a packet that it settles as delivered could time out.
+- A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out. The request port takes a flash response ahead of a packet end in every cycle, so a response offered in every cycle, late or unknown ones included, holds packet ends back without limit (the term r). Bounding it would take a packet-end lookup that cannot lose to responses for more than a fixed number of cycles. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bounds for a port with packets queued (q of 5d + 14e), for responses (r) and for a busy sequencer (s) are derived from the design and not measured. tb_top_expiry_window and tb_top_large_expiry_window still check the earlier window and fail until they follow the new one, and the flash back end of the other tests still keeps transfer outcomes only 16 cycles clear of the window, less than the 24 cycles of D_max on the large build.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 - A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,165.5 cycles a codeword (make test-one TB=tb_top_large_load_cal).
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
