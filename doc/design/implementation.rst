@@ -461,7 +461,7 @@ flow time                           about 1,250 s when stopped                  
 
 Neither run reached detailed routing, so neither has a sign-off report, router violations, hold slack at BC or a routed netlist for ``make equiv-unit UNIT=ks_dec_core``. A register stage at the core's inputs ahead of the slices, shorter nets between the spine and the slices (the spine between two half-rows, for one), more room above the slice tops, and the slice routed first would be the next steps. They were not tried, and ks_dec_core stays out of PNR_UNITS.
 
-The spine was also laid out alone, by ``make pnr-unit UNIT=ks_dec_spine``, to learn its size and whether it could be a leaf block of its own. Its first layout left the ten macros to the flow's macro placer, which packed two of them 2.9 um apart, and the router ended with 54 violations on M4 at the pins in that gap (setup slack +202.1 ps after the clock tree, 34 tracks of global routing overflow, 172 s of flow time to the final report, which refused the extraction). With the macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the second layout passed (row ks_dec_spine of the table above, on three threads). It was laid out as a flat unit up to M7, not as a leaf, and is not in PNR_UNITS, since the core takes the spine flat. Its equivalence check ended undecided (section "Equivalence").
+The spine was also laid out alone, by ``make pnr-unit UNIT=ks_dec_spine``, to learn its size and whether it could be a leaf block of its own. Its first layout left the ten macros to the flow's macro placer, which packed two of them 2.9 um apart, and the router ended with 54 violations on M4 at the pins in that gap (setup slack +202.1 ps after the clock tree, 34 tracks of global routing overflow, 172 s of flow time to the final report, which refused the extraction). With the macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the second layout passed (row ks_dec_spine of the table above, on three threads). It was laid out as a flat unit up to M7, not as a leaf, and is not in PNR_UNITS, since the core takes the spine flat. The equivalence check of that routed netlist ended undecided, and it was not checked again with the setting of section "Equivalence", under which the synthesized spine passes.
 
 Decoder lane slice in facing columns
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -600,7 +600,7 @@ unit            result           measured by
 ks_front_end    equal            ``make equiv-unit UNIT=ks_front_end``
 ks_code_table   equal            ``make equiv-unit UNIT=ks_code_table``
 ks_host_master  equal            ``make equiv-unit UNIT=ks_host_master``
-ks_ingest       undecided        ``make equiv-unit UNIT=ks_ingest``
+ks_ingest       equal, 934 s     ``make equiv-unit UNIT=ks_ingest``
 ks_mapper       equal            ``make equiv``
 ks_seq          equal            ``make equiv-unit UNIT=ks_seq``
 ks_calib        equal, 332 s     ``make equiv-unit UNIT=ks_calib``
@@ -613,13 +613,36 @@ ks_csr_absent   equal            ``make equiv``
 ks_top_glue     equal            ``make equiv``
 ks_soft_slot    equal, 10 s      ``make equiv-unit UNIT=ks_soft_slot``
 ks_dec_slice    equal, 67 s      ``make equiv-unit UNIT=ks_dec_slice``
-ks_dec_spine    undecided        ``make equiv-unit UNIT=ks_dec_spine``
-ks_dec_core     undecided        ``make equiv-unit UNIT=ks_dec_core``
+ks_dec_spine    equal, synth.    ``make synth-unit UNIT=ks_dec_spine``
+ks_dec_core     equal, 179 s     ``make equiv-unit UNIT=ks_dec_core``
 =============== ================ ===================================
 
-The netlist of ks_dec_slice is that of its second layout in facing columns, which passed (section "Decoder lane slice in facing columns"), and its time includes the reference. The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) starts from i_rst_n held low for two ticks, as does that of ks_dec_spine (``EQUIV_RESET_UNITS`` in the document "Tools"). It ended undecided (exit 2) when its budget of 3,000 s ran out, with 1,802 s of checker time on a machine loaded far above its eight cores, 129,243 compare points undecided (among them o_done) and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). ks_dec_core is therefore not proved, and its check counts as failed. The check of the routed ks_dec_spine ended undecided (exit 2) when its budget of 3,000 s ran out (2,432 s of checker time on a loaded machine), with 805 registers unpaired and 115,690 compare points undecided, among them the shifter's output o_aligned. The checker's own note suggests naming the reset (i_rst_n low) in the job. Two checks of the spine's synthesized netlist (``make synth-unit UNIT=ks_dec_spine``) were then run by hand with ``tools/equiv.sh``, and neither is a make target. With the reset held for two ticks, the check ended undecided at 3,000 s (1,416 s of checker time), with 114,960 compare points undecided, o_aligned among them, and 805 fewer registers in the netlist than in the reference. The reset sets only about 580 registers of either design. Most of the missing registers are likely the copies of the shift amount and the Z flag that the shifter registers for each group of 16 lanes, which synthesis joins as equal. A netlist synthesized with equal registers kept apart still had 426 fewer, and its check with the registers paired one to one ended undecided at 3,000 s as well (2,128 s of checker time). The spine is not proved. Keeping the shifter apart as a module of its own, checked alone and compared at its pins in the core, was not tried, since it needs a netlist of the core that keeps the shifter's hierarchy through layout.
+The netlist of ks_dec_slice is that of its second layout in facing columns, which passed (section "Decoder lane slice in facing columns"), and its time includes the reference. The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
 
-The rows of ks_front_end, ks_code_table, ks_host_master and ks_slot_alloc are checks of the netlists of this RTL's layouts (section "Results" above), run unit by unit. The check of the new layout of ks_ingest, whose syndrome accumulator was rebuilt, ended undecided (exit 2) after about 60 minutes on the loaded machine, with 50 registers of the reference without a partner and five compare points of about 1,770 gates each not decided, so ks_ingest is not proved on the current RTL. The checker's note suggests naming the reset, as the job already does for ks_dec_spine and ks_dec_core, which was not tried for ks_ingest. ks_mapper and ks_calib gave the same figures as their earlier layouts of the same RTL, which were proved, and their new netlists were not checked again. The other rows measured by ``make equiv`` are from one run over PNR_UNITS on the routed netlists of an earlier ``make pnr`` run, which passed every unit and took 4 minutes, on RTL that is unchanged for those units. ks_seq was proved again on the netlist of its second layout by ``make equiv-unit UNIT=ks_seq``. That run, like ``make equiv``, recorded the verdict but not the checker's time. ks_calib was proved again on the netlist of its layout with the split count add by ``make equiv-unit UNIT=ks_calib``, at a load average of about 30. The times of the other rows are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
+These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine hold 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made, but the reference gives x for it, and synthesis may give any value there. The check must show that the netlist agrees with the reference whatever that x holds, which needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. The checks of these units are therefore run with x in the reference taken as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). A pass then claims, as for the other units, that from every power-up of the netlist the RTL can act the same at every output and block pin, wherever the RTL's value is known. It claims nothing for the values that the RTL leaves as x, which are those reads past the end and the x defaults that the reference writes into some multiplexers. The check refuses this setting where the reference also has z, undriven nets or case pragmas. With the x taken as don't care none of the three units needs the reset, so they are compared from any state, and no unit is now checked from a reset.
+
+The runs below led to this setting. Each was run by hand with ``tools/equiv.sh`` on the netlist of ``make synth-unit UNIT=<module>`` (for ks_dec_core and ks_ingest, the synthesis of the ``make pnr`` run on the current RTL that laid them out first), on three threads of a machine at a load average of 40 to 70, so the checker's processor time is given beside the wall time.
+
+=================== ================================ ================ ========= ==========
+netlist             job                              result           wall (s)  checker (s)
+=================== ================================ ================ ========= ==========
+ks_dec_shifter      unchanged, no reset              equal            29        19
+ks_dec_qfifo        reset, x free                    undecided        600       485
+ks_dec_qfifo        reset, x don't care              equal            13        10
+ks_dec_spine        reset for 5 ticks, x free        undecided        1,500     1,104
+ks_dec_spine        no reset, 4 ticks unseen, x free undecided        1,498     1,091
+ks_dec_spine        reset, x don't care              equal            747       306
+ks_dec_spine        no reset, x don't care           equal            1,071     253
+ks_dec_core         reset, x don't care              equal            743       360
+ks_dec_core         no reset, x don't care           equal            1,074     265
+ks_ingest           reset, x free                    undecided        2,137     1,688
+ks_ingest           reset, x don't care              equal            667       320
+ks_ingest           no reset, x don't care           equal            686       317
+=================== ================================ ================ ========= ==========
+
+The shifter synthesized alone joins its copies of the shift amount and the Z flag as it does in the spine (180 bits of the amount and 8 flags, and 192 unread bits of the amount removed), and it passes the unchanged job. The spine's other parts synthesized alone (ks_dec_issue, ks_dec_write, ks_dec_sched and ks_dec_unload, which holds the second shifter) pass the job with the reset in 5 to 36 s, and only ks_dec_qfifo stalls. The synthesized ks_dec_core has 70,673 cells and the 5 macros of the spine, with its 8 slices as blocks. The routed netlists of that ``make pnr`` run then passed with the new setting, ks_ingest by ``make equiv-unit UNIT=ks_ingest`` (934 s, 241 s of checker time) and ks_dec_core by ``make equiv-unit UNIT=ks_dec_core`` (179 s, 133 s of checker time), with 20,319 registers in the netlist against 21,133 in the reference, as before. ks_dec_core is therefore proved from any state, with its eight slices compared at their pins. The routed spine, which is laid out only on its own, was not checked again.
+
+The rows of ks_front_end, ks_code_table, ks_host_master and ks_slot_alloc are checks of the netlists of this RTL's layouts (section "Results" above), run unit by unit. An earlier check of the new layout of ks_ingest, whose syndrome accumulator was rebuilt, ended undecided (exit 2) after about 60 minutes with x taken as free, as described above. ks_mapper and ks_calib gave the same figures as their earlier layouts of the same RTL, which were proved, and their new netlists were not checked again. The other rows measured by ``make equiv`` are from one run over PNR_UNITS on the routed netlists of an earlier ``make pnr`` run, which passed every unit and took 4 minutes, on RTL that is unchanged for those units. ks_seq was proved again on the netlist of its second layout by ``make equiv-unit UNIT=ks_seq``. That run, like ``make equiv``, recorded the verdict but not the checker's time. ks_calib was proved again on the netlist of its layout with the split count add by ``make equiv-unit UNIT=ks_calib``, at a load average of about 30. The times of the other rows are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -631,7 +654,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer to the end (see above), ``make pnr-unit UNIT=ks_dec_core`` as one call (the slice and the core were laid out by ``make pnr-unit UNIT=ks_dec_slice`` and ``make pnr-layout UNIT=ks_dec_core``), a decided equivalence check of ks_dec_spine and ks_dec_core (both undecided, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
+- Layout of ks_soft_buffer to the end (see above), ``make pnr-unit UNIT=ks_dec_core`` as one call (the slice and the core were laid out by ``make pnr-unit UNIT=ks_dec_slice`` and ``make pnr-layout UNIT=ks_dec_core``), the equivalence check of the routed ks_dec_spine with x taken as don't care (its synthesized netlist passes, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - ``make pnr`` as a whole after ks_seq's macros were set in the grid. ks_seq alone passed ``make pnr-unit`` and ``make equiv-unit`` with that setting.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
