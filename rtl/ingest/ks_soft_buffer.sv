@@ -39,8 +39,9 @@ module ks_soft_buffer
   localparam int GROUP_SLOTS = 4;
   localparam int GROUPS = (NUM_SLOTS + GROUP_SLOTS - 1) / GROUP_SLOTS;
 
-  // request register, slice access, macro data, group OR and output register
-  localparam int READ_STAGES = 5;
+  // request register, read stage, group copy, slice access, macro data, group OR and output
+  // register
+  localparam int READ_STAGES = 7;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -67,45 +68,65 @@ module ks_soft_buffer
   logic                         load_next_valid;
   read_req_t                    load_next;
 
-  // slot requests
+  // slot reads taken this cycle, and the read stage
   logic       [  NUM_SLOTS-1:0] reading;
   logic       [  NUM_SLOTS-1:0] reading_cal;
-  logic       [  NUM_SLOTS-1:0] reading_next;
-  logic       [SLOT_ADDR_W-1:0] read_addr          [NUM_SLOTS];
-  logic       [  NUM_SLOTS-1:0] slice_busy;
+  logic       [  NUM_SLOTS-1:0] read_stage_r;
+  logic       [  NUM_SLOTS-1:0] read_cal_stage_r;
+  column_t                      cal_column_stage_r;
+  column_t                      load_column_stage_r;
 
-  // port words and the grant
-  xfer_id_t                     xfer_r             [NUM_PORTS];
+  // port words, their answers and the port registers
+  xfer_id_t                     xfer_r              [NUM_PORTS];
   logic       [  NUM_PORTS-1:0] eligible;
   logic       [  NUM_PORTS-1:0] drop;
-  logic       [  NUM_PORTS-1:0] request;
-  logic       [  NUM_PORTS-1:0] grant;
-  logic       [   SELECT_W-1:0] grant_index;
-  logic                         grant_valid;
+  logic       [  NUM_PORTS-1:0] accept;
+  logic       [  NUM_PORTS-1:0] port_free;
   logic       [  NUM_PORTS-1:0] grant_r;
   logic       [  NUM_PORTS-1:0] reject_r;
   logic       [  NUM_PORTS-1:0] answered;
-  write_req_t                   granted_req;
-  logic       [      LANES-1:0] granted_data       [   PLANES];
+  logic       [  NUM_PORTS-1:0] held_valid_r;
+  write_req_t                   held_req_r          [NUM_PORTS];
+  logic       [      LANES-1:0] held_data_r         [NUM_PORTS] [  PLANES];
+
+  // channel arbitration among the port registers
+  logic       [  NUM_PORTS-1:0] request;
+  logic       [  NUM_PORTS-1:0] take;
+  logic       [   SELECT_W-1:0] take_index;
+  logic                         take_valid;
+  write_req_t                   taken_req;
+  logic       [      LANES-1:0] taken_data          [   PLANES];
 
   // write channel
   logic                         channel_valid_r;
   logic       [   SELECT_W-1:0] channel_port_r;
   logic       [  NUM_SLOTS-1:0] channel_write_nxt;
   logic       [  NUM_SLOTS-1:0] channel_write_r;
-  logic       [  NUM_SLOTS-1:0] write_busy_r;
   logic                         channel_replica_r;
   logic       [SLOT_ADDR_W-1:0] channel_addr_r;
-  logic       [      LANES-1:0] channel_data_r     [   PLANES];
+  logic       [      LANES-1:0] channel_data_r      [   PLANES];
+  logic       [  NUM_SLOTS-1:0] busy_nxt;
+  logic       [  NUM_SLOTS-1:0] write_busy_r;
+
+  // group copies of the channel and the read controls, with the slices' reset
+  logic                         group_rst_n_r       [   GROUPS];
+  logic                         group_replica_r     [   GROUPS];
+  logic       [SLOT_ADDR_W-1:0] group_addr_r        [   GROUPS];
+  logic       [      LANES-1:0] group_data_r        [   GROUPS] [  PLANES];
+  logic       [  NUM_SLOTS-1:0] slot_write_r;
+  logic       [  NUM_SLOTS-1:0] slot_read_r;
+  logic       [  NUM_SLOTS-1:0] slot_read_cal_r;
+  logic       [SLOT_ADDR_W-1:0] slot_read_addr_r    [NUM_SLOTS];
 
   // slice read words and the two OR trees
   logic       [  NUM_SLOTS-1:0] rd_load;
   logic       [  NUM_SLOTS-1:0] rd_cal;
-  logic       [      LANES-1:0] rd_data            [NUM_SLOTS] [REPLICAS] [PLANES];
+  logic       [      LANES-1:0] rd_data             [NUM_SLOTS] [REPLICAS] [PLANES];
+  logic       [  NUM_SLOTS-1:0] slice_busy;
   logic                         group_load_valid_r;
   logic                         group_cal_valid_r;
-  logic       [      LANES-1:0] group_load_r       [   GROUPS] [REPLICAS] [PLANES];
-  logic       [      LANES-1:0] group_cal_r        [   GROUPS] [REPLICAS] [PLANES];
+  logic       [      LANES-1:0] group_load_r        [   GROUPS] [REPLICAS] [PLANES];
+  logic       [      LANES-1:0] group_cal_r         [   GROUPS] [REPLICAS] [PLANES];
   logic       [READ_STAGES-2:0] cal_stage_r;
   logic       [READ_STAGES-2:0] load_stage_r;
 
@@ -153,23 +174,30 @@ module ks_soft_buffer
     if (!load_head_free && load_in_fire) load_skid_r <= load_in;
   end
 
-  // Slot controls decode the registered requests without the outcome, because a held load
-  // always targets a slot that calibration reads in the same cycle.
+  // Slot reads decode the registered requests without the outcome, because a held load always
+  // targets a slot that calibration reads in the same cycle.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       reading_cal[s] = cal_valid_r && int'(cal_req_r.slot) == s;
       reading[s] = reading_cal[s] || (load_valid_r && int'(load_req_r.slot) == s);
-      read_addr[s] = SLOT_ADDR_W'(reading_cal[s] ? cal_req_r.column : load_req_r.column);
     end
   end
 
-  // A granted word reaches the slices a cycle after its grant, so the grant looks at the slots
-  // that will be read in that cycle.
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      reading_next[s] = (i_cal_rd_valid && int'(i_cal_rd_slot) == s) ||
-          (load_next_valid && int'(load_next.slot) == s);
+  // A read reaches its macros three cycles after it is taken, as does a word taken by the
+  // channel, so the channel refuses a word in a cycle that takes a read of its slot.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_stage_r     <= '0;
+      read_cal_stage_r <= '0;
+    end else begin
+      read_stage_r     <= reading;
+      read_cal_stage_r <= reading_cal;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cal_column_stage_r  <= cal_req_r.column;
+    load_column_stage_r <= load_req_r.column;
   end
 
   // The allocator checks the transfer id that a port showed in the previous cycle against the
@@ -178,36 +206,29 @@ module ks_soft_buffer
     for (int p = 0; p < NUM_PORTS; p++) xfer_r[p] <= i_wr_req[p].xfer;
   end
 
-  // eligible words, drops and channel requests
+  // Port words are taken into the port registers only while their slot is not read, so a word
+  // held behind reads of its slot waits at its port and keeps being checked.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       answered[p] = grant_r[p] || reject_r[p];
       eligible[p] = i_wr_valid[p] && i_wr_req[p].xfer == xfer_r[p] && !answered[p];
       drop[p] = eligible[p] && !i_wr_ok[p];
-      request[p] = eligible[p] && i_wr_ok[p] &&
-          !(i_wr_req[p].data_en && reading_next[slot_index(i_wr_req[p].xfer.slot)]);
+      port_free[p] = !held_valid_r[p] || take[p];
+      accept[p] = eligible[p] && i_wr_ok[p] && port_free[p] &&
+          !(i_wr_req[p].data_en && reading[slot_index(i_wr_req[p].xfer.slot)]);
     end
   end
 
-  ks_rr_arb #(
-      .N(NUM_PORTS)
-  ) channel_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_request    (request),
-      .i_advance    (grant_valid),
-      .o_grant      (grant),
-      .o_grant_index(grant_index),
-      .o_grant_valid(grant_valid)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_valid_r <= '0;
+    else held_valid_r <= accept | (held_valid_r & ~take);
+  end
 
-  always_comb begin
-    granted_req = '0;
-    for (int k = 0; k < PLANES; k++) granted_data[k] = '0;
+  always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (grant[p]) granted_req = granted_req | i_wr_req[p];
-      for (int k = 0; k < PLANES; k++) begin
-        granted_data[k] = granted_data[k] | (i_wr_data[p][k] & {LANES{grant[p]}});
+      if (port_free[p]) begin
+        held_req_r[p]  <= i_wr_req[p];
+        held_data_r[p] <= i_wr_data[p];
       end
     end
   end
@@ -218,7 +239,7 @@ module ks_soft_buffer
       grant_r  <= '0;
       reject_r <= '0;
     end else begin
-      grant_r  <= grant;
+      grant_r  <= accept;
       reject_r <= drop;
     end
   end
@@ -230,10 +251,41 @@ module ks_soft_buffer
     end
   end
 
+  // channel arbitration, from registers only
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      request[p] = held_valid_r[p] &&
+          !(held_req_r[p].data_en && reading[slot_index(held_req_r[p].xfer.slot)]);
+    end
+  end
+
+  ks_rr_arb #(
+      .N(NUM_PORTS)
+  ) channel_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (request),
+      .i_advance    (take_valid),
+      .o_grant      (take),
+      .o_grant_index(take_index),
+      .o_grant_valid(take_valid)
+  );
+
+  always_comb begin
+    taken_req = '0;
+    for (int k = 0; k < PLANES; k++) taken_data[k] = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (take[p]) taken_req = taken_req | held_req_r[p];
+      for (int k = 0; k < PLANES; k++) begin
+        taken_data[k] = taken_data[k] | (held_data_r[p][k] & {LANES{take[p]}});
+      end
+    end
+  end
+
   // channel register
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      channel_write_nxt[s] = grant_valid && granted_req.data_en && int'(granted_req.xfer.slot) == s;
+      channel_write_nxt[s] = take_valid && taken_req.data_en && int'(taken_req.xfer.slot) == s;
     end
   end
 
@@ -242,40 +294,84 @@ module ks_soft_buffer
       channel_valid_r <= 1'b0;
       channel_write_r <= '0;
     end else begin
-      channel_valid_r <= grant_valid;
+      channel_valid_r <= take_valid;
       channel_write_r <= channel_write_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant_valid) begin
-      channel_port_r    <= grant_index;
-      channel_replica_r <= granted_req.xfer.replica;
-      channel_addr_r    <= SLOT_ADDR_W'(granted_req.column);
-      channel_data_r    <= granted_data;
+    if (take_valid) begin
+      channel_port_r    <= take_index;
+      channel_replica_r <= taken_req.xfer.replica;
+      channel_addr_r    <= SLOT_ADDR_W'(taken_req.column);
+      channel_data_r    <= taken_data;
     end
   end
 
-  // A data word is busy from the channel register until its macro write. The slice takes every
-  // channel write in the next cycle, so the busy register follows the channel register.
+  // A data word is busy from its port register until its macro write. The slice's own stage is
+  // tracked by the group copy of the cycle before, masked while that copy is still in reset.
+  always_comb begin
+    busy_nxt = channel_write_r;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (accept[p] && i_wr_req[p].data_en) busy_nxt[slot_index(i_wr_req[p].xfer.slot)] = 1'b1;
+      if (held_valid_r[p] && held_req_r[p].data_en) begin
+        busy_nxt[slot_index(held_req_r[p].xfer.slot)] = 1'b1;
+      end
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_write_r[s] && group_rst_n_r[s/GROUP_SLOTS]) busy_nxt[s] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) write_busy_r <= '0;
-    else write_busy_r <= channel_write_nxt | channel_write_r;
+    else write_busy_r <= busy_nxt;
   end
 
   assign o_write_busy = write_busy_r;
 
+  // Each group registers its own copy of the channel and the read controls beside its slices,
+  // and its slices take their reset from the group's reset register.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    always_ff @(posedge i_clk) group_rst_n_r[g] <= i_rst_n;
+
+    always_ff @(posedge i_clk) begin
+      if (channel_valid_r) begin
+        group_replica_r[g] <= channel_replica_r;
+        group_addr_r[g]    <= channel_addr_r;
+        group_data_r[g]    <= channel_data_r;
+      end
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    always_ff @(posedge i_clk) begin
+      if (!group_rst_n_r[s/GROUP_SLOTS]) begin
+        slot_write_r[s]    <= 1'b0;
+        slot_read_r[s]     <= 1'b0;
+        slot_read_cal_r[s] <= 1'b0;
+      end else begin
+        slot_write_r[s]    <= channel_write_r[s];
+        slot_read_r[s]     <= read_stage_r[s];
+        slot_read_cal_r[s] <= read_cal_stage_r[s];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      slot_read_addr_r[s] <= SLOT_ADDR_W'(read_cal_stage_r[s] ? cal_column_stage_r :
+                                                                 load_column_stage_r);
+    end
+
     ks_soft_slot slice (
         .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_read           (reading[s]),
-        .i_read_cal       (reading_cal[s]),
-        .i_read_addr      (read_addr[s]),
-        .i_channel_write  (channel_write_r[s]),
-        .i_channel_replica(channel_replica_r),
-        .i_channel_addr   (channel_addr_r),
-        .i_channel_data   (channel_data_r),
+        .i_rst_n          (group_rst_n_r[s/GROUP_SLOTS]),
+        .i_read           (slot_read_r[s]),
+        .i_read_cal       (slot_read_cal_r[s]),
+        .i_read_addr      (slot_read_addr_r[s]),
+        .i_channel_write  (slot_write_r[s]),
+        .i_channel_replica(group_replica_r[s/GROUP_SLOTS]),
+        .i_channel_addr   (group_addr_r[s/GROUP_SLOTS]),
+        .i_channel_data   (group_data_r[s/GROUP_SLOTS]),
         .o_rd_load        (rd_load[s]),
         .o_rd_cal         (rd_cal[s]),
         .o_rd_data        (rd_data[s]),
@@ -347,45 +443,80 @@ module ks_soft_buffer
   assign o_load_rd_data_valid = load_stage_r[READ_STAGES-2];
 
 `ifndef SYNTHESIS
+  // slot checks start once every group has left reset
+  logic slices_out_of_reset;
+
+  always_comb begin
+    slices_out_of_reset = i_rst_n;
+    for (int g = 0; g < GROUPS; g++) slices_out_of_reset = slices_out_of_reset && group_rst_n_r[g];
+  end
+
+  logic [NUM_SLOTS-1:0] held_busy;
+
+  always_comb begin
+    held_busy = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (held_valid_r[p] && held_req_r[p].data_en) begin
+        held_busy[slot_index(held_req_r[p].xfer.slot)] = 1'b1;
+      end
+    end
+  end
+
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
   a_one_word_on_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(channel_write_r));
+  a_channel_matches_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(grant) && $onehot0(grant_r) && $onehot0(channel_write_r));
-  a_channel_matches_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      channel_valid_r == (grant_r != '0) && (!channel_valid_r || grant_r[channel_port_r]));
+      take_valid |=> channel_valid_r && channel_port_r == $past(
+      take_index
+  ));
+  a_take_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (channel_write_nxt & reading) == '0);
   a_busy_register :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_write_busy == (channel_write_r | slice_busy));
-  a_channel_not_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (channel_write_r & reading) == '0);
-  logic [NUM_SLOTS-1:0] reading_next_r;
-
-  always_ff @(posedge i_clk) reading_next_r <= reading_next;
-
-  a_read_predicted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (reading & ~reading_next_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!slices_out_of_reset)
+      o_write_busy == (held_busy | channel_write_r | slot_write_r | slice_busy));
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_check
-    // every channel write reaches its macros exactly once, a cycle later
-    a_channel_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        channel_write_r[s] |=> slice_busy[s]);
-    a_written_from_channel :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        slice_busy[s] |-> $past(channel_write_r[s]));
+    // every channel write reaches its group copy and then its macros exactly once
+    a_channel_to_group :
+    assert property (@(posedge i_clk) disable iff (!slices_out_of_reset)
+        channel_write_r[s] |=> slot_write_r[s] ##1 slice_busy[s]);
+    a_group_from_channel :
+    assert property (@(posedge i_clk) disable iff (!slices_out_of_reset) slot_write_r[s] |-> $past(
+        channel_write_r[s]
+    ));
+    a_written_from_group :
+    assert property (@(posedge i_clk) disable iff (!slices_out_of_reset) slice_busy[s] |-> $past(
+        slot_write_r[s]
+    ));
+    a_read_stage_to_group :
+    assert property (@(posedge i_clk) disable iff (!slices_out_of_reset) slot_read_r[s] == $past(
+        read_stage_r[s]
+    ) && slot_read_cal_r[s] == $past(
+        read_cal_stage_r[s]
+    ));
+    // the write and a read of the slot reach the slice in different cycles
+    a_write_apart_from_read :
+    assert property (@(posedge i_clk) disable iff (!slices_out_of_reset)
+        !(slot_write_r[s] && slot_read_r[s]));
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     write_req_t shown_req_r;
 
-    always_ff @(posedge i_clk) shown_req_r <= i_wr_req[p];
+    write_req_t held_req_seen_r;
+
+    always_ff @(posedge i_clk) begin
+      shown_req_r     <= i_wr_req[p];
+      held_req_seen_r <= held_req_r[p];
+    end
 
     a_granted_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        grant[p] |-> i_wr_ok[p] && eligible[p]);
+        accept[p] |-> i_wr_ok[p] && eligible[p]);
     a_dropped_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        drop[p] |-> !i_wr_ok[p] && !grant[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drop[p] |-> !i_wr_ok[p] && !accept[p]);
     a_answer_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_wr_grant[p] || o_wr_reject[p] |-> i_wr_valid[p] && i_wr_req[p].xfer == xfer_r[p]);
@@ -396,7 +527,24 @@ module ks_soft_buffer
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_wr_grant[p] && o_wr_reject[p]));
     a_port_holds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        eligible[p] && !grant[p] && !drop[p] |=> i_wr_valid[p] && i_wr_req[p] == shown_req_r);
+        eligible[p] && !accept[p] && !drop[p] |=> i_wr_valid[p] && i_wr_req[p] == shown_req_r);
+    // a granted word sits in its port register until the channel takes it, exactly once
+    a_granted_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_wr_grant[p] |-> held_valid_r[p] && held_req_r[p] == shown_req_r);
+    a_held_until_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_valid_r[p] && !take[p] |=> held_valid_r[p] && held_req_r[p] == held_req_seen_r);
+    a_taken_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take[p] && !accept[p] |=> !held_valid_r[p]);
+    a_taken_when_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take[p] |-> held_valid_r[p]);
+    a_accepted_apart_from_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        accept[p] && i_wr_req[p].data_en |-> !reading[slot_index(
+        i_wr_req[p].xfer.slot
+    )]);
   end
 
   a_one_reader_a_slot :
