@@ -25,6 +25,11 @@ bind ks_sense_path ks_slot_props #(
     .wr_ok          (wr_ok),
     .wr_grant       (wr_grant),
     .wr_reject      (wr_reject),
+    .landed         (buffer.slice_busy),
+    .cal_rd_fire    (i_cal_rd_valid && o_cal_rd_ready),
+    .cal_rd_slot    (i_cal_rd_slot),
+    .load_rd_fire   (i_load_rd_valid && o_load_rd_ready),
+    .load_rd_slot   (i_load_rd_slot),
     .free_count     (free_count),
     .return_valid   (allocator.return_valid),
     .return_slot    (allocator.return_slot)

@@ -180,6 +180,11 @@ module ks_slot_formal
       .wr_ok          (wr_ok),
       .wr_grant       (wr_grant),
       .wr_reject      (wr_reject),
+      .landed         (buffer.slice_busy),
+      .cal_rd_fire    (i_cal_rd_valid && cal_rd_ready),
+      .cal_rd_slot    (i_cal_rd_slot),
+      .load_rd_fire   (i_load_rd_valid && load_rd_ready),
+      .load_rd_slot   (i_load_rd_slot),
       .free_count     (free_count),
       .return_valid   (allocator.return_valid),
       .return_slot    (allocator.return_slot)
@@ -210,9 +215,6 @@ module ks_slot_formal
     if (i_rst_n && !first_r) begin
       h_allocated : assert (allocator.allocated_r == props.owned);
       h_pending : assert (allocator.pending_r == props.released_r);
-      h_write_busy : assert (write_busy == (props.landing_r | props.written));
-      h_channel : assert (buffer.channel_write_r == props.written);
-      h_slices : assert (buffer.slice_busy == props.landing_r);
       h_list_count :
       assert (int'(allocator.count_r) <= NUM_SLOTS && int'(allocator.head_r) < NUM_SLOTS);
       h_owned_or_released : assert ((props.owned & props.released_r) == '0);
@@ -232,6 +234,10 @@ module ks_slot_formal
       assert (QUEUE_W'(props.queue_head_r + QUEUE_W'(grant_valid)) ==
           allocator.request_queue.g_flops.rd_ptr_r);
       h_wait : assert (props.wait_r == '0 || grant_valid);
+      h_cal_read_owned :
+      assert (!buffer.cal_valid_r || props.owned_r[LIST_W'(buffer.cal_req_r.slot)] ||
+          (props.released_r[LIST_W'(buffer.cal_req_r.slot)] &&
+          props.released_age_r[LIST_W'(buffer.cal_req_r.slot)] == '0));
     end
   end
 
@@ -251,11 +257,40 @@ module ks_slot_formal
         h_answer_held : assert (!(wr_grant[p] || wr_reject[p]) || held_r[p]);
         h_one_answer : assert (!(wr_grant[p] && wr_reject[p]));
         h_shown : assert (!held_r[p] || buffer.xfer_r[p] == held_req_r[p].xfer);
+        h_port_register_range :
+        assert (!buffer.held_valid_r[p] || int'(buffer.held_req_r[p].xfer.slot) < NUM_SLOTS);
+        h_port_register_released :
+        assert (!(buffer.held_valid_r[p] && buffer.held_req_r[p].data_en &&
+            props.released_r[LIST_W'(buffer.held_req_r[p].xfer.slot)]) ||
+            int'(props.released_age_r[LIST_W'(buffer.held_req_r[p].xfer.slot)]) <= 2 * NUM_PORTS);
+      end
+    end
+  end
+
+  // data words of each slot in the port registers, the channel, the group copy and the slice
+  logic [2:0] staged[NUM_SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      staged[s] = 3'(buffer.channel_write_r[s]) + 3'(buffer.slot_write_r[s]) +
+          3'(buffer.slice_busy[s]);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (buffer.held_valid_r[p] && buffer.held_req_r[p].data_en &&
+            int'(buffer.held_req_r[p].xfer.slot) == s) begin
+          staged[s] = staged[s] + 3'd1;
+        end
       end
     end
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_helpers
+    always_comb begin
+      if (i_rst_n && !first_r && buffer.group_rst_n_r[0]) begin
+        h_in_flight : assert (int'(props.in_flight[s]) == int'(staged[s]));
+        h_write_busy : assert (write_busy[s] == (props.in_flight[s] != '0));
+      end
+    end
+
     always_comb begin
       if (i_rst_n && !first_r) begin
         h_list_range : assert (int'(allocator.list_r[s]) < NUM_SLOTS);
@@ -296,7 +331,7 @@ module ks_slot_formal
     if (i_rst_n) begin
       c_all_granted : cover (free_count == '0 && props.released_r == '0);
       c_late_return : cover (props.released_age_r[3] == 3'd4);
-      c_return_after_write : cover (allocator.return_valid && props.landing_r != '0);
+      c_return_after_write : cover (allocator.return_valid && props.counted != '0);
       c_two_writes : cover (wr_grant[1] && i_wr_req[1].data_en && data_grant_r[0]);
       c_dropped_waiting : cover (wr_reject[0] && held_twice_r[0]);
     end

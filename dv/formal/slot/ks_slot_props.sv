@@ -5,7 +5,7 @@ module ks_slot_props
     parameter  int NUM_PORTS    = 4,
     parameter  int NUM_SLOTS    = 16,
     parameter  int NUM_TAGS     = 128,
-    parameter  int RETURN_BOUND = NUM_SLOTS + 3,
+    parameter  int RETURN_BOUND = NUM_SLOTS + 2 * NUM_PORTS + 6,
     localparam int COUNT_W      = $clog2(NUM_SLOTS + 1)
 ) (
     input logic i_clk,
@@ -37,6 +37,13 @@ module ks_slot_props
     input logic       wr_grant       [NUM_PORTS],
     input logic       wr_reject      [NUM_PORTS],
 
+    // data words written at the macros in this cycle, and slot reads handshaken
+    input logic  [NUM_SLOTS-1:0] landed,
+    input logic                  cal_rd_fire,
+    input slot_t                 cal_rd_slot,
+    input logic                  load_rd_fire,
+    input slot_t                 load_rd_slot,
+
     // free list
     input logic  [COUNT_W-1:0] free_count,
     input logic                return_valid,
@@ -47,6 +54,7 @@ module ks_slot_props
   localparam int QUEUE_INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam int QUEUE_COUNT_W = $clog2(NUM_TAGS + 1);
   localparam int AGE_W = $clog2(RETURN_BOUND + 1);
+  localparam int FLIGHT_W = $clog2(NUM_PORTS + 5);
 
   // A request queue held in RAM answers three cycles later than one held in flops.
   localparam int GRANT_WAIT = ks_ram_pkg::use_flops($bits(slot_request_t), NUM_TAGS) ? 1 : 3;
@@ -61,29 +69,31 @@ module ks_slot_props
   logic     [    NUM_SLOTS-1:0] owned_r;
   logic     [    NUM_SLOTS-1:0] owned;
   logic     [    NUM_SLOTS-1:0] released_r;
-  tag_t                         owner_r       [NUM_SLOTS];
-  tag_t                         owner         [NUM_SLOTS];
-  gen_t                         gen_r         [NUM_SLOTS];
-  gen_t                         gen           [NUM_SLOTS];
+  tag_t                         owner_r        [NUM_SLOTS];
+  tag_t                         owner          [NUM_SLOTS];
+  gen_t                         gen_r          [NUM_SLOTS];
+  gen_t                         gen            [NUM_SLOTS];
   logic     [    NUM_SLOTS-1:0] release_now;
-  logic     [    NUM_SLOTS-1:0] written;
-  logic     [    NUM_SLOTS-1:0] landing_r;
+  logic     [     FLIGHT_W-1:0] in_flight_r    [NUM_SLOTS];
+  logic     [     FLIGHT_W-1:0] in_flight      [NUM_SLOTS];
+  logic     [    NUM_SLOTS-1:0] counted;
+  logic                         slices_ready_r;
   logic     [    NUM_SLOTS-1:0] checked;
-  xfer_id_t                     wr_xfer_r     [NUM_PORTS];
-  logic                         wr_ok_r       [NUM_PORTS];
-  logic     [        AGE_W-1:0] released_age_r[NUM_SLOTS];
+  xfer_id_t                     wr_xfer_r      [NUM_PORTS];
+  logic                         wr_ok_r        [NUM_PORTS];
+  logic     [        AGE_W-1:0] released_age_r [NUM_SLOTS];
 
   // transfers that passed the first-beat check, and the port that holds each
-  logic                         receiving_r   [NUM_SLOTS] [REPLICAS];
-  logic                         receiving     [NUM_SLOTS] [REPLICAS];
-  logic     [       PORT_W-1:0] holder_r      [NUM_SLOTS] [REPLICAS];
-  logic     [       PORT_W-1:0] holder        [NUM_SLOTS] [REPLICAS];
-  logic                         start_ok_r    [NUM_PORTS];
-  tag_t                         start_owner_r [NUM_PORTS];
-  xfer_id_t                     start_xfer_r  [NUM_PORTS];
+  logic                         receiving_r    [NUM_SLOTS] [REPLICAS];
+  logic                         receiving      [NUM_SLOTS] [REPLICAS];
+  logic     [       PORT_W-1:0] holder_r       [NUM_SLOTS] [REPLICAS];
+  logic     [       PORT_W-1:0] holder         [NUM_SLOTS] [REPLICAS];
+  logic                         start_ok_r     [NUM_PORTS];
+  tag_t                         start_owner_r  [NUM_PORTS];
+  xfer_id_t                     start_xfer_r   [NUM_PORTS];
 
   // requests in arrival order
-  tag_t                         queue_r       [ NUM_TAGS];
+  tag_t                         queue_r        [ NUM_TAGS];
   logic     [QUEUE_INDEX_W-1:0] queue_head_r;
   logic     [QUEUE_COUNT_W-1:0] queue_count_r;
   logic                         req_fire;
@@ -103,16 +113,21 @@ module ks_slot_props
 
     receiving = receiving_r;
     holder    = holder_r;
-    written   = '0;
+    in_flight = in_flight_r;
     checked   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (start_rsp_valid[p] && start_rsp[p].pass) begin
         receiving[index_t'(start_xfer_r[p].slot)][start_xfer_r[p].replica] = 1'b1;
         holder[index_t'(start_xfer_r[p].slot)][start_xfer_r[p].replica] = PORT_W'(p);
       end
-      if (wr_grant[p] && wr_req[p].data_en) written[index_t'(wr_req[p].xfer.slot)] = 1'b1;
+      if (wr_grant[p] && wr_req[p].data_en) begin
+        in_flight[index_t'(wr_req[p].xfer.slot)] = in_flight[index_t'(wr_req[p].xfer.slot)] + 1'b1;
+      end
       if (wr_ok[p]) checked[index_t'(wr_xfer_r[p].slot)] = 1'b1;
     end
+
+    // the slices leave reset a cycle after i_rst_n, so a write landing before then is not counted
+    counted = landed & {NUM_SLOTS{slices_ready_r}};
 
     for (int s = 0; s < NUM_SLOTS; s++) begin
       release_now[s] = (free_valid && int'(free_slot) == s) ||
@@ -124,7 +139,7 @@ module ks_slot_props
     if (!i_rst_n) begin
       owned_r    <= '0;
       released_r <= '0;
-      landing_r  <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) in_flight_r[s] <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         gen_r[s] <= '0;
         released_age_r[s] <= '0;
@@ -132,8 +147,8 @@ module ks_slot_props
       end
       for (int p = 0; p < NUM_PORTS; p++) start_ok_r[p] <= 1'b0;
     end else begin
-      landing_r <= written;
-      gen_r     <= gen;
+      for (int s = 0; s < NUM_SLOTS; s++) in_flight_r[s] <= in_flight[s] - FLIGHT_W'(counted[s]);
+      gen_r <= gen;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         owned_r[s] <= owned[s] && !release_now[s];
         if (release_now[s] && owned[s]) released_r[s] <= 1'b1;
@@ -174,6 +189,8 @@ module ks_slot_props
     end
   end
 
+  always_ff @(posedge i_clk) slices_ready_r <= i_rst_n;
+
   // request order, and cycles in which a request waits beside a free slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,6 +220,10 @@ module ks_slot_props
       m_one_release : assume (!(free_valid && load_end_valid && free_slot == load_end_slot));
       m_close_owned :
       assume (!close_valid || (in_range(close_slot) && owned[index_t'(close_slot)]));
+      m_cal_read_owned :
+      assume (!cal_rd_fire || (in_range(cal_rd_slot) && owned[index_t'(cal_rd_slot)]));
+      m_load_read_owned :
+      assume (!load_rd_fire || (in_range(load_rd_slot) && owned[index_t'(load_rd_slot)]));
 
       a_grant_free :
       assert (!grant_valid || (in_range(
@@ -213,11 +234,18 @@ module ks_slot_props
       a_grant_generation : assert (!grant_valid || grant.gen == gen_r[index_t'(grant.slot)] + 1'b1);
       a_return_released :
       assert (!return_valid || (released_r[index_t'(return_slot)] &&
-          !landing_r[index_t'(return_slot)] && !checked[index_t'(return_slot)] &&
-          !written[index_t'(return_slot)]));
+          in_flight[index_t'(return_slot)] == '0 && !checked[index_t'(return_slot)]));
       a_slots_conserved :
       assert (int'(free_count) + $countones(owned) + $countones(released_r) == NUM_SLOTS);
       a_grant_wait : assert (int'(wait_r) <= GRANT_WAIT);
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_landing
+    always_comb begin
+      if (i_rst_n) begin
+        a_landed_granted : assert (!counted[s] || in_flight[s] != '0);
+      end
     end
   end
 
@@ -263,6 +291,14 @@ module ks_slot_props
   assume property (@(posedge i_clk) disable iff (!i_rst_n) close_valid |-> in_range(
       close_slot
   ) && owned[index_t'(close_slot)]);
+  m_cal_read_owned :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) cal_rd_fire |-> in_range(
+      cal_rd_slot
+  ) && owned[index_t'(cal_rd_slot)]);
+  m_load_read_owned :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) load_rd_fire |-> in_range(
+      load_rd_slot
+  ) && owned[index_t'(load_rd_slot)]);
 
   a_grant_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> in_range(
@@ -276,8 +312,8 @@ module ks_slot_props
       grant_valid |-> grant.gen == gen_r[index_t'(grant.slot)] + 1'b1);
   a_return_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      return_valid |-> released_r[index_t'(return_slot)] && !landing_r[index_t'(return_slot)]
-      && !checked[index_t'(return_slot)] && !written[index_t'(return_slot)]);
+      return_valid |-> released_r[index_t'(return_slot)] && in_flight[index_t'(return_slot)] == '0
+      && !checked[index_t'(return_slot)]);
   a_slots_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count) + $countones(
       owned
@@ -304,6 +340,8 @@ module ks_slot_props
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    a_landed_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) counted[s] |-> in_flight[s] != '0);
     a_return_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         released_r[s] |-> ##[0:RETURN_BOUND-1] !released_r[s]);
