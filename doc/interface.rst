@@ -403,7 +403,7 @@ transfer already received, or being received on another port                    
 transfer closed by a timeout while its packet is arriving                                               the rest is drained, DROPPED_PACKETS counted
 ======================================================================================================= ===================================================================================================================================================
 
-Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write still waits for the shared write channel when its next column is complete, or while its syndrome accumulator is behind. A port keeps one beat a cycle for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. With heavier columns it can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
+Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, or while its syndrome accumulator is behind. A port keeps one beat a cycle for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. With heavier columns it can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 
 Interrupt
 ---------

@@ -54,7 +54,7 @@ m_ring_reset_disabled the ring is reset only while it is disabled
 Slot allocator
 --------------
 
-The proof top holds ks_slot_alloc and ks_soft_buffer with 4 slots, 2 ports and 4 tags, wired as in ks_sense_path. The bank macros are replaced by a stub (ks_ram_1p_stub.sv), because no property depends on buffer data. First-beat checks, port words, closes, frees, load ends and calibration and load reads are free inputs, so stale transfers and writes from any port are covered. The one rule on them is that a port holds its word unchanged up to and including the cycle in which the soft buffer answers it, as the ingest does. A grant counts as ownership from the cycle it is presented.
+The proof top holds ks_slot_alloc and ks_soft_buffer with 4 slots, 2 ports and 4 tags, wired as in ks_sense_path. The bank macros are replaced by a stub (ks_ram_1p_stub.sv), because no property depends on buffer data. First-beat checks, port words, closes, frees, load ends and calibration and load reads are free inputs, so stale transfers and writes from any port are covered. The rules on them are that a port holds its word unchanged up to and including the cycle in which the soft buffer answers it, as the ingest does, and that a read names an owned slot, as the mapper and calibration do. A grant counts as ownership from the cycle it is presented.
 
 =================== =========================================================================
 property            statement
@@ -67,28 +67,33 @@ a_start_owner       a first beat passes only for the current generation of an ow
 a_write_holder      a write check passes only for the current generation of an owned slot,
                     on a transfer in progress, from the port that started it, as the table
                     stands in the cycle the result is given
-a_grant_checked     a word is granted onto the write channel only in a cycle whose check
+a_grant_checked     a word is granted into its port register only in a cycle whose check
                     passed
+a_landed_granted    a data word is written at the macros of a slot only while a granted
+                    data word of the slot has not yet been written, so no word lands
+                    twice or without a grant
 a_return_released   a slot returns to the free list only after its release, and never while
-                    a word of it passes its check or a granted write to it is still
-                    reaching its bank
+                    a word of it passes its check or a granted data word of it has not
+                    yet been written at its macros
 a_slots_conserved   free, owned and returning slots add up to NUM_SLOTS
 a_grant_wait        a waiting request is granted within 1 cycle while a slot is free (3
                     cycles when the request queue is held in RAM, simulation only)
-a_return_bound      a released slot is back on the free list within NUM_SLOTS + 3 (7) cycles,
-                    however long or short other slots are held
+a_return_bound      a released slot is back on the free list within NUM_SLOTS + 2 x
+                    NUM_PORTS + 6 (14) cycles, however long or short other slots are held
 =================== =========================================================================
 
-The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or two cycles later if a word granted in the release cycle is still on the write channel or in its slice on its way to the macros. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once.
+The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or once its granted data words have been written. A word granted in the release cycle can wait in its port register behind the reads of its slot that were handshaken before the release (a calibration read and two queued loads) and behind the other port, and then takes four more cycles to its macros. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once. The reference counts the granted data words of each slot that have not yet been written, from o_wr_grant and the write enables of the slices. Writes in the first cycle after a reset are not counted, because the slices leave reset a cycle after i_rst_n and can still write a word granted before the reset.
 
-================ ============================================================================
-assumption       statement
-================ ============================================================================
-m_free_owned     a free names an owned slot
-m_load_end_owned a load end names an owned slot
-m_one_release    a free and a load end never name the same slot in one cycle
-m_close_owned    a close names an owned slot
-================ ============================================================================
+================= ============================================================================
+assumption        statement
+================= ============================================================================
+m_free_owned      a free names an owned slot
+m_load_end_owned  a load end names an owned slot
+m_one_release     a free and a load end never name the same slot in one cycle
+m_close_owned     a close names an owned slot
+m_cal_read_owned  a calibration read handshake names an owned slot
+m_load_read_owned a load read handshake names an owned slot
+================= ============================================================================
 
 Sequencer
 ---------
@@ -138,7 +143,7 @@ tag table      a_acquire_free to a_job_once (8)          full proof by induction
                                                          depth 4
 tag table      a_release_bound                           full proof by induction,     pass
                                                          depth 4
-slot allocator a_grant_free to a_grant_wait (9)          full proof by induction,     pass
+slot allocator a_grant_free to a_grant_wait (10)         full proof by induction,     pass
                                                          depth 4
 slot allocator a_return_bound                            full proof by induction,     pass
                                                          depth 8
@@ -163,6 +168,8 @@ The slot folder was run again alone (``make formal-slot JOBS=2``) after the soft
 ks_cal_hold now registers the load ends and calibration's release on their way to the allocator, so every release reaches it a cycle later. The proof takes load ends as free inputs, so it covers that timing unchanged, and ``make formal-slot JOBS=2`` passed all three tasks again after the change, in less than 3.5 minutes.
 
 The soft buffer's shared write channel changed what the slot proof top wires together: the allocator registers its write check against the table of the next cycle, and the soft buffer answers from registers. The helpers now tie the channel register and the slices' write registers to the granted words, and a_grant_checked was added. ``make formal-slot JOBS=2`` passed all three tasks on that RTL, with the soft buffer's busy output from a register (prove 101 s, progress 283 s, cover 221 s after the start, on a machine shared with other work).
+
+The soft buffer's port registers and group copies changed the slot proof again. The reference now counts the granted data words of each slot not yet written instead of assuming a fixed delay from grant to bank, a_landed_granted and the two read assumptions were added, and a_return_bound was raised to the bound above. The helpers tie that count and o_write_busy to the port registers, the channel register, the group copies and the slices, keep the slot of a port register within NUM_SLOTS, let a calibration read register hold a released slot only in the cycle after its release, and let a port register hold a data word of a released slot for at most 2 x NUM_PORTS cycles. ``make formal-slot JOBS=3`` passed all three tasks on that RTL at a load average of about 45 (prove 310 s, progress 324 s, cover 291 s after the start). An earlier run without the last three helpers proved the properties and failed the progress task by an induction counterexample that started from a calibration read of a released slot.
 
 Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
 

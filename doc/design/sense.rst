@@ -70,7 +70,21 @@ Soft buffer
 
 The soft buffer (ks_soft_buffer) is built of one slot slice (ks_soft_slot) per slot, 16 in the large build and 4 in the small one. A slice holds the six macros of its slot, one per replica and plane, each a 256 x 256 one-port macro (fakeram7_256x256) addressed by column, together with the registered enable and write enable of each replica, one registered address and one registered write word of three planes. A slot uses columns 0 to Nb - 1, at most 160, and the other 96 words of each macro are unused. The large build has 96 macros and the small build 24. A slice is laid out once as a leaf block and placed once for each slot.
 
-The ports share one write channel. Each cycle at most one port's word is granted onto it, and the granted word is registered in the channel register (valid, one-hot slot, replica, column and the three planes, 768 bits) and broadcast to every slice. The slice whose bit is set registers the address and the word at its macros and writes the three planes of that replica in the next cycle. Reads are decoded from the registered read requests and go straight to the slices' macro controls, as before.
+The slices form read groups of four (GROUP_SLOTS), one in the small build and four in the large one, and the slices of a group are placed together. Each group has its own registered copy of the write channel (replica, column and the three planes, and the write bit of each of its slots) and of the read controls of its slots, and its own reset register. The central registers (the port registers, the arbitration, the channel register and the read requests) take only registers of the soft buffer into the 768-bit select, and the copies carry the words the rest of the way to the slices in a cycle of their own.
+
+=========================== ======================================== ===========================================
+register                    count                                    contents
+=========================== ======================================== ===========================================
+port register               NUM_PORTS                                a granted word with its request and planes
+channel register            1                                        the word taken from one port register,
+                                                                     one-hot slot
+read request registers      1 calibration, 2 load (head and skid)    slot and column
+read stage                  1                                        read and calibration bit of each slot, the
+                                                                     two columns
+group copy                  one per group                            write and read bits of its slots, replica,
+                                                                     column, planes, read column of each slot
+group reset                 one per group                            i_rst_n of the cycle before
+=========================== ======================================== ===========================================
 
 Write channel
 ~~~~~~~~~~~~~
@@ -80,41 +94,52 @@ A port shows its word (i_wr_valid, i_wr_req, i_wr_data) from its write register 
 In each cycle a word that can be decided and has not yet been answered is handled as follows:
 
 1. If i_wr_ok is low (the transfer is no longer receiving on this port with this generation), the word is dropped. o_wr_reject is high in the next cycle, and the port counts the drop and drains the rest of its packet.
-2. Otherwise the port requests the channel, unless the word carries column data (data_en) and its slot will be read in the next cycle. Such a slot is read either by a calibration read handshaken in this cycle or by the load read that will be at the head of the load queue in the next cycle.
-3. One requesting port is granted, round robin: the port after the last granted one comes first. o_wr_grant is high in the next cycle, in which the channel holds the word.
+2. Otherwise it is granted, and taken into the port's own port register, if that register is empty or its word is taken by the channel in this cycle, and the word carries no column data (data_en) or its slot is not read in this cycle. o_wr_grant is high in the next cycle. Every port can be granted in the same cycle.
+3. Otherwise the word waits at its port unanswered and is decided again in the next cycle, so a close or release drops it.
 
-A packet end without column data (data_en low) passes through the channel like a column word but writes nothing. The allocator marks the transfer done from o_wr_grant, in the cycle after the grant. Because the check is made against the table of the grant cycle, a word is granted only while its transfer is open on its port in that cycle, and a close or release takes effect for every word still waiting in the cycle after it is applied. Only the port holding a transfer passes the check, so no two ports ever write one replica of a slot.
+A slot is read in a cycle when a read of the slot is taken at the read request registers in that cycle (section "Reads"). In each cycle the channel takes at most one word from the port registers, among those that carry no column data or whose slot is not read in that cycle, round robin with the port after the one taken last first. The decision uses registers only. The word then passes the channel register, its group's copy and the slice's macro controls, one cycle each, and is written at the end of the third cycle after it was taken. A read taken in a cycle also reaches the macros at the end of the third cycle after it, so a write and a read of one slot never meet at the macros.
+
+A packet end without column data (data_en low) passes through the port register and the channel like a column word but writes nothing. The allocator marks the transfer done from o_wr_grant, in the cycle after the grant. Because the check is made against the table of the grant cycle, a word is granted only while its transfer is receiving on its port in that cycle, and a close or release takes effect for every word still waiting at its port in the cycle after it is applied. Only the port holding a transfer passes the check, so no two ports ever write one replica of a slot.
 
 ==================== ==========================================================================
-cycle                write of a word granted in cycle G
+cycle                write of a word granted in cycle G and taken by the channel in cycle C
 ==================== ==========================================================================
 G                    check result on i_wr_ok, grant decided
-G + 1                o_wr_grant, word on the channel, o_write_busy set for its slot
-G + 2                macro controls and word registered in the slice, o_write_busy still set
-end of G + 2         macro write
-G + 3                o_write_busy clear, unless another word of the slot follows
+G + 1                o_wr_grant, word in the port register, o_write_busy set for its slot
+C (G + 1 or later)   taken by the channel, never in a cycle in which its slot is read
+C + 1                channel register
+C + 2                group copy
+C + 3                macro controls and word registered in the slice, macro write at the end
+C + 4                o_write_busy clear, unless another word of the slot is in flight
 ==================== ==========================================================================
 
-A read handshaken in cycle G + 1 or later returns the granted word. The grant rule above keeps every read and write of one slice in different cycles. Each port completes a word every 12 beats (6 when Z is 128), and a port's next word may be shown in the cycle after the answer of the last one. With Z of 128 at one beat a cycle, a word shown first in cycle L is followed by the beat that completes the next word at the first stage in cycle L + 4, which passes if the answer comes in that cycle. A word can thus wait up to three cycles for the channel before the port holds a beat back (section "Ingest port"), which covers four ports whose words complete in the same cycle. Four ports at full rate use a third of the channel, two thirds when Z is 128.
+A word waits in its port register only for the other ports' words and for reads of its slot. With no read of its slot it is taken within NUM_PORTS cycles of its grant. A read taken in cycle R returns the word if and only if C is before R, and a read of the slot taken while the word waits in its port register returns the older contents. A port's next word is granted only once the port register is empty or its word is taken, so a read handshaken in or after the cycle of o_wr_grant of the port's next word returns the word. Each port completes a word every 12 beats (6 when Z is 128), and a port's next word may be shown in the cycle after the answer of the last one. With the port register a word is answered in the cycle after it can be decided unless its own slot is read in that cycle or the port's previous word is still held behind reads of its slot, so four ports whose words complete in the same cycle are all answered at once and the channel, at one word a cycle, has taken all four before the next words complete. Four ports at full rate use a third of the channel, two thirds when Z is 128.
 
-A slot returns to the free list only after every write to it that passed the check has reached its macros. A word holds a passed check only while its transfer is receiving, that is, while its slot is allocated, so a word that waits for the channel keeps its slot off the free list, and a word still waiting when its slot is released is dropped rather than granted. A word granted in the cycle of a release was checked against the table before the release. o_write_busy marks its slot in cycles G + 1 and G + 2, and the allocator holds a released slot until its bit clears. o_write_busy comes from a register of the soft buffer, loaded from the grant and the channel register, since the slice takes every channel write in the cycle after it is on the channel.
+A slot returns to the free list only after every write to it that passed the check has reached its macros. o_write_busy marks the slot of a data word in every cycle from its o_wr_grant to its macro write, G + 1 to C + 3, and the allocator holds a released slot until its bit clears. A word in a port register is written even if its transfer is closed or its slot released while it waits, and its slot stays off the free list until then. Such a wait ends because the reads of a slot end once it is released (the mapper reads a slot only during its load and calibration only the slot it holds). o_write_busy comes from a register of the soft buffer, loaded from the words being granted and from the port registers, the channel register and the group copies.
 
 Reads
 ~~~~~
 
-A registered calibration read is always taken. A load read waits in a two-entry queue whose head is taken unless calibration reads the same slot in that cycle, so o_load_rd_ready comes from a register. A read takes the macros of both replicas of its slot. The slice flags its read word as a load or a calibration word in the cycle after the macro read, and the word returns through two registered AND-OR trees, one for loads and one for calibration. The first level ORs the flagged words of groups of four slices into group registers, and the second ORs the groups into the output register, so no multiplexer of more than four inputs of 1,536 bits sits in one cycle. The small build, with one group, has the same stages.
+A registered calibration read is always taken. A load read waits in a two-entry queue whose head is taken unless calibration reads the same slot in that cycle, so o_load_rd_ready comes from a register. The read requests are decoded into a read bit and a calibration bit for each slot, registered in the read stage and again in each group's copy, which also selects the column of each slot. A read takes the macros of both replicas of its slot. The slice flags its read word as a load or a calibration word in the cycle after the macro read, and the word returns through two registered AND-OR trees, one for loads and one for calibration. The first level ORs the flagged words of groups of four slices into group registers, and the second ORs the groups into the output register, so no multiplexer of more than four inputs of 1,536 bits sits in one cycle. The small build, with one group, has the same stages.
 
-Read data returns SOFT_READ_LATENCY cycles (5, ks_pkg) after the read handshake, with a data-valid strobe. Calibration reads always take exactly this latency. A load read takes longer when it is held behind a calibration read of its slot, and the mapper pairs its data by the strobe. Both read strobes are held low at the ports while i_rst_n is low.
+Read data returns SOFT_READ_LATENCY cycles (7, ks_pkg) after the read handshake, with a data-valid strobe. Calibration reads always take exactly this latency. A load read takes longer when it is held behind a calibration read of its slot, and the mapper pairs its data by the strobe. A read is taken at the read request registers SOFT_READ_LATENCY - 1 cycles before its strobe. Both read strobes are held low at the ports while i_rst_n is low.
 
 ========================= =================================================
 cycle after the handshake stage
 ========================= =================================================
 1                         read request register, load taken from the queue
-2                         slice controls at the macros
-3                         macro read word, flagged by client
-4                         group registers of the two OR trees
-5                         output registers and data-valid strobes
+2                         read stage
+3                         group copy
+4                         slice controls at the macros, macro read at the end
+5                         macro read word, flagged by client
+6                         group registers of the two OR trees
+7                         output registers and data-valid strobes
 ========================= =================================================
+
+Reset
+~~~~~
+
+The central registers take i_rst_n directly. Each group's reset register holds i_rst_n of the cycle before and resets the group's copy and its slices, so these stay in reset for one cycle after i_rst_n rises and a reset of one cycle resets them too. A read or word handshaken in the first cycle after reset reaches the group copy three cycles later, two cycles after the slices have left reset, so no request accepted then is lost. A word that is in its group copy during a reset of one cycle is still written, at the end of the first cycle after the reset. The contents of the macros are undefined after reset, and a column is defined for a new owner only once it has written it.
 
 The calibration read port returns the same descrambled planes as the load port. At the top level ks_calib reads through it the slot of its claimed frame, and tb_sense_path reads through it while loads run. The load end of a claimed slot reaches the allocator through ks_cal_hold, which delays it until calibration has counted the frame.
 
@@ -126,7 +151,7 @@ port                             dir     type                      meaning
 ================================ ======= ========================= ======================================================================
 i_wr_valid, i_wr_req, i_wr_data  in      [NUM_PORTS]               word of each port, held up to and including the cycle of its answer
 i_wr_ok                          in      [NUM_PORTS]               allocator's check of the id shown in the previous cycle, valid or not
-o_wr_grant                       out     [NUM_PORTS]               registered, the word was put on the channel in the previous cycle
+o_wr_grant                       out     [NUM_PORTS]               registered, the word was taken into its port register in the previous cycle
 o_wr_reject                      out     [NUM_PORTS]               registered, the word was dropped in the previous cycle
 o_write_busy                     out     [NUM_SLOTS]               registered, slots with a granted data word not yet written at its macros
 i_cal_rd_valid, o_cal_rd_ready   in, out                           one column read, never held back
@@ -139,22 +164,23 @@ o_load_rd_data_valid             out                               SOFT_READ_LAT
 o_load_rd_data                   out     [REPLICAS][PLANES][LANES] descrambled planes of the column
 ================================ ======= ========================= ======================================================================
 
-The slice (ks_soft_slot) has no parameter, so one layout serves every slot. Its inputs come from registers of the soft buffer and its read outputs go to the group registers.
+The slice (ks_soft_slot) has no parameter, so one layout serves every slot. Its inputs, its reset included, come from its group's registers and its read outputs go to the group registers of the OR trees.
 
-=================== === ======================== =================================================================
-port                dir type                     meaning
-=================== === ======================== =================================================================
-i_read              in                           this slot is read in this cycle
-i_read_cal          in                           the read is a calibration read
-i_read_addr         in  [SLOT_ADDR_W]            column read
-i_channel_write     in                           this slot's bit of the channel register's one-hot slot
-i_channel_replica   in                           replica of the channel word
-i_channel_addr      in  [SLOT_ADDR_W]            column of the channel word
-i_channel_data      in  [PLANES][LANES]          the three planes of the channel word
-o_rd_load, o_rd_cal out                          read word valid for the load or calibration tree
+=================== === ========================= ========================================================
+port                dir type                      meaning
+=================== === ========================= ========================================================
+i_rst_n             in                            the group's reset register
+i_read              in                            this slot is read in this cycle
+i_read_cal          in                            the read is a calibration read
+i_read_addr         in  [SLOT_ADDR_W]             column read
+i_channel_write     in                            this slot's write bit in the group copy of the channel
+i_channel_replica   in                            replica of the channel word
+i_channel_addr      in  [SLOT_ADDR_W]             column of the channel word
+i_channel_data      in  [PLANES][LANES]           the three planes of the channel word
+o_rd_load, o_rd_cal out                           read word valid for the load or calibration tree
 o_rd_data           out [REPLICAS][PLANES][LANES] macro read word, both replicas
-o_write_busy        out                          a macro write is registered at the macros
-=================== === ======================== =================================================================
+o_write_busy        out                           a macro write is registered at the macros
+=================== === ========================= ========================================================
 
 Reports and counters
 --------------------

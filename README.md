@@ -77,7 +77,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
 | correction rate, good plus misdirected replica against the good one alone | 0.00 % difference | within 1 % | `make fer` |
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
-| mapper load of the default code (144 columns) | 152 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
+| mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
 | setup slack of ks_large at the slow corner, synthesis estimate | 1 ps (latest path in the count of a calibration frame) | 0 or more at 600 MHz | `make synth` (outside CI) |
 | setup slack of ks_small at the slow corner, synthesis estimate | 1 ps (latest path in the CRC update of the writeback) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
