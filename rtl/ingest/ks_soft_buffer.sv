@@ -331,12 +331,23 @@ module ks_soft_buffer
   assign o_write_busy = write_busy_r;
 
   // Each group registers its own copy of the channel and the read controls beside its slices,
-  // and its slices take their reset from the group's reset register.
+  // and its slices take their reset from the group's reset register. A copy loads only words of
+  // its own slots, which also keeps synthesis from merging the copies into one.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic group_write;
+
+    always_comb begin
+      group_write = 1'b0;
+      for (int k = 0; k < GROUP_SLOTS; k++) begin
+        if (g * GROUP_SLOTS + k < NUM_SLOTS)
+          group_write = group_write || channel_write_r[g*GROUP_SLOTS+k];
+      end
+    end
+
     always_ff @(posedge i_clk) group_rst_n_r[g] <= i_rst_n;
 
     always_ff @(posedge i_clk) begin
-      if (channel_valid_r) begin
+      if (group_write) begin
         group_replica_r[g] <= channel_replica_r;
         group_addr_r[g]    <= channel_addr_r;
         group_data_r[g]    <= channel_data_r;
