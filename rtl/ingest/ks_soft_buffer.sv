@@ -207,13 +207,14 @@ module ks_soft_buffer
   end
 
   // Port words are taken into the port registers only while their slot is not read, so a word
-  // held behind reads of its slot waits at its port and keeps being checked.
+  // held behind reads of its slot waits at its port and keeps being checked. A port register
+  // takes a new word only once it is empty, which keeps the arbitration off its load enable.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       answered[p] = grant_r[p] || reject_r[p];
       eligible[p] = i_wr_valid[p] && i_wr_req[p].xfer == xfer_r[p] && !answered[p];
       drop[p] = eligible[p] && !i_wr_ok[p];
-      port_free[p] = !held_valid_r[p] || take[p];
+      port_free[p] = !held_valid_r[p];
       accept[p] = eligible[p] && i_wr_ok[p] && port_free[p] &&
           !(i_wr_req[p].data_en && reading[slot_index(i_wr_req[p].xfer.slot)]);
     end
@@ -547,8 +548,7 @@ module ks_soft_buffer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         held_valid_r[p] && !take[p] |=> held_valid_r[p] && held_req_r[p] == held_req_seen_r);
     a_taken_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        take[p] && !accept[p] |=> !held_valid_r[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take[p] |=> !held_valid_r[p]);
     a_taken_when_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take[p] |-> held_valid_r[p]);
     a_accepted_apart_from_read :
