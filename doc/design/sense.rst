@@ -94,7 +94,7 @@ A port shows its word (i_wr_valid, i_wr_req, i_wr_data) from its write register 
 In each cycle a word that can be decided and has not yet been answered is handled as follows:
 
 1. If i_wr_ok is low (the transfer is no longer receiving on this port with this generation), the word is dropped. o_wr_reject is high in the next cycle, and the port counts the drop and drains the rest of its packet.
-2. Otherwise it is granted, and taken into the port's own port register, if that register is empty or its word is taken by the channel in this cycle, and the word carries no column data (data_en) or its slot is not read in this cycle. o_wr_grant is high in the next cycle. Every port can be granted in the same cycle.
+2. Otherwise it is granted, and taken into the port's own port register, if that register is empty and the word carries no column data (data_en) or its slot is not read in this cycle. o_wr_grant is high in the next cycle. Every port can be granted in the same cycle.
 3. Otherwise the word waits at its port unanswered and is decided again in the next cycle, so a close or release drops it.
 
 A slot is read in a cycle when a read of the slot is taken at the read request registers in that cycle (section "Reads"). In each cycle the channel takes at most one word from the port registers, among those that carry no column data or whose slot is not read in that cycle, round robin with the port after the one taken last first. The decision uses registers only. The word then passes the channel register, its group's copy and the slice's macro controls, one cycle each, and is written at the end of the third cycle after it was taken. A read taken in a cycle also reaches the macros at the end of the third cycle after it, so a write and a read of one slot never meet at the macros.
@@ -113,7 +113,7 @@ C + 3                macro controls and word registered in the slice, macro writ
 C + 4                o_write_busy clear, unless another word of the slot is in flight
 ==================== ==========================================================================
 
-A word waits in its port register only for the other ports' words and for reads of its slot. With no read of its slot it is taken within NUM_PORTS cycles of its grant. A read taken in cycle R returns the word if and only if C is before R, and a read of the slot taken while the word waits in its port register returns the older contents. A port's next word is granted only once the port register is empty or its word is taken, so a read handshaken in or after the cycle of o_wr_grant of the port's next word returns the word. Each port completes a word every 12 beats (6 when Z is 128), and a port's next word may be shown in the cycle after the answer of the last one. With the port register a word is answered in the cycle after it can be decided unless its own slot is read in that cycle or the port's previous word is still held behind reads of its slot, so four ports whose words complete in the same cycle are all answered at once and the channel, at one word a cycle, has taken all four before the next words complete. Four ports at full rate use a third of the channel, two thirds when Z is 128.
+A word waits in its port register only for the other ports' words and for reads of its slot. With no read of its slot it is taken within NUM_PORTS cycles of its grant. A read taken in cycle R returns the word if and only if C is before R, and a read of the slot taken while the word waits in its port register returns the older contents. A port's next word is granted at the earliest in the cycle after the port register's word is taken, so a read handshaken in or after the cycle of o_wr_grant of the port's next word returns the word. Each port completes a word every 12 beats (6 when Z is 128), and a port's next word may be shown in the cycle after the answer of the last one. With the port register a word is answered in the cycle after it can be decided unless its own slot is read in that cycle or the port's previous word is still in the port register, so four ports whose words complete in the same cycle are all answered at once and the channel, at one word a cycle, has taken all four and emptied their port registers before the next words complete. Four ports at full rate use a third of the channel, two thirds when Z is 128.
 
 A slot returns to the free list only after every write to it that passed the check has reached its macros. o_write_busy marks the slot of a data word in every cycle from its o_wr_grant to its macro write, G + 1 to C + 3, and the allocator holds a released slot until its bit clears. A word in a port register is written even if its transfer is closed or its slot released while it waits, and its slot stays off the free list until then. Such a wait ends because the reads of a slot end once it is released (the mapper reads a slot only during its load and calibration only the slot it holds). o_write_busy comes from a register of the soft buffer, loaded from the words being granted and from the port registers, the channel register and the group copies.
 
