@@ -179,10 +179,13 @@ module tb_ingest_channel #(
     int tag;
     packet_status_e status;
     int sweight;
+    int other_sweight;
     int zcount;
   } expect_t;
 
   expect_t expected[int];
+  expect_t optional[int];
+  bit optional_seen[int];
   int reports_seen = 0;
 
   function automatic int key_of(input int slot, input int replica, input int gen);
@@ -194,6 +197,7 @@ module tb_ingest_channel #(
         job.tag,
         PACKET_OK,
         ks_frame_syndrome_weight(job.handle, replica),
+        -1,
         ks_frame_zero_count(job.handle, replica)
     };
   endfunction
@@ -212,7 +216,45 @@ module tb_ingest_channel #(
         job.tag,
         PACKET_SHORT,
         ks_frame_partial_syndrome_weight(job.handle, replica, columns),
+        -1,
         zeros
+    };
+  endfunction
+
+  function automatic int hard_zeros(input ingest_job_t job, input int replica, input int beats);
+    int zeros;
+    zeros = 0;
+    for (int beat = 0; beat < beats; beat += 3) begin
+      zeros += STREAM_W - $countones({ks_frame_plane_word(job.handle, replica, 0, 2 * (beat / 3) + 1),
+                                      ks_frame_plane_word(job.handle, replica, 0, 2 * (beat / 3))});
+    end
+    return zeros;
+  endfunction
+
+  // A packet cut inside a column is weighed over its whole columns by the report rules of the
+  // sense path, but the accumulator rules give it a weight of zero. Both are taken.
+  function automatic expect_t cut_report(input ingest_job_t job, input int replica,
+                                         input int beats);
+    int per_column;
+    int columns;
+    per_column = 3 * job.z / STREAM_W;
+    columns = beats / per_column;
+    return '{
+        job.tag,
+        PACKET_SHORT,
+        ks_frame_partial_syndrome_weight(job.handle, replica, columns),
+        beats % per_column != 0 ? 0 : -1,
+        hard_zeros(job, replica, beats)
+    };
+  endfunction
+
+  function automatic expect_t whole_report(input ingest_job_t job, input int replica);
+    return '{
+        job.tag,
+        PACKET_OK,
+        ks_frame_syndrome_weight(job.handle, replica),
+        -1,
+        ks_frame_zero_count(job.handle, replica)
     };
   endfunction
 
@@ -221,15 +263,23 @@ module tb_ingest_channel #(
       int key;
       key = key_of(int'(report.slot), int'(report.replica), int'(report.gen));
       reports_seen++;
-      if (!expected.exists(key)) begin
+      if (!expected.exists(key) && !optional.exists(key)) begin
         $error("unexpected report %p", report);
         errors++;
       end else begin
         expect_t want;
-        want = expected[key];
-        expected.delete(key);
+        if (expected.exists(key)) begin
+          want = expected[key];
+          expected.delete(key);
+        end else begin
+          want = optional[key];
+          optional.delete(key);
+          optional_seen[key] = 1'b1;
+        end
         if (int'(report.tag) != want.tag || report.status != want.status ||
-            int'(report.zcount) != want.zcount || int'(report.sweight) != want.sweight) begin
+            int'(report.zcount) != want.zcount ||
+            (int'(report.sweight) != want.sweight && int'(report.sweight) != want.other_sweight))
+        begin
           $error("report %p, expected tag %0d status %s weight %0d zeros %0d", report, want.tag,
                  want.status.name(), want.sweight, want.zcount);
           errors++;
@@ -259,6 +309,7 @@ module tb_ingest_channel #(
   } packet_t;
 
   int beats_taken[PORTS];
+  int packet_beats[PORTS];
   int stalls[PORTS];
   int busy_ports[PORTS];
   bit debug_stalls = 1'b0;
@@ -291,6 +342,7 @@ module tb_ingest_channel #(
       s_tuser[port]  = packet.xfer;
       @(posedge clk);
       if (s_tready[port]) beat++;
+      packet_beats[port] = beat;
     end
     if (!packet.chained || !rst_n) begin
       @(negedge clk);
@@ -381,11 +433,12 @@ module tb_ingest_channel #(
   endtask
 
   // reads both replicas back and ends the load, which releases the slot
-  task automatic check_slot(input ingest_job_t job, input int columns_a = -1);
+  task automatic check_slot(input ingest_job_t job, input int columns_a = -1,
+                            input int columns_b = -1);
     slot_handle[job.slot] = job.handle;
     slot_z[job.slot] = job.z;
     slot_columns[job.slot][0] = columns_a < 0 ? job.nb : columns_a;
-    slot_columns[job.slot][1] = job.nb;
+    slot_columns[job.slot][1] = columns_b < 0 ? job.nb : columns_b;
     read_slot(job.slot, job.nb);
     repeat (SOFT_READ_LATENCY + 8) @(negedge clk);
     slot_handle[job.slot] = -1;
@@ -794,11 +847,272 @@ module tb_ingest_channel #(
     expect_free_slots(SLOTS, "after the reused slot");
   endtask
 
+  // Every port runs four packets back to back at one beat a cycle, so that a beat that needs the
+  // write register follows the beat that loads it: replica A of job p cut on the first beat of a
+  // column, replica B of job p whole, then a one-beat packet right after that packet end and a
+  // packet cut on the first beat of its second column.
+  task automatic back_to_back(input int code_even, input int code_odd, input int stagger,
+                              input string what);
+    ingest_job_t jobs[$];
+    ingest_job_t extras[$];
+    int cut_columns[PORTS];
+    for (int p = 0; p < PORTS; p++) begin
+      ingest_job_t job;
+      ingest_job_t extra;
+      job = new_job(p % 2 == 0 ? code_even : code_odd);
+      extra = new_job(p % 2 == 0 ? code_odd : code_even);
+      request_slot(job, 2'b11);
+      request_slot(extra, 2'b11);
+      cut_columns[p] = 2 + p;
+      expected[key_of(job.slot, 0, job.gen)] =
+          cut_report(job, 0, cut_columns[p] * 3 * job.z / STREAM_W + 1);
+      expected[key_of(job.slot, 1, job.gen)] = whole_report(job, 1);
+      expected[key_of(extra.slot, 0, extra.gen)] = cut_report(extra, 0, 1);
+      expected[key_of(extra.slot, 1, extra.gen)] =
+          cut_report(extra, 1, 3 * extra.z / STREAM_W + 1);
+      jobs.push_back(job);
+      extras.push_back(extra);
+    end
+    expected_short += 3 * PORTS;
+
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      fork
+        begin
+          packet_t packet;
+          repeat (port * stagger) @(negedge clk);
+          packet = packet_of(jobs[port], 0);
+          packet.beats = cut_columns[port] * 3 * jobs[port].z / STREAM_W + 1;
+          packet.chained = 1'b1;
+          send(port, packet);
+          packet = packet_of(jobs[port], 1);
+          packet.chained = 1'b1;
+          send(port, packet);
+          packet = packet_of(extras[port], 0);
+          packet.beats = 1;
+          packet.chained = 1'b1;
+          send(port, packet);
+          packet = packet_of(extras[port], 1);
+          packet.beats = 3 * extras[port].z / STREAM_W + 1;
+          send(port, packet);
+        end
+      join_none
+    end
+    wait fork;
+    wait_reports(what);
+    check_counters(what);
+    foreach (jobs[j]) check_slot(jobs[j], cut_columns[j]);
+    foreach (extras[j]) check_slot(extras[j], 0, 1);
+    expect_free_slots(SLOTS, what);
+  endtask
+
+  task automatic run_back_to_back();
+    back_to_back(CODE_Z128_LIGHT, CODE_Z128_LIGHT, 0, "Z of 128, ports in step");
+    back_to_back(CODE_Z256_LIGHT, CODE_Z256_LIGHT, 0, "Z of 256, ports in step");
+    back_to_back(CODE_Z128_LIGHT, CODE_Z256_LIGHT, 0, "Z of 128 and 256, ports in step");
+    for (int stagger = 1; stagger <= 3; stagger++) begin
+      back_to_back(CODE_Z128_LIGHT, CODE_Z128_LIGHT, stagger,
+                   $sformatf("Z of 128, ports %0d cycles apart", stagger));
+    end
+    back_to_back(CODE_Z128_HEAVY, CODE_Z128_HEAVY, 0, "Z of 128 with 8 circulants, ports in step");
+    back_to_back(CODE_Z256_HEAVY, CODE_Z128_HEAVY, 1,
+                 "Z of 256 with 16 and Z of 128 with 8 circulants, ports a cycle apart");
+  endtask
+
+  // A close or release swept across the cycles around the end of a packet, one cycle a run, so
+  // that one run closes the transfer exactly while the end word is checked. Each packet must end
+  // either in its report or in one more DROPPED_PACKETS, and once a sweep has seen a report every
+  // later close must leave it.
+  typedef enum int {
+    END_WHOLE,
+    END_CUT,
+    END_ONE_BEAT
+  } end_kind_e;
+
+  int sweep_dropped;
+  int sweep_reported;
+
+  task automatic end_reject_point(input end_kind_e kind, input int code, input int offset,
+                                  input bit by_release, input bit crowd, input bit follow,
+                                  input string what, inout bit seen_report);
+    ingest_job_t job;
+    ingest_job_t others[$];
+    int port;
+    int before_end;
+    int target_beats;
+    int key;
+    bit reported;
+    int unsigned dropped;
+    int unsigned short_count;
+    int taken_start;
+    expect_t want;
+
+    job = new_job(code);
+    request_slot(job, 2'b11);
+    port = crowd ? PORTS - 1 : 0;
+    before_end = kind == END_ONE_BEAT ? job.beats : 0;
+    case (kind)
+      END_WHOLE: target_beats = job.beats;
+      END_CUT: target_beats = 2 * 3 * job.z / STREAM_W + 1;
+      default: target_beats = 1;
+    endcase
+    key = key_of(job.slot, 0, job.gen);
+    want = kind == END_WHOLE ? whole_report(job, 0) : cut_report(job, 0, target_beats);
+    optional[key] = want;
+    if (kind == END_ONE_BEAT || follow)
+      expected[key_of(job.slot, 1, job.gen)] = whole_report(job, 1);
+    if (crowd) begin
+      for (int p = 0; p < PORTS - 1; p++) begin
+        ingest_job_t other;
+        other = new_job(code);
+        request_slot(other, 2'b01);
+        expected[key_of(other.slot, 0, other.gen)] = whole_report(other, 0);
+        others.push_back(other);
+      end
+    end
+
+    taken_start = beats_taken[port];
+    fork
+      begin
+        packet_t packet;
+        if (kind == END_ONE_BEAT) begin
+          packet = packet_of(job, 1);
+          packet.chained = 1'b1;
+          send(port, packet);
+        end
+        packet = packet_of(job, 0);
+        packet.beats = target_beats;
+        packet.chained = follow;
+        send(port, packet);
+        if (follow) send(port, packet_of(job, 1));
+      end
+      for (int p = 0; p < PORTS - 1; p++) begin
+        automatic int other_port = p;
+        if (crowd) begin
+          fork
+            send(other_port, packet_of(others[other_port], 0));
+          join_none
+        end
+      end
+      begin
+        int at;
+        at = before_end + target_beats + (offset < 0 ? offset : 0);
+        do @(negedge clk); while (beats_taken[port] - taken_start < at);
+        repeat (offset > 0 ? offset : 0) @(negedge clk);
+        if (by_release) begin
+          slot_free_valid = 1'b1;
+          slot_free_slot  = slot_t'(job.slot);
+        end else begin
+          slot_close_valid = 1'b1;
+          slot_close_slot = slot_t'(job.slot);
+          slot_close_replica = 1'b0;
+        end
+        @(negedge clk);
+        slot_free_valid  = 1'b0;
+        slot_close_valid = 1'b0;
+      end
+    join
+    wait fork;
+    wait_drained(port, what);
+    wait_reports(what);
+    repeat (200) @(negedge clk);
+
+    reported = optional_seen.exists(key);
+    if (!reported) optional.delete(key);
+    optional_seen.delete(key);
+    read_reg(DROPPED_PACKETS, dropped, 1'b0, what);
+    read_reg(SHORT_PACKETS, short_count, 1'b0, what);
+    $display("%s: %s, close %0d cycles after the last beat: %s", name, what, offset,
+             reported ? "reported" : "dropped");
+    if (reported) begin
+      sweep_reported++;
+      seen_report = 1'b1;
+      if (kind != END_WHOLE) expected_short++;
+    end else begin
+      sweep_dropped++;
+      expected_dropped++;
+      if (seen_report) begin
+        $error("%s: dropped after a close %0d cycles after the last beat, though an earlier close left the report",
+               what, offset);
+        errors++;
+      end
+    end
+    if (dropped != expected_dropped || short_count != expected_short) begin
+      $error("%s, close at %0d: %s, DROPPED_PACKETS %0d and SHORT_PACKETS %0d, expected %0d and %0d",
+             what, offset, reported ? "reported" : "no report", dropped, short_count,
+             expected_dropped, expected_short);
+      errors++;
+      expected_dropped = dropped;
+      expected_short = short_count;
+    end
+
+    if (!by_release) pulse_free(job.slot);
+    foreach (others[j]) begin
+      pulse_free(others[j].slot);
+      void'(ks_frame_free(others[j].handle));
+    end
+    void'(ks_frame_free(job.handle));
+  endtask
+
+  task automatic end_reject_sweep(input end_kind_e kind, input int code, input int first,
+                                  input int last, input bit by_release, input bit crowd,
+                                  input bit follow, input string what);
+    bit seen_report;
+    seen_report = 1'b0;
+    sweep_dropped = 0;
+    sweep_reported = 0;
+    for (int offset = first; offset <= last; offset++) begin
+      end_reject_point(kind, code, offset, by_release, crowd, follow, what, seen_report);
+    end
+    $display("%s: %s: %0d dropped, %0d reported", name, what, sweep_dropped, sweep_reported);
+    if (sweep_dropped == 0 || sweep_reported == 0) begin
+      $error("%s: the sweep did not cross the end of the packet (%0d dropped, %0d reported)", what,
+             sweep_dropped, sweep_reported);
+      errors++;
+    end
+    expect_free_slots(SLOTS, what);
+  endtask
+
+  task automatic run_end_reject();
+    end_reject_sweep(END_WHOLE, CODE_Z128_LIGHT, -6, 12, 1'b0, 1'b0, 1'b0,
+                     "close at the end of a whole packet");
+    end_reject_sweep(END_CUT, CODE_Z256_LIGHT, -6, 12, 1'b0, 1'b0, 1'b0,
+                     "close at the end of a packet cut inside a column");
+    end_reject_sweep(END_ONE_BEAT, CODE_Z256_LIGHT, -6, 12, 1'b0, 1'b0, 1'b0,
+                     "close at a one-beat packet after a packet end");
+    end_reject_sweep(END_WHOLE, CODE_Z128_LIGHT, -6, 12, 1'b1, 1'b0, 1'b0,
+                     "release at the end of a whole packet");
+    end_reject_sweep(END_WHOLE, CODE_Z128_LIGHT, -6, 12, 1'b0, 1'b1, 1'b0,
+                     "close at the end of a whole packet, every port ending");
+    end_reject_sweep(END_CUT, CODE_Z256_LIGHT, -6, 12, 1'b0, 1'b1, 1'b0,
+                     "close at the end of a cut packet, every port ending");
+
+    // the accumulator behind with its hard queue full, and the next packet right behind
+    end_reject_sweep(END_WHOLE, CODE_Z128_HEAVY, -24, 12, 1'b0, 1'b0, 1'b1,
+                     "close at the end of a whole packet on 8 circulants, next packet behind");
+    end_reject_sweep(END_CUT, CODE_Z128_HEAVY, -6, 20, 1'b0, 1'b1, 1'b1,
+                     "close at the end of a cut packet on 8 circulants, every port, next packet behind");
+    // one packet with an end word that is granted, so the test also ends with a load compared
+    begin
+      ingest_job_t job;
+      job = new_job(CODE_Z128_LIGHT);
+      request_slot(job, 2'b11);
+      for (int r = 0; r < REPLICAS; r++) expect_report(job, r);
+      fork
+        send(0, packet_of(job, 0));
+        send(PORTS - 1, packet_of(job, 1));
+      join
+      wait_reports("whole packets after the sweeps");
+      check_slot(job);
+    end
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       s_tdata[p] = '0;
       s_tuser[p] = '0;
       beats_taken[p] = 0;
+      packet_beats[p] = 0;
       stalls[p] = 0;
       busy_ports[p] = 0;
     end
@@ -836,6 +1150,8 @@ module tb_ingest_channel #(
       "full_rate": run_full_rate();
       "rate_limits": run_rate_limits();
       "closed_word": run_closed_word();
+      "back_to_back": run_back_to_back();
+      "end_reject": run_end_reject();
       default: $fatal(1, "%s: unknown test", name);
     endcase
 
