@@ -389,6 +389,10 @@ The sense path and the soft buffer have tests of their own for the shared write 
      - The same streams on codes of 6 circulants a column at Z of 128 and 12 at Z of 256, which the specification runs at full rate: each code alone, both codes at once, both while loads read two other slots, and a first packet cut with TLAST on the last beat of a column (11 columns and one more on each port) followed at once by a whole packet. The short packet's report must carry the syndrome weight of the columns it delivered and the zeros of its hard beats, from the model (ks_frame_partial_syndrome_weight). tready must stay high under every valid beat.
    * - tb_ingest_closed_word
      - Port 0 streams into a slot that loads read in every cycle and then calibration reads, with a cycle of overlap. The port may take at most two words and four beats of the packet (the word waiting, the next word and the input register) and must hold tready low, and the packet must land and read back once the reads stop. The transfer of a waiting word is then closed, and in a second run its slot is freed, while the loads go on. The port must drain the packet at once, DROPPED_PACKETS must count it, SLOTS_FREE must show the slot held after the close and free after the release, and the slot's next owner must read back its own data.
+   * - tb_ingest_back_to_back
+     - Every port runs four packets back to back at one beat a cycle, so that a beat needing the write register directly follows a beat that loads it: a packet cut with TLAST on the first beat of a column (2 to 5 columns and one beat), a whole packet, a one-beat packet right after that packet end, and a packet cut on the first beat of its second column. The ports start in the same cycle and again one, two and three cycles apart, on codes of Z 128 and 256 at the full-rate limits, and on the codes of 8 circulants a column at Z of 128 and 16 at Z of 256, whose hard queue is full. Every report, the counters, SLOTS_FREE and every column the packets delivered, read back through the load port, are compared with the model.
+   * - tb_ingest_end_reject
+     - A close of the transfer (in one sweep a release of the slot) is swept one cycle a run across the end of a packet, so that in one run it falls in the cycle in which the end word is checked. The packets are a whole packet, whose last word is also its end, a packet cut on the first beat of its third column, whose end word carries no data, and a one-beat packet right after a whole packet on the same port. The sweeps run from 6 cycles before the last beat to 12 after it: whole, cut and one-beat packets alone, a release at a whole packet, and whole and cut packets with every other port ending a packet in the same cycle. On the code of 8 circulants a column, with the next packet right behind, a whole packet is swept from 24 cycles before to 12 after, and a cut packet with every port ending from 6 before to 20 after. Every run must end either in the report the model gives or in one more DROPPED_PACKETS, SHORT_PACKETS must count every cut packet that was reported and no other, every sweep must see both outcomes, and no close after one that left the report may drop the packet.
    * - tb_soft_buffer
      - The soft buffer alone, described below. tb_soft_buffer_seed7 runs the large parameters on seed 7.
 
@@ -475,7 +479,7 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ks_slot_alloc.sv:131
      - ``assign returnable = pending_r & ~i_write_busy;``, ``assign returnable = pending_r;`` (slot returned while its word is in flight)
      - none
-     - all nine
+     - all nine, the four runs of tb_ingest_back_to_back and tb_ingest_end_reject
    * - D8
      - ks_soft_buffer.sv:253
      - ``channel_replica_r <= granted_req.xfer.replica;``, ``channel_replica_r <= i_wr_req[channel_port_r].xfer.replica;``
@@ -494,18 +498,18 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
    * - D11
      - ks_ingest.sv:207
      - ``... && !b_loading && ...``, the term removed (next beat not held while the beat ahead loads the register)
-     - none
+     - tb_ingest_back_to_back and its small form by the report checks (zero count 122 against 157 from the model, reports missing) and read-back data, tb_ingest_end_reject and its small form in the one-beat sweep (reports missing or different), both by assertions a_write_hold, a_write_register_free, a_end_after_count and a_answer_held
      - six ingest runs, tb_top_backpressure
    * - D12
      - ks_ingest_syndrome.sv:175
      - ``HARD_COUNT_W'(HARD_DEPTH - 1)``, ``HARD_COUNT_W'(HARD_DEPTH)`` (accumulator hold one entry later)
      - none
-     - six ingest runs
+     - six ingest runs, the four runs of tb_ingest_back_to_back and tb_ingest_end_reject
    * - D13
      - ks_ingest.sv:502
      - ``2'(i_wr_reject)``, ``2'(i_wr_reject && !w_req_r.end_packet)`` (rejected packet end not counted)
-     - none
-     - six ingest runs
+     - tb_ingest_end_reject and its small form by the DROPPED_PACKETS check in every sweep (53, expected 54)
+     - six ingest runs, tb_ingest_back_to_back and its small form
    * - D14
      - ks_ingest.sv:207
      - ``(!w_valid_r || w_done) && ...``, the term removed (tready not held while the last word waits)
@@ -522,12 +526,12 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - tb_ingest_closed_word and its small form by the DROPPED_PACKETS check (1, expected 2)
      - tb_ingest_full_rate, tb_ingest_rate_limits, both forms
 
-The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. Every bug except D7, D11, D12 and D13 is caught by at least one test. The escapes are these:
+The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back and tb_ingest_end_reject were written for them. These four bugs were planted again on copies in the same way and the four runs of the two new tests (both forms each) were made on each copy under the simulator. Every bug except D7 and D12 is now caught by at least one test.
 
 * D7 escapes because a word on the channel reaches its macros two cycles after its grant, before a new owner of the slot can be granted a word or have one of its columns read. The early return shows at the ports only as SLOTS_FREE rising one or two cycles sooner. It is probably equivalent at the ports, which has not been proved.
-* D11 needs a beat that needs the write register right behind a beat that loads it, such as a packet cut with TLAST on the first beat of a column or a one-beat packet right after a packet end. tb_ingest_rate_limits cuts a packet only on the last beat of a column, which loads the register once, and tb_top_backpressure sends whole packets.
-* D12 escapes because every beat admitted pushes at most one entry, a cycle after it is admitted, so the queue fills but never overflows. The bug removes a spare entry without changing any result in these runs, which has not been proved.
-* D13 needs a rejected packet-end word. Every reject in the tests falls on a column word held by reads of its slot, and an end word is never held by reads, so only a close in the cycle that the end word is checked would show it.
+* D11 needs a beat that needs the write register right behind a beat that loads it. tb_ingest_rate_limits cuts a packet only on the last beat of a column, which loads the register once, and tb_top_backpressure sends whole packets. tb_ingest_back_to_back cuts packets on the first beat of a column and sends one-beat packets right after a packet end at one beat a cycle, and with the bug planted reports went missing or carried wrong zero counts and delivered columns read back wrong.
+* D12 escapes because every beat that pushes into the hard queue also loads the write register, so the beat behind it is held a cycle (the hold that D11 removes) and never sees a count without the push ahead of it. The queue fills but never overflows, also in tb_ingest_back_to_back on the codes of 8 and 16 circulants a column, whose queue is full, and in the sweeps of tb_ingest_end_reject on the code of 8 circulants. The bug removes a spare entry without changing any result in these runs, which has not been proved.
+* D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and in the runs whose close rejects the last word of a whole packet, or the end word of a cut or one-beat packet, neither a report nor a drop is counted.
 
 The escapes of caught bugs in other runs have plain causes. With two ports a port cannot request in the cycle of its answer, so the other port wins the next grant under fixed priority as under round robin (D1, D2 on the small build). The ingest runs bound no channel wait and show their words at most once every 6 cycles, which four ports fit under any order. In tb_ingest_closed_word the reads of the slot start before the word arrives and the transfer is closed only while the reads hold the word, so the request is blocked whatever the read rule and the transfer check (D3, D5). The small soft buffer run drew no close at a word that no read held (D5). At full rate the channel answers each word before the next word of its port is complete, so the write register hold acts only while reads hold a word (D10 on the small build, D14).
 
