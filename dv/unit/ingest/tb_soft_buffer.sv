@@ -11,9 +11,9 @@ module tb_soft_buffer #(
   localparam int COLUMNS = 40;
   localparam int WATCHDOG = 200000;
   localparam int WORD_W = PLANES * LANES;
-  localparam int HISTORY = 8;
 
   string name;
+  string test;
   logic  clk = 1'b0;
   logic  rst_n = 1'b0;
   int    cycle = 0;
@@ -79,14 +79,6 @@ module tb_soft_buffer #(
       .o_load_rd_data      (load_rd_data)
   );
 
-  // Reference banks. Each column keeps its last two words with the cycle in which their grant
-  // was seen, so a read returns the word granted before it was taken from its queue.
-  logic [WORD_W-1:0] bank_now [SLOTS][REPLICAS][COLUMNS];
-  logic [WORD_W-1:0] bank_before[SLOTS][REPLICAS][COLUMNS];
-  int bank_now_at[SLOTS][REPLICAS][COLUMNS];
-  int bank_before_at[SLOTS][REPLICAS][COLUMNS];
-  int data_grant_at[SLOTS][HISTORY];
-
   // allocator: one transfer per slot and replica, receiving on one port
   bit receiving[SLOTS][REPLICAS];
   int receiving_port[SLOTS][REPLICAS];
@@ -115,11 +107,12 @@ module tb_soft_buffer #(
   int rejects[PORTS];
   int longest_wait[PORTS];
 
-  // reads
+  // reads, by the cycle in which they are taken at the request register
   typedef struct {
     int slot;
     int column;
     int taken;
+    bit sweep;
   } read_t;
 
   read_t load_reads[$];
@@ -134,24 +127,81 @@ module tb_soft_buffer #(
   int cal_hold_slot = -1;
   int load_percent = 0;
   int cal_percent = 0;
-  bit check_work = 1'b1;
   int close_slot[$];
   int close_replica[$];
   int finished_at[PORTS];
   read_t readback[$];
   bit present_at_release = 1'b0;
+  int sweep_packet_at = -1;
+  int sweep_cal_at = -1;
+  int sweep_load_at = -1;
+  int sweep_slot = 0;
+  int sweep_column = 0;
+  bit sweep_crowd = 1'b0;
+
+  // What the ports showed, what was answered and which slots were read, by cycle. The channel
+  // cannot be seen at the ports, so the reference replays it once every read of a cycle is known,
+  // which for a load is when its data returns.
+  localparam int LAG = SOFT_READ_LATENCY + 1;
+
+  typedef struct {
+    bit in_reset;
+    bit decidable[PORTS];
+    bit ok[PORTS];
+    write_req_t req[PORTS];
+    logic [WORD_W-1:0] data[PORTS];
+    bit grant[PORTS];
+    bit reject[PORTS];
+    logic [SLOTS-1:0] busy;
+  } cycle_log_t;
+
+  cycle_log_t history[int];
+  logic [SLOTS-1:0] read_mask[int];
+
+  typedef struct {
+    int port;
+    int slot;
+    int replica;
+    int column;
+    bit data_en;
+    logic [WORD_W-1:0] data;
+    int accepted;
+    int channel;
+  } word_t;
+
+  // reference state, as it stood at the end of the cycle last replayed
+  int replayed = -1;
+  bit port_full[PORTS];
+  word_t port_word[PORTS];
+  int taken_last = -1;
+  word_t in_flight[$];
+  logic [WORD_W-1:0] bank[SLOTS][REPLICAS][COLUMNS];
+  bit bank_known[SLOTS][REPLICAS][COLUMNS];
+  int bank_writes[SLOTS][REPLICAS][COLUMNS];
+
+  typedef struct {
+    string source;
+    read_t read;
+    logic [LANES-1:0] data[REPLICAS][PLANES];
+    int writes_before;
+  } returned_t;
+
+  returned_t returned[$];
+  int sweep_writes_before = 0;
+  int sweep_before = 0;
+  int sweep_waiting = 0;
+  int sweep_after = 0;
 
   function automatic void forget_banks();
     for (int s = 0; s < SLOTS; s++) begin
       for (int r = 0; r < REPLICAS; r++) begin
-        for (int c = 0; c < COLUMNS; c++) begin
-          bank_now_at[s][r][c] = -1;
-          bank_before_at[s][r][c] = -1;
-        end
+        for (int c = 0; c < COLUMNS; c++) bank_known[s][r][c] = 1'b0;
       end
-      for (int h = 0; h < HISTORY; h++) data_grant_at[s][h] = -100;
-      last_read_at[s] = -100;
     end
+  endfunction
+
+  function automatic void forget_reads();
+    for (int s = 0; s < SLOTS; s++) last_read_at[s] = -100;
   endfunction
 
   function automatic void reset_ports();
@@ -172,40 +222,170 @@ module tb_soft_buffer #(
     close_replica.delete();
   endfunction
 
-  function automatic bit granted_at(input int slot, input int at);
-    for (int h = 0; h < HISTORY; h++) if (data_grant_at[slot][h] == at) return 1'b1;
+  function automatic bit word_waits(input int slot, input int replica, input int column);
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_full[p] && port_word[p].data_en && port_word[p].slot == slot &&
+          port_word[p].replica == replica && port_word[p].column == column)
+        return 1'b1;
+    end
     return 1'b0;
   endfunction
 
-  // a read taken from its queue in cycle taken returns the words whose grant was seen before it
-  function automatic void compare_read(input string source, input read_t read,
-                                       input logic [LANES-1:0] data[REPLICAS][PLANES]);
+  // a read taken in cycle R returns the words whose channel cycle is before R
+  function automatic void compare_read(input returned_t item);
+    read_t read;
+    read = item.read;
+    if (read.sweep) begin
+      if (word_waits(read.slot, 0, read.column)) sweep_waiting++;
+      else if (bank_writes[read.slot][0][read.column] > item.writes_before) sweep_after++;
+      else sweep_before++;
+    end
     for (int r = 0; r < REPLICAS; r++) begin
       logic [WORD_W-1:0] expected;
-      bit known;
-      known = 1'b0;
-      if (bank_now_at[read.slot][r][read.column] >= 0 &&
-          bank_now_at[read.slot][r][read.column] < read.taken) begin
-        expected = bank_now[read.slot][r][read.column];
-        known = 1'b1;
-      end else if (bank_before_at[read.slot][r][read.column] >= 0 &&
-                   bank_before_at[read.slot][r][read.column] < read.taken) begin
-        expected = bank_before[read.slot][r][read.column];
-        known = 1'b1;
-      end
-      if (!known) begin
+      if (!bank_known[read.slot][r][read.column]) begin
         unknown_reads++;
         continue;
       end
+      expected = bank[read.slot][r][read.column];
       columns_compared++;
       for (int p = 0; p < PLANES; p++) begin
-        if (data[r][p] !== expected[p*LANES+:LANES]) begin
-          fail($sformatf("%s read of slot %0d column %0d replica %0d plane %0d differs from the word granted last",
-                         source, read.slot, read.column, r, p));
+        if (item.data[r][p] !== expected[p*LANES+:LANES]) begin
+          fail($sformatf("%s read of slot %0d column %0d taken in cycle %0d: replica %0d plane %0d differs from the word of the channel before it",
+                         item.source, read.slot, read.column, read.taken, r, p));
           break;
         end
       end
     end
+  endfunction
+
+  function automatic void replay_reset();
+    for (int p = 0; p < PORTS; p++) port_full[p] = 1'b0;
+    taken_last = -1;
+    in_flight.delete();
+    forget_banks();
+  endfunction
+
+  // one cycle of the channel and the port registers, then the answers and o_write_busy of that
+  // cycle, then the reads taken in the cycle after it
+  function automatic void replay(input int at);
+    cycle_log_t log;
+    logic [SLOTS-1:0] reads;
+    int taken;
+    if (!history.exists(at)) return;
+    log = history[at];
+    reads = read_mask.exists(at) ? read_mask[at] : '0;
+    if (log.in_reset) begin
+      replay_reset();
+    end else begin
+      // channel
+      taken = -1;
+      for (int k = 1; k <= PORTS; k++) begin
+        int p;
+        bit eligible;
+        p = ((taken_last < 0 ? PORTS - 1 : taken_last) + k) % PORTS;
+        eligible = port_full[p] && port_word[p].accepted < at &&
+            (!port_word[p].data_en || !reads[port_word[p].slot]);
+        if (eligible && taken < 0) taken = p;
+        else if (eligible && taken_last < 0)
+          fail($sformatf("cycle %0d: channel order after reset unknown, ports %0d and %0d waiting",
+                         at, taken, p));
+      end
+      if (taken >= 0) begin
+        word_t word;
+        word = port_word[taken];
+        port_full[taken] = 1'b0;
+        taken_last = taken;
+        if (word.data_en) begin
+          bank[word.slot][word.replica][word.column] = word.data;
+          bank_known[word.slot][word.replica][word.column] = 1'b1;
+          bank_writes[word.slot][word.replica][word.column]++;
+          foreach (in_flight[i]) begin
+            if (in_flight[i].port == taken && in_flight[i].channel < 0) in_flight[i].channel = at;
+          end
+        end
+      end
+
+      // answers, which a reset in the next cycle suppresses
+      for (int p = 0; p < PORTS; p++) begin
+        if (history.exists(at + 1) && history[at+1].in_reset) break;
+        if (!log.decidable[p]) begin
+          if (log.grant[p] || log.reject[p])
+            fail($sformatf("cycle %0d: port %0d answered with no word to decide", at, p));
+          continue;
+        end
+        if (!log.ok[p]) begin
+          if (!log.reject[p] || log.grant[p])
+            fail($sformatf("cycle %0d: port %0d word with a failed check not rejected alone", at,
+                           p));
+        end else begin
+          bit free;
+          free = !port_full[p] && (!log.req[p].data_en || !reads[log.req[p].xfer.slot]);
+          if (log.reject[p]) fail($sformatf("cycle %0d: port %0d rejected a word whose check passed", at, p));
+          if (free && !log.grant[p])
+            fail($sformatf("cycle %0d: port %0d word not granted with its port register %s and its slot %s",
+                           at, p, port_full[p] ? "full" : "free",
+                           reads[log.req[p].xfer.slot] ? "read" : "not read"));
+          if (!free && log.grant[p])
+            fail($sformatf("cycle %0d: port %0d word granted with its port register %s and its slot %s",
+                           at, p, port_full[p] ? "full" : "free",
+                           reads[log.req[p].xfer.slot] ? "read" : "not read"));
+        end
+        if (log.grant[p] && !port_full[p]) begin
+          word_t word;
+          word.port = p;
+          word.slot = int'(log.req[p].xfer.slot);
+          word.replica = int'(log.req[p].xfer.replica);
+          word.column = int'(log.req[p].column);
+          word.data_en = log.req[p].data_en;
+          word.data = log.data[p];
+          word.accepted = at;
+          word.channel = -1;
+          port_word[p] = word;
+          port_full[p] = 1'b1;
+          if (word.data_en) in_flight.push_back(word);
+        end
+      end
+
+      // busy from the grant of a data word to three cycles after its channel cycle
+      for (int s = 0; s < SLOTS; s++) begin
+        bit expected;
+        expected = 1'b0;
+        foreach (in_flight[i]) begin
+          if (in_flight[i].slot == s && in_flight[i].accepted + 1 <= at &&
+              (in_flight[i].channel < 0 || in_flight[i].channel + 3 >= at))
+            expected = 1'b1;
+        end
+        if (log.busy[s] !== expected)
+          fail($sformatf("cycle %0d: o_write_busy of slot %0d is %b, expected %b", at, s,
+                         log.busy[s], expected));
+      end
+      for (int i = in_flight.size() - 1; i >= 0; i--) begin
+        if (in_flight[i].channel >= 0 && in_flight[i].channel + 3 < at) in_flight.delete(i);
+      end
+    end
+
+    // reads taken in the next cycle see every channel cycle up to this one
+    for (int i = returned.size() - 1; i >= 0; i--) begin
+      if (returned[i].read.taken == at + 1) begin
+        compare_read(returned[i]);
+        returned.delete(i);
+      end
+    end
+    for (int i = returned.size() - 1; i >= 0; i--) begin
+      if (returned[i].read.taken <= at) begin
+        fail($sformatf("read of cycle %0d left uncompared", returned[i].read.taken));
+        returned.delete(i);
+      end
+    end
+    history.delete(at);
+    if (read_mask.exists(at)) read_mask.delete(at);
+    replayed = at;
+  endfunction
+
+  function automatic void mark_read(input int at, input int slot);
+    if (!read_mask.exists(at)) read_mask[at] = '0;
+    read_mask[at][slot] = 1'b1;
+    last_read_at[slot] = at;
   endfunction
 
   function automatic bit check_passes(input int port, input xfer_id_t id);
@@ -224,9 +404,19 @@ module tb_soft_buffer #(
   bit in_reset = 1'b0;
 
   always @(posedge clk) begin
-    int granted_count;
-    int requesting;
     bit ok_next[PORTS];
+    cycle_log_t log;
+
+    log.in_reset = !rst_n;
+    log.busy = write_busy;
+    for (int p = 0; p < PORTS; p++) begin
+      log.decidable[p] = 1'b0;
+      log.ok[p] = wr_ok[p];
+      log.req[p] = wr_req[p];
+      log.data[p] = {wr_data[p][2], wr_data[p][1], wr_data[p][0]};
+      log.grant[p] = 1'b0;
+      log.reject[p] = 1'b0;
+    end
 
     // outputs in reset
     if (!rst_n) begin
@@ -246,12 +436,14 @@ module tb_soft_buffer #(
         fail("load read of the first cycle after reset not taken");
       in_reset = 1'b0;
 
-      // answers to the words shown
-      granted_count = 0;
+      // answers to the words decided in the cycle before
       for (int p = 0; p < PORTS; p++) begin
         if (wr_grant[p] === 1'bx || wr_reject[p] === 1'bx) fail($sformatf("port %0d answer unknown", p));
         if (wr_grant[p] && wr_reject[p]) fail($sformatf("port %0d granted and rejected at once", p));
-        if (wr_grant[p]) granted_count++;
+        if (history.exists(cycle - 1)) begin
+          history[cycle-1].grant[p] = wr_grant[p] === 1'b1;
+          history[cycle-1].reject[p] = wr_reject[p] === 1'b1;
+        end
         if ((wr_grant[p] || wr_reject[p]) && !(showing[p] && shown_at[p] < cycle)) begin
           fail($sformatf("port %0d answered with no word shown in the cycle before", p));
         end else if (wr_grant[p] || wr_reject[p]) begin
@@ -261,20 +453,6 @@ module tb_soft_buffer #(
             fail($sformatf("port %0d answered before its check applied", p));
           if (wr_grant[p] && !ok_then[p]) fail($sformatf("port %0d granted a word whose check failed", p));
           if (wr_reject[p] && ok_then[p]) fail($sformatf("port %0d rejected a word whose check passed", p));
-          if (wr_grant[p] && wr_req[p].data_en) begin
-            int s;
-            int r;
-            int c;
-            s = int'(wr_req[p].xfer.slot);
-            r = int'(wr_req[p].xfer.replica);
-            c = int'(wr_req[p].column);
-            bank_before[s][r][c] = bank_now[s][r][c];
-            bank_before_at[s][r][c] = bank_now_at[s][r][c];
-            bank_now[s][r][c] = {wr_data[p][2], wr_data[p][1], wr_data[p][0]};
-            bank_now_at[s][r][c] = cycle;
-            for (int h = HISTORY - 1; h > 0; h--) data_grant_at[s][h] = data_grant_at[s][h-1];
-            data_grant_at[s][0] = cycle;
-          end
           if (wr_grant[p]) grants[p]++;
           if (wr_reject[p]) rejects[p]++;
           if (wr_grant[p] && wait_cycles > longest_wait[p] &&
@@ -293,50 +471,35 @@ module tb_soft_buffer #(
         end else if (showing[p] && decidable_from[p] <= cycle - 1 && !ok_then[p]) begin
           fail($sformatf("port %0d word not rejected in the cycle after its check failed", p));
         end
-      end
-      if (granted_count > 1) fail($sformatf("%0d words granted onto one channel cycle", granted_count));
-
-      // a port that requested in the cycle before must see one grant, unless reads blocked it
-      requesting = 0;
-      for (int p = 0; p < PORTS; p++) begin
-        if (showing[p] && decidable_from[p] <= cycle - 1 && ok_then[p] &&
-            !(wr_req[p].data_en && slot_read_lately(int'(wr_req[p].xfer.slot), cycle - 1)))
-          requesting++;
-      end
-      if (check_work && requesting > 0 && granted_count == 0) begin
-        fail($sformatf("%0d ports requested the channel and none was granted", requesting));
-      end
-
-      // slots with a granted data word not yet at the macros
-      for (int s = 0; s < SLOTS; s++) begin
-        bit expected;
-        expected = granted_at(s, cycle) || granted_at(s, cycle - 1);
-        if (write_busy[s] !== expected)
-          fail($sformatf("o_write_busy of slot %0d is %b, expected %b", s, write_busy[s], expected));
+        log.decidable[p] = showing[p] && shown_at[p] <= cycle && decidable_from[p] <= cycle;
       end
 
       // reads
       if (cal_rd_ready !== 1'b1) fail("calibration read held back");
       if (load_rd_valid && load_rd_ready) begin
-        load_reads.push_back('{int'(load_rd_slot), int'(load_rd_column), cycle});
+        load_reads.push_back('{int'(load_rd_slot), int'(load_rd_column), cycle,
+                               sweep_load_at >= 0 && cycle == sweep_load_at + 1});
         last_read_at[load_rd_slot] = cycle;
       end
       if (cal_rd_valid && cal_rd_ready) begin
-        cal_reads.push_back('{int'(cal_rd_slot), int'(cal_rd_column), cycle});
-        last_read_at[cal_rd_slot] = cycle;
+        cal_reads.push_back('{int'(cal_rd_slot), int'(cal_rd_column), cycle,
+                              sweep_cal_at >= 0 && cycle == sweep_cal_at + 1});
+        mark_read(cycle + 1, int'(cal_rd_slot));
       end
       if (load_rd_data_valid) begin
         if (load_reads.size() == 0) fail("load data with no load read outstanding");
         else begin
-          read_t read;
-          read = load_reads.pop_front();
-          if (cycle - read.taken < SOFT_READ_LATENCY)
-            fail($sformatf("load data %0d cycles after its read", cycle - read.taken));
-          if (cycle - read.taken > SOFT_READ_LATENCY) load_held++;
-          if (granted_at(read.slot, cycle - SOFT_READ_LATENCY + 1))
-            fail($sformatf("word of slot %0d granted in the cycle its load was taken", read.slot));
-          read.taken = cycle - SOFT_READ_LATENCY + 1;
-          compare_read("load", read, load_rd_data);
+          returned_t item;
+          item.read = load_reads.pop_front();
+          if (cycle - item.read.taken < SOFT_READ_LATENCY)
+            fail($sformatf("load data %0d cycles after its read", cycle - item.read.taken));
+          if (cycle - item.read.taken > SOFT_READ_LATENCY) load_held++;
+          item.read.taken = cycle - SOFT_READ_LATENCY + 1;
+          mark_read(item.read.taken, item.read.slot);
+          item.source = "load";
+          item.data = load_rd_data;
+          item.writes_before = sweep_writes_before;
+          returned.push_back(item);
         end
       end
       if (cal_rd_data_valid) begin
@@ -344,19 +507,21 @@ module tb_soft_buffer #(
           fail("calibration data not exactly SOFT_READ_LATENCY cycles after its read");
           cal_reads.delete();
         end else begin
-          read_t read;
-          read = cal_reads.pop_front();
-          if (granted_at(read.slot, cycle - SOFT_READ_LATENCY + 1))
-            fail($sformatf("word of slot %0d granted in the cycle its calibration read was taken",
-                           read.slot));
-          read.taken = cycle - SOFT_READ_LATENCY + 1;
-          compare_read("calibration", read, cal_rd_data);
+          returned_t item;
+          item.read = cal_reads.pop_front();
+          item.read.taken = cycle - SOFT_READ_LATENCY + 1;
+          item.source = "calibration";
+          item.data = cal_rd_data;
+          item.writes_before = sweep_writes_before;
+          returned.push_back(item);
         end
       end else if (cal_reads.size() != 0 && cycle - cal_reads[0].taken >= SOFT_READ_LATENCY) begin
         fail("calibration read not answered");
         void'(cal_reads.pop_front());
       end
     end
+    history[cycle] = log;
+    if (history.exists(cycle - LAG)) replay(cycle - LAG);
 
     // allocator: closes take effect in the next cycle, and the check of the id shown in this
     // cycle is given against the table of the next
@@ -367,6 +532,10 @@ module tb_soft_buffer #(
     end
     for (int p = 0; p < PORTS; p++) ok_next[p] = rst_n && check_passes(p, wr_req[p].xfer);
     if (rst_n) present_at_release = 1'b0;
+    if (rst_n && cycle == sweep_packet_at) begin
+      send(0, sweep_slot, 0, 1, 1);
+      if (sweep_crowd) for (int p = 1; p < PORTS; p++) send(p, p, 0, 1, 1);
+    end
 
     // port words for the next cycle
     for (int p = 0; p < PORTS; p++) begin
@@ -416,6 +585,10 @@ module tb_soft_buffer #(
       load_rd_column <= 1;
     end else if (load_rd_valid && !load_rd_ready) begin
       // a read not taken stays as it is
+    end else if (cycle == sweep_load_at) begin
+      load_rd_valid <= 1'b1;
+      load_rd_slot <= slot_t'(sweep_slot);
+      load_rd_column <= column_t'(sweep_column);
     end else if (readback.size() != 0) begin
       load_rd_valid <= 1'b1;
       load_rd_slot <= slot_t'(readback[0].slot);
@@ -435,6 +608,10 @@ module tb_soft_buffer #(
       cal_rd_valid <= present_at_release;
       cal_rd_slot <= slot_t'(1);
       cal_rd_column <= 2;
+    end else if (cycle == sweep_cal_at) begin
+      cal_rd_valid <= 1'b1;
+      cal_rd_slot <= slot_t'(sweep_slot);
+      cal_rd_column <= column_t'(sweep_column);
     end else if (cal_hold_slot >= 0) begin
       cal_rd_valid <= 1'b1;
       cal_rd_slot <= slot_t'(cal_hold_slot);
@@ -478,7 +655,7 @@ module tb_soft_buffer #(
 
   task automatic read_back(input int slot, input int columns);
     int start;
-    for (int c = 0; c < columns; c++) readback.push_back('{slot, c, 0});
+    for (int c = 0; c < columns; c++) readback.push_back('{slot, c, 0, 1'b0});
     start = cycle;
     while ((readback.size() != 0 || load_reads.size() != 0) && cycle - start < 4 * columns + 100)
       @(negedge clk);
@@ -530,13 +707,58 @@ module tb_soft_buffer #(
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
     reset_ports();
-    forget_banks();
+    forget_reads();
     load_hold_slot = -1;
     cal_hold_slot = -1;
   endtask
 
+  // A load or a calibration read of column 0 of a slot, swept from before the word for that
+  // column is shown to after it is written. With crowd, every other port shows a word in the same
+  // cycle, so the word may wait in its port register for the channel.
+  task automatic read_write_sweep(input bit calibration, input bit crowd, input string what);
+    int base;
+    sweep_slot = SLOTS - 1;
+    sweep_column = 0;
+    sweep_before = 0;
+    sweep_waiting = 0;
+    sweep_after = 0;
+    allocate(sweep_slot);
+    send(0, sweep_slot, 0, 1, 1);
+    wait_ports({what, ": first word"});
+    for (int offset = -4; offset <= 8; offset++) begin
+      repeat (LAG + 8) @(negedge clk);
+      sweep_writes_before = bank_writes[sweep_slot][0][0];
+      allocate(sweep_slot);
+      if (crowd) for (int p = 1; p < PORTS; p++) allocate(p);
+      sweep_crowd = crowd;
+      base = cycle + 5;
+      sweep_packet_at = base;
+      if (calibration) sweep_cal_at = base + offset;
+      else sweep_load_at = base + offset;
+      while (cycle <= base + 12) @(negedge clk);
+      wait_ports({what, ": swept word"});
+      repeat (SOFT_READ_LATENCY + LAG + 8) @(negedge clk);
+      sweep_packet_at = -1;
+      sweep_cal_at = -1;
+      sweep_load_at = -1;
+      sweep_crowd = 1'b0;
+    end
+    $display("%s: %s: reads before the grant %0d, while the word waited %0d, after its write %0d",
+             name, what, sweep_before, sweep_waiting, sweep_after);
+    if (sweep_before == 0 || sweep_waiting == 0 || sweep_after == 0)
+      fail($sformatf("%s: the sweep missed a case of the read and write rule", what));
+  endtask
+
+  task automatic run_read_sweeps();
+    read_write_sweep(1'b1, 1'b0, "calibration read across a grant");
+    read_write_sweep(1'b0, 1'b0, "load read across a grant");
+    read_write_sweep(1'b1, 1'b1, "calibration read across a grant, every port writing");
+    read_write_sweep(1'b0, 1'b1, "load read across a grant, every port writing");
+  endtask
+
   initial begin
-    name = {"tb_soft_buffer", SUFFIX};
+    if (!$value$plusargs("test=%s", test)) test = "";
+    name = {"tb_soft_buffer", test == "" ? "" : {"_", test}, SUFFIX};
     for (int p = 0; p < PORTS; p++) begin
       packets_done[p] = 0;
       finished_at[p] = 0;
@@ -555,6 +777,10 @@ module tb_soft_buffer #(
     rst_n = 1'b1;
     wait_ports("first cycle after reset");
     read_back(0, 4);
+    if (test == "read_sweep") begin
+      run_read_sweeps();
+      finish_test();
+    end
 
     // every port at once, at Z of 256 and 128
     same_cycle(12);
@@ -665,7 +891,6 @@ module tb_soft_buffer #(
 
     // random traffic with reads, closes and reset, on a fixed seed
     begin
-      check_work = 1'b1;
       load_percent = 30;
       cal_percent = 15;
       for (int round = 0; round < 6; round++) begin
@@ -698,6 +923,9 @@ module tb_soft_buffer #(
         end
         if (round == 3) begin
           reset_unit($urandom_range(1, 4));
+          // one word alone first, so that the channel order is known again
+          allocate(0);
+          send(0, 0, 0, 1, 1);
           present_at_release = 1'b1;
           @(negedge clk);
           rst_n = 1'b1;
@@ -711,13 +939,18 @@ module tb_soft_buffer #(
       for (int s = 0; s < SLOTS; s++) read_back(s, COLUMNS);
     end
 
-    repeat (20) @(negedge clk);
+    run_read_sweeps();
+    finish_test();
+  end
+
+  task automatic finish_test();
+    repeat (LAG + 20) @(negedge clk);
     $display("%s: %0d columns compared, %0d reads of unwritten columns, %0d loads held", name,
              columns_compared, unknown_reads, load_held);
     if (columns_compared == 0) fail("no column compared");
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s %0d errors", name, errors);
     $finish;
-  end
+  endtask
 
 endmodule
