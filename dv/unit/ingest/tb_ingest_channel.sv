@@ -1107,6 +1107,74 @@ module tb_ingest_channel #(
     end
   endtask
 
+  // Calibration reads of a slot in every cycle from a cycle swept across a word time, so that in
+  // some runs a word was granted in the cycle before and cannot reach the channel. The slot is
+  // then released. Such a word must still land, and its slot must stay off the free list until
+  // the reads stop; a word still waiting at the port is dropped and the slot returns at once.
+  task automatic run_release_held();
+    int held = 0;
+    int returned_at_once = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      ingest_job_t job;
+      int unsigned free_count;
+      int taken_start;
+      string what;
+      what = $sformatf("release behind calibration reads started %0d beats in", 60 + offset);
+      job = new_job(CODE_Z128_LIGHT);
+      request_slot(job, 2'b11);
+      taken_start = beats_taken[0];
+      fork
+        send(0, packet_of(job, 0));
+        begin
+          do @(negedge clk); while (beats_taken[0] - taken_start < 60 + offset);
+          holding_cal = 1'b1;
+          fork
+            hold_reads(job.slot, 1'b1);
+          join_none
+          repeat (20) @(negedge clk);
+          pulse_free(job.slot);
+          repeat (20) @(negedge clk);
+          read_reg(SLOTS_FREE, free_count, 1'b0, what);
+          $display("%s: %s: SLOTS_FREE %0d while the reads go on", name, what, free_count);
+          if (free_count == SLOTS - 1) held++;
+          else if (free_count == SLOTS) returned_at_once++;
+          else begin
+            $error("%s: SLOTS_FREE %0d, expected %0d or %0d", what, free_count, SLOTS - 1, SLOTS);
+            errors++;
+          end
+          holding_cal = 1'b0;
+        end
+      join
+      wait fork;
+      wait_drained(0, what);
+      expected_dropped++;
+      check_counters(what);
+      expect_free_slots(SLOTS, what);
+      void'(ks_frame_free(job.handle));
+    end
+    $display("%s: slot held by a granted word in %0d runs, returned at once in %0d", name, held,
+             returned_at_once);
+    if (held == 0 || returned_at_once == 0) begin
+      $error("slot held by a granted word in %0d runs and returned at once in %0d, both expected",
+             held, returned_at_once);
+      errors++;
+    end
+
+    // a whole packet afterwards, so the test ends with a load compared
+    begin
+      ingest_job_t job;
+      job = new_job(CODE_Z128_LIGHT);
+      request_slot(job, 2'b11);
+      for (int r = 0; r < REPLICAS; r++) expect_report(job, r);
+      fork
+        send(0, packet_of(job, 0));
+        send(PORTS - 1, packet_of(job, 1));
+      join
+      wait_reports("whole packets after the releases");
+      check_slot(job);
+    end
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       s_tdata[p] = '0;
@@ -1152,6 +1220,7 @@ module tb_ingest_channel #(
       "closed_word": run_closed_word();
       "back_to_back": run_back_to_back();
       "end_reject": run_end_reject();
+      "release_held": run_release_held();
       default: $fatal(1, "%s: unknown test", name);
     endcase
 
