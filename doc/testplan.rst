@@ -393,24 +393,26 @@ The sense path and the soft buffer have tests of their own for the shared write 
      - Every port runs four packets back to back at one beat a cycle, so that a beat needing the write register directly follows a beat that loads it: a packet cut with TLAST on the first beat of a column (2 to 5 columns and one beat), a whole packet, a one-beat packet right after that packet end, and a packet cut on the first beat of its second column. The ports start in the same cycle and again one, two and three cycles apart, on codes of Z 128 and 256 at the full-rate limits, and on the codes of 8 circulants a column at Z of 128 and 16 at Z of 256, whose hard queue is full. Every report, the counters, SLOTS_FREE and every column the packets delivered, read back through the load port, are compared with the model.
    * - tb_ingest_end_reject
      - A close of the transfer (in one sweep a release of the slot) is swept one cycle a run across the end of a packet, so that in one run it falls in the cycle in which the end word is checked. The packets are a whole packet, whose last word is also its end, a packet cut on the first beat of its third column, whose end word carries no data, and a one-beat packet right after a whole packet on the same port. The sweeps run from 6 cycles before the last beat to 12 after it: whole, cut and one-beat packets alone, a release at a whole packet, and whole and cut packets with every other port ending a packet in the same cycle. On the code of 8 circulants a column, with the next packet right behind, a whole packet is swept from 24 cycles before to 12 after, and a cut packet with every port ending from 6 before to 20 after. Every run must end either in the report the model gives or in one more DROPPED_PACKETS, SHORT_PACKETS must count every cut packet that was reported and no other, every sweep must see both outcomes, and no close after one that left the report may drop the packet.
+   * - tb_ingest_release_held
+     - Port 0 streams a packet at one beat a cycle, and calibration reads of its slot start in every cycle from a beat swept over eight consecutive beats of the packet, so that in some runs a word was granted in the cycle before the first read and waits in its port register. The slot is released 20 cycles later while the reads go on. SLOTS_FREE must show the slot held while the reads go on in at least one run and free in at least one other, and the slot must be free, the packet drained and counted in DROPPED_PACKETS once the reads stop.
    * - tb_soft_buffer
-     - The soft buffer alone, described below. tb_soft_buffer_seed7 runs the large parameters on seed 7.
+     - The soft buffer alone, described below. tb_soft_buffer_seed7 runs the large parameters on seed 7, and tb_soft_buffer_read_sweep and its small form run its read sweeps alone.
 
 Soft buffer unit test
 ~~~~~~~~~~~~~~~~~~~~~
 
 tb_soft_buffer drives every input of ks_soft_buffer from one clocked process and checks every output as it stood in the cycle that the clock edge ends. The ports show their words as the ingest does, each held up to and including its answer, with the next word at the earliest in the cycle after the answer. The allocator is a table of transfers receiving on one port with the slot's generation, and i_wr_ok gives its check of the id that the port showed in the previous cycle. A packet ends with a word without column data.
 
-The reference keeps the last two words granted to every column of every slot and replica, each with the cycle in which its grant was seen. A read is taken from its queue SOFT_READ_LATENCY - 1 cycles before its data-valid strobe, and it must return the last word whose grant was seen before that cycle. A grant seen in the cycle a read of the same slot is taken is an error, because the specification keeps every read and write of one slot in different cycles. Columns not written since the last reset are not compared.
+The soft buffer takes a granted word into a port register of its own and puts it on the write channel later, which the ports do not show. The reference therefore logs, for every cycle, the word each port showed with its check result and its answer, o_write_busy and the slots read, and replays the cycle SOFT_READ_LATENCY + 1 cycles later, when the loads taken in it are known from their data-valid strobes. A read is taken at the request register SOFT_READ_LATENCY - 1 cycles before its strobe, which for a calibration read is the cycle after its handshake. In each replayed cycle the channel first takes one word, round robin after the port taken last, among the port registers whose word was granted in an earlier cycle and carries no column data or belongs to a slot not read in that cycle. A word that can be decided in that cycle must then be rejected if its check failed, granted if its check passed, its port register is empty and it carries no column data or its slot is not read, and left unanswered otherwise. A read taken in cycle R must return the last word whose channel cycle came before R, and o_write_busy must be set for a slot from the cycle of the grant of a data word to three cycles after its channel cycle, and in no other cycle. Columns not written since the last reset are not compared. After a reset the channel order is unknown until one word has been taken alone, and the cases are arranged so that this happens, since the replay fails where two words could be taken first.
 
-The checks are these: one grant a cycle at most, a grant only for a word whose check passed in the cycle before, a rejection in the cycle after every failed check and never after a passed one, a grant in every cycle after one in which a port requested the channel and no read of its slot was pending, a wait of at most NUM_PORTS cycles from the first cycle in which a word can be decided to its answer unless its slot was read, o_write_busy set for a slot in exactly the two cycles after each grant of a data word, calibration data exactly SOFT_READ_LATENCY cycles after the read and load data no earlier and in order, every read compared with the reference, and no ready, strobe or answer in reset.
+The other checks are a grant only for a word whose check passed in the cycle before, a rejection in the cycle after every failed check and never after a passed one, a wait of at most NUM_PORTS cycles from the first cycle in which a word can be decided to its answer unless its slot was read, calibration data exactly SOFT_READ_LATENCY cycles after the read and load data no earlier and in order, and no ready, strobe or answer in reset. The bound on the wait follows from the rules above, because the channel serves a port register within NUM_PORTS - 1 cycles while no read holds it.
 
-The cases are: a load, a calibration read and a word in the first cycle after reset, every port completing a word in the same cycle at 12 and at 6 cycles a word (Z of 256 and 128), the words of one port held by loads and then calibration reads of their slot while the other ports write other slots within the bound, a close while a word waits behind a read (rejected in the next cycle), every port showing its next word in the cycle after each answer (the ports must finish within NUM_PORTS cycles of each other), reset with words waiting followed by a word in the first cycle after it, and six rounds of random packets, periods, loads, calibration reads, closes and one reset.
+The cases are: a load, a calibration read and a word in the first cycle after reset, every port completing a word in the same cycle at 12 and at 6 cycles a word (Z of 256 and 128), the words of one port held by loads and then calibration reads of their slot while the other ports write other slots within the bound, a close while a word waits behind a read (rejected in the next cycle), every port showing its next word in the cycle after each answer (the ports must finish within NUM_PORTS cycles of each other), reset with words waiting followed by a word in the first cycle after it, six rounds of random packets, periods, loads, calibration reads, closes and one reset, and the read sweeps. In the read sweeps a calibration read, and then a load read, of one column of a slot is swept one cycle a run from 4 cycles before the cycle in which a word for that column can first be granted to 8 cycles after it, first with that port alone and then with every other port showing a word in the same cycle, so that the word may wait in its port register. Each sweep must have compared reads taken before the grant, while the word waited in its port register, and after its channel cycle. tb_soft_buffer_read_sweep and its small form run the first case and the read sweeps alone.
 
 Results
 ~~~~~~~
 
-Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the test named. Every test of this section passes under the simulator. Under Verilator, tb_soft_buffer (all three), tb_ingest_full_rate, tb_ingest_rate_limits, tb_ingest_closed_word and tb_top_backpressure were run and pass with the same figures. tb_ingest_full_rate_small, tb_ingest_rate_limits_small, tb_ingest_closed_word_small and tb_top_large_backpressure were not run under Verilator.
+Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the test named. Every test of this section passes under the simulator, on the soft buffer with port registers and a SOFT_READ_LATENCY of 7, where the figures of the ingest runs are unchanged. Under Verilator, tb_ingest_back_to_back and tb_ingest_end_reject with their small forms were run and passed on the soft buffer before the port registers, and tb_soft_buffer, tb_ingest_full_rate, tb_ingest_rate_limits, tb_ingest_closed_word and tb_top_backpressure passed with the same figures before that. tb_ingest_full_rate_small, tb_ingest_rate_limits_small, tb_ingest_closed_word_small and tb_top_large_backpressure were not run under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -424,8 +426,8 @@ Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the
      - 0.789 beats a cycle, tready low in 255 of 1,216 cycles
    * - tb_ingest_rate_limits, every case
      - tready low under a valid beat in 0 cycles on every port of both builds (required 0)
-   * - tb_soft_buffer, longest wait for the channel
-     - 4 cycles with 4 ports (limit 4), 2 cycles with 2 ports
+   * - tb_soft_buffer, longest wait from the first cycle a word can be decided to its answer
+     - 3 cycles with 4 ports (limit 4), 1 cycle with 2 ports
    * - tb_top_backpressure
      - tready low under a valid beat in 528 cycles over 16 jobs on 2 ports
    * - tb_top_large_backpressure
@@ -478,8 +480,8 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
    * - D7
      - ks_slot_alloc.sv:131
      - ``assign returnable = pending_r & ~i_write_busy;``, ``assign returnable = pending_r;`` (slot returned while its word is in flight)
-     - none
-     - all nine, the four runs of tb_ingest_back_to_back and tb_ingest_end_reject
+     - on the soft buffer with port registers, tb_ingest_release_held and its small form by the SLOTS_FREE check (slot free while its granted word waited in 8 runs of 8)
+     - all nine and the four runs of tb_ingest_back_to_back and tb_ingest_end_reject, on both soft buffers
    * - D8
      - ks_soft_buffer.sv:253
      - ``channel_replica_r <= granted_req.xfer.replica;``, ``channel_replica_r <= i_wr_req[channel_port_r].xfer.replica;``
@@ -499,17 +501,17 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ks_ingest.sv:207
      - ``... && !b_loading && ...``, the term removed (next beat not held while the beat ahead loads the register)
      - tb_ingest_back_to_back and its small form by the report checks (zero count 122 against 157 from the model, reports missing) and read-back data, tb_ingest_end_reject and its small form in the one-beat sweep (reports missing or different), both by assertions a_write_hold, a_write_register_free, a_end_after_count and a_answer_held
-     - six ingest runs, tb_top_backpressure
+     - six ingest runs, tb_top_backpressure, tb_ingest_release_held and its small form
    * - D12
      - ks_ingest_syndrome.sv:175
      - ``HARD_COUNT_W'(HARD_DEPTH - 1)``, ``HARD_COUNT_W'(HARD_DEPTH)`` (accumulator hold one entry later)
      - none
-     - six ingest runs, the four runs of tb_ingest_back_to_back and tb_ingest_end_reject
+     - six ingest runs, the six runs of tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held
    * - D13
      - ks_ingest.sv:502
      - ``2'(i_wr_reject)``, ``2'(i_wr_reject && !w_req_r.end_packet)`` (rejected packet end not counted)
      - tb_ingest_end_reject and its small form by the DROPPED_PACKETS check in every sweep (53, expected 54)
-     - six ingest runs, tb_ingest_back_to_back and its small form
+     - six ingest runs, tb_ingest_back_to_back, tb_ingest_release_held and their small forms
    * - D14
      - ks_ingest.sv:207
      - ``(!w_valid_r || w_done) && ...``, the term removed (tready not held while the last word waits)
@@ -526,9 +528,9 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - tb_ingest_closed_word and its small form by the DROPPED_PACKETS check (1, expected 2)
      - tb_ingest_full_rate, tb_ingest_rate_limits, both forms
 
-The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back and tb_ingest_end_reject were written for them. These four bugs were planted again on copies in the same way and the four runs of the two new tests (both forms each) were made on each copy under the simulator. Every bug except D7 and D12 is now caught by at least one test.
+The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held were written for them. These four bugs were planted again on copies in the same way, and the runs of the new tests (both forms each) were made on each copy under the simulator, on the soft buffer of the first runs for the first two tests and again on the soft buffer with port registers for all three. The rows D1 to D9 on ks_soft_buffer.sv give the lines of the soft buffer before the port registers and were not planted again on it. Every bug except D12 is now caught by at least one test.
 
-* D7 escapes because a word on the channel reaches its macros two cycles after its grant, before a new owner of the slot can be granted a word or have one of its columns read. The early return shows at the ports only as SLOTS_FREE rising one or two cycles sooner. It is probably equivalent at the ports, which has not been proved.
+* D7 escaped because on the soft buffer before the port registers a word on the channel reaches its macros two cycles after its grant, before a new owner of the slot can be granted a word or have one of its columns read, so the early return showed at the ports only as SLOTS_FREE rising one or two cycles sooner. The soft buffer with port registers keeps a granted word in its port register while reads of its slot go on, and the slot must then stay off the free list. tb_ingest_release_held releases a slot in that state, and with the bug planted SLOTS_FREE showed it free in every run.
 * D11 needs a beat that needs the write register right behind a beat that loads it. tb_ingest_rate_limits cuts a packet only on the last beat of a column, which loads the register once, and tb_top_backpressure sends whole packets. tb_ingest_back_to_back cuts packets on the first beat of a column and sends one-beat packets right after a packet end at one beat a cycle, and with the bug planted reports went missing or carried wrong zero counts and delivered columns read back wrong.
 * D12 escapes because every beat that pushes into the hard queue also loads the write register, so the beat behind it is held a cycle (the hold that D11 removes) and never sees a count without the push ahead of it. The queue fills but never overflows, also in tb_ingest_back_to_back on the codes of 8 and 16 circulants a column, whose queue is full, and in the sweeps of tb_ingest_end_reject on the code of 8 circulants. The bug removes a spare entry without changing any result in these runs, which has not been proved.
 * D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and in the runs whose close rejects the last word of a whole packet, or the end word of a cut or one-beat packet, neither a report nor a drop is counted.
