@@ -480,7 +480,7 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
    * - D7
      - ks_slot_alloc.sv:131
      - ``assign returnable = pending_r & ~i_write_busy;``, ``assign returnable = pending_r;`` (slot returned while its word is in flight)
-     - on the soft buffer with port registers, tb_ingest_release_held and its small form by the SLOTS_FREE check (slot free while its granted word waited in 8 runs of 8)
+     - on the soft buffer with port registers, tb_ingest_release_held and its small form by the SLOTS_FREE check (the slot free during the reads in all 8 runs, where the unmodified RTL holds it in 2)
      - all nine and the four runs of tb_ingest_back_to_back and tb_ingest_end_reject, on both soft buffers
    * - D8
      - ks_soft_buffer.sv:253
@@ -532,8 +532,8 @@ The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/
 
 * D7 escaped because on the soft buffer before the port registers a word on the channel reaches its macros two cycles after its grant, before a new owner of the slot can be granted a word or have one of its columns read, so the early return showed at the ports only as SLOTS_FREE rising one or two cycles sooner. The soft buffer with port registers keeps a granted word in its port register while reads of its slot go on, and the slot must then stay off the free list. tb_ingest_release_held releases a slot in that state, and with the bug planted SLOTS_FREE showed it free in every run.
 * D11 needs a beat that needs the write register right behind a beat that loads it. tb_ingest_rate_limits cuts a packet only on the last beat of a column, which loads the register once, and tb_top_backpressure sends whole packets. tb_ingest_back_to_back cuts packets on the first beat of a column and sends one-beat packets right after a packet end at one beat a cycle, and with the bug planted reports went missing or carried wrong zero counts and delivered columns read back wrong.
-* D12 escapes because every beat that pushes into the hard queue also loads the write register, so the beat behind it is held a cycle (the hold that D11 removes) and never sees a count without the push ahead of it. The queue fills but never overflows, also in tb_ingest_back_to_back on the codes of 8 and 16 circulants a column, whose queue is full, and in the sweeps of tb_ingest_end_reject on the code of 8 circulants. The bug removes a spare entry without changing any result in these runs, which has not been proved.
-* D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and in the runs whose close rejects the last word of a whole packet, or the end word of a cut or one-beat packet, neither a report nor a drop is counted.
+* D12 escapes because, by the ingest rules of the design, every beat that pushes into the hard queue also loads the write register, so the beat behind it is held a cycle (the hold that D11 removes) and never sees a count without the push ahead of it. The queue fills but never overflows, also in tb_ingest_back_to_back on the codes of 8 and 16 circulants a column, whose queue is full, and in the sweeps of tb_ingest_end_reject on the code of 8 circulants. The bug removes a spare entry without changing any result in these runs, which has not been proved.
+* D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and with the bug planted the runs whose close rejected the last word of a whole packet, or the end word of a cut or one-beat packet, counted neither a report nor a drop.
 
 The escapes of caught bugs in other runs have plain causes. With two ports a port cannot request in the cycle of its answer, so the other port wins the next grant under fixed priority as under round robin (D1, D2 on the small build). The ingest runs bound no channel wait and show their words at most once every 6 cycles, which four ports fit under any order. In tb_ingest_closed_word the reads of the slot start before the word arrives and the transfer is closed only while the reads hold the word, so the request is blocked whatever the read rule and the transfer check (D3, D5). The small soft buffer run drew no close at a word that no read held (D5). At full rate the channel answers each word before the next word of its port is complete, so the write register hold acts only while reads hold a word (D10 on the small build, D14).
 
