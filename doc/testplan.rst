@@ -412,7 +412,7 @@ The cases are: a load, a calibration read and a word in the first cycle after re
 Results
 ~~~~~~~
 
-Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the test named. Every test of this section passes under the simulator, on the soft buffer with port registers and a SOFT_READ_LATENCY of 7, where the figures of the ingest runs are unchanged. Under Verilator, tb_ingest_back_to_back and tb_ingest_end_reject with their small forms were run and passed on the soft buffer before the port registers, and tb_soft_buffer, tb_ingest_full_rate, tb_ingest_rate_limits, tb_ingest_closed_word and tb_top_backpressure passed with the same figures before that. tb_ingest_full_rate_small, tb_ingest_rate_limits_small, tb_ingest_closed_word_small and tb_top_large_backpressure were not run under Verilator.
+Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the test named. Every test of this section passes under the simulator, on the soft buffer with port registers and a SOFT_READ_LATENCY of 7, where the figures of the ingest runs are unchanged. Under Verilator, tb_soft_buffer (all three), tb_soft_buffer_read_sweep, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held, each with its small form, were run on the soft buffer with port registers and pass with the same figures, and tb_ingest_full_rate, tb_ingest_rate_limits, tb_ingest_closed_word and tb_top_backpressure passed on the soft buffer before them. tb_ingest_full_rate_small, tb_ingest_rate_limits_small, tb_ingest_closed_word_small and tb_top_large_backpressure were not run under Verilator.
 
 .. list-table::
    :header-rows: 1
