@@ -270,6 +270,7 @@ module tb_soft_buffer #(
   function automatic void replay(input int at);
     cycle_log_t log;
     logic [SLOTS-1:0] reads;
+    bit full_before[PORTS];
     int taken;
     if (!history.exists(at)) return;
     log = history[at];
@@ -277,7 +278,8 @@ module tb_soft_buffer #(
     if (log.in_reset) begin
       replay_reset();
     end else begin
-      // channel
+      // channel, whose take frees a port register only for the next cycle
+      full_before = port_full;
       taken = -1;
       for (int k = 1; k <= PORTS; k++) begin
         int p;
@@ -319,18 +321,18 @@ module tb_soft_buffer #(
                            p));
         end else begin
           bit free;
-          free = !port_full[p] && (!log.req[p].data_en || !reads[log.req[p].xfer.slot]);
+          free = !full_before[p] && (!log.req[p].data_en || !reads[log.req[p].xfer.slot]);
           if (log.reject[p]) fail($sformatf("cycle %0d: port %0d rejected a word whose check passed", at, p));
           if (free && !log.grant[p])
             fail($sformatf("cycle %0d: port %0d word not granted with its port register %s and its slot %s",
-                           at, p, port_full[p] ? "full" : "free",
+                           at, p, full_before[p] ? "full" : "free",
                            reads[log.req[p].xfer.slot] ? "read" : "not read"));
           if (!free && log.grant[p])
             fail($sformatf("cycle %0d: port %0d word granted with its port register %s and its slot %s",
-                           at, p, port_full[p] ? "full" : "free",
+                           at, p, full_before[p] ? "full" : "free",
                            reads[log.req[p].xfer.slot] ? "read" : "not read"));
         end
-        if (log.grant[p] && !port_full[p]) begin
+        if (log.grant[p] && !full_before[p]) begin
           word_t word;
           word.port = p;
           word.slot = int'(log.req[p].xfer.slot);
