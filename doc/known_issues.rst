@@ -1,13 +1,12 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. Five tests are listed there at present: tb_top_expiry_window and tb_top_large_expiry_window (see the first item of the weaknesses), and tb_soft_buffer, tb_soft_buffer_seed7 and tb_soft_buffer_small (see the second item).
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. Two tests are listed there at present, tb_top_expiry_window and tb_top_large_expiry_window (see the first item of the weaknesses).
 
 Weaknesses
 ----------
 
 - The interface specification does not state when a packet counts as ended against the expiry of its transfer. The sequencer takes the end from the ingest report, which follows the last beat by 22 cycles on the test code (22 to 25 in tb_sense_path, seen by a probe outside the suite) and later on codes near the full-rate limits, and no upper bound of that delay is measured. It also does not state whether a packet whose last beat comes after the expiry counts in DROPPED_PACKETS, which depends on whether its last word is granted before the sequencer's close reaches the slot allocator. tb_top_expiry_window and tb_top_large_expiry_window sweep packet ends across the expiry window and fail against the window of the specification: a packet whose last beat is taken up to 13 cycles (small build) or 18 cycles (large build) before 1 TIMEOUT after its transfer can time out, and on the large build a packet whose last beat came a cycle after the latest expiry timed out without DROPPED_PACKETS counting it. The flash back end of the other tests keeps every transfer outcome 16 cycles clear of the window, fewer than the 18 cycles seen on the large build, so a packet that it settles as delivered could time out.
-- tb_soft_buffer, tb_soft_buffer_seed7 and tb_soft_buffer_small fail, because their checks still describe the write timing of the soft buffer before it took the port words into port registers and gained a copy of the write channel for each read group (design document, section "Soft buffer" of the sense path). Their errors are all of four kinds: more than one grant in a cycle, o_write_busy set for longer than the two cycles after a grant, o_wr_grant of a data word in a cycle in which a read of its slot is taken, and no grant for a word that could have been decided while its port register still held the port's previous word. Every read they compared returned the expected data, and no assertion of the RTL failed. The tests stay in the suite until their checks follow the new timing.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 - A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,165.5 cycles a codeword (make test-one TB=tb_top_large_load_cal).
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.

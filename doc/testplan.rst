@@ -403,9 +403,9 @@ Soft buffer unit test
 
 tb_soft_buffer drives every input of ks_soft_buffer from one clocked process and checks every output as it stood in the cycle that the clock edge ends. The ports show their words as the ingest does, each held up to and including its answer, with the next word at the earliest in the cycle after the answer. The allocator is a table of transfers receiving on one port with the slot's generation, and i_wr_ok gives its check of the id that the port showed in the previous cycle. A packet ends with a word without column data.
 
-The soft buffer takes a granted word into a port register of its own and puts it on the write channel later, which the ports do not show. The reference therefore logs, for every cycle, the word each port showed with its check result and its answer, o_write_busy and the slots read, and replays the cycle SOFT_READ_LATENCY + 1 cycles later, when the loads taken in it are known from their data-valid strobes. A read is taken at the request register SOFT_READ_LATENCY - 1 cycles before its strobe, which for a calibration read is the cycle after its handshake. In each replayed cycle the channel first takes one word, round robin after the port taken last, among the port registers whose word was granted in an earlier cycle and carries no column data or belongs to a slot not read in that cycle. A word that can be decided in that cycle must then be rejected if its check failed, granted if its check passed, its port register is empty and it carries no column data or its slot is not read, and left unanswered otherwise. A read taken in cycle R must return the last word whose channel cycle came before R, and o_write_busy must be set for a slot from the cycle of the grant of a data word to three cycles after its channel cycle, and in no other cycle. Columns not written since the last reset are not compared. After a reset the channel order is unknown until one word has been taken alone, and the cases are arranged so that this happens, since the replay fails where two words could be taken first.
+The soft buffer takes a granted word into a port register of its own and puts it on the write channel later, which the ports do not show. The reference therefore logs, for every cycle, the word each port showed with its check result and its answer, o_write_busy and the slots read, and replays the cycle SOFT_READ_LATENCY + 1 cycles later, when the loads taken in it are known from their data-valid strobes. A read is taken at the request register SOFT_READ_LATENCY - 1 cycles before its strobe, which for a calibration read is the cycle after its handshake. In each replayed cycle the channel first takes one word, round robin after the port taken last, among the port registers whose word was granted in an earlier cycle and carries no column data or belongs to a slot not read in that cycle. A word that can be decided in that cycle must then be rejected if its check failed, granted if its check passed, its port register was empty at the start of the cycle (a word taken by the channel frees it for the next cycle only) and it carries no column data or its slot is not read, and left unanswered otherwise. A read taken in cycle R must return the last word whose channel cycle came before R, and o_write_busy must be set for a slot from the cycle of the grant of a data word to three cycles after its channel cycle, and in no other cycle. Columns not written since the last reset are not compared. After a reset the channel order is unknown until one word has been taken alone, and the cases are arranged so that this happens, since the replay fails where two words could be taken first.
 
-The other checks are a grant only for a word whose check passed in the cycle before, a rejection in the cycle after every failed check and never after a passed one, a wait of at most NUM_PORTS cycles from the first cycle in which a word can be decided to its answer unless its slot was read, calibration data exactly SOFT_READ_LATENCY cycles after the read and load data no earlier and in order, and no ready, strobe or answer in reset. The bound on the wait follows from the rules above, because the channel serves a port register within NUM_PORTS - 1 cycles while no read holds it.
+The other checks are a grant only for a word whose check passed in the cycle before, a rejection in the cycle after every failed check and never after a passed one, a wait of at most NUM_PORTS cycles from the first cycle in which a word can be decided to its answer unless its slot was read, calibration data exactly SOFT_READ_LATENCY cycles after the read and load data no earlier and in order, and no ready, strobe or answer in reset. The bound on the wait follows from the rules above, because the channel serves a port register within NUM_PORTS - 1 cycles of its grant while no read holds it, and the port's next word is granted in the cycle after.
 
 The cases are: a load, a calibration read and a word in the first cycle after reset, every port completing a word in the same cycle at 12 and at 6 cycles a word (Z of 256 and 128), the words of one port held by loads and then calibration reads of their slot while the other ports write other slots within the bound, a close while a word waits behind a read (rejected in the next cycle), every port showing its next word in the cycle after each answer (the ports must finish within NUM_PORTS cycles of each other), reset with words waiting followed by a word in the first cycle after it, six rounds of random packets, periods, loads, calibration reads, closes and one reset, and the read sweeps. In the read sweeps a calibration read, and then a load read, of one column of a slot is swept one cycle a run from 4 cycles before the cycle in which a word for that column can first be granted to 8 cycles after it, first with that port alone and then with every other port showing a word in the same cycle, so that the word may wait in its port register. Each sweep must have compared reads taken before the grant, while the word waited in its port register, and after its channel cycle. tb_soft_buffer_read_sweep and its small form run the first case and the read sweeps alone.
 
@@ -427,7 +427,7 @@ Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the
    * - tb_ingest_rate_limits, every case
      - tready low under a valid beat in 0 cycles on every port of both builds (required 0)
    * - tb_soft_buffer, longest wait from the first cycle a word can be decided to its answer
-     - 3 cycles with 4 ports (limit 4), 1 cycle with 2 ports
+     - 4 cycles with 4 ports (limit 4), 2 cycles with 2 ports
    * - tb_top_backpressure
      - tready low under a valid beat in 528 cycles over 16 jobs on 2 ports
    * - tb_top_large_backpressure
