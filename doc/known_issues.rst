@@ -1,18 +1,18 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. Five tests are listed there at present: tb_top_expiry_window and tb_top_large_expiry_window (see the first item of the weaknesses), and tb_soft_buffer, tb_soft_buffer_seed7 and tb_soft_buffer_small (see the second item).
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. Two tests are listed there at present, tb_top_expiry_window and tb_top_large_expiry_window (see the first item of the weaknesses).
 
 Weaknesses
 ----------
 
 - A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out. The request port takes a flash response ahead of a packet end in every cycle, so a response offered in every cycle, late or unknown ones included, holds packet ends back without limit (the term r). Bounding it would take a packet-end lookup that cannot lose to responses for more than a fixed number of cycles. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bounds for a port with packets queued (q of 5d + 14e), for responses (r) and for a busy sequencer (s) are derived from the design and not measured. tb_top_expiry_window and tb_top_large_expiry_window still check the earlier window and fail until they follow the new one, and the flash back end of the other tests still keeps transfer outcomes only 16 cycles clear of the window, less than the 24 cycles of D_max on the large build.
-- tb_soft_buffer, tb_soft_buffer_seed7 and tb_soft_buffer_small fail, because their checks still describe the write timing of the soft buffer before it took the port words into port registers and gained a copy of the write channel for each read group (design document, section "Soft buffer" of the sense path). Their errors are all of four kinds: more than one grant in a cycle, o_write_busy set for longer than the two cycles after a grant, o_wr_grant of a data word in a cycle in which a read of its slot is taken, and no grant for a word that could have been decided while its port register still held the port's previous word. Every read they compared returned the expected data, and no assertion of the RTL failed. The tests stay in the suite until their checks follow the new timing.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 - A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,165.5 cycles a codeword (make test-one TB=tb_top_large_load_cal).
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
 - Mutant M064 (the index width of ks_soft_buffer taken for one slot or more instead of more than one) is waived as equivalent at the shipped slot counts of 4 and 16, where both expressions give the same width. No eqy proof of the soft buffer was run, as its partitions would take hours. It is the only waiver.
-- Deliberate test bugs on copies of the RTL (test plan, section "Deliberate test bugs on copies of the RTL") show what the soft buffer, ingest and allocator tests miss. A slot returned to the free list while a checked word is still on the write channel (the allocator ignoring the write-busy mask), a beat that needs the write register right behind a beat that is loading it, a syndrome queue held one entry late, and a rejected packet-end word left out of DROPPED_PACKETS pass every test. The first is probably invisible at the ports, because the word reaches its macro before a new owner can write or read the slot, and the third only loses a spare entry, but neither is proved. A transfer check against the slot table of the cycle before is caught only by an assertion of the allocator, fixed priority among the ports only by tb_soft_buffer with four ports, and a write granted while its slot is read only by the unit test of the soft buffer. Earlier, on copies of the allocator, an allocator that ignores a transfer close and one that returns a slot before its granted writes land both passed tb_top_stall_resume, tb_top_large_stall_resume and tb_sense_path.
+- Deliberate test bugs on copies of the RTL (test plan, section "Deliberate test bugs on copies of the RTL") show what the soft buffer, ingest and allocator tests miss. A syndrome queue held one entry late passes every test, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held included. It probably only loses a spare entry, because the beat behind every push is held a cycle for the write register, which is not proved. A slot returned to the free list while a checked word is still in flight (the allocator ignoring the write-busy mask) is caught only by tb_ingest_release_held, and only since the soft buffer keeps granted words in port registers. A transfer check against the slot table of the cycle before is caught only by an assertion of the allocator, fixed priority among the ports only by tb_soft_buffer with four ports, and a write granted while its slot is read only by the unit test of the soft buffer. Earlier, on copies of the allocator, an allocator that ignores a transfer close and one that returns a slot before its granted writes land both passed tb_top_stall_resume, tb_top_large_stall_resume and tb_sense_path.
+- The sense-path design gives two rules for the syndrome weight of a packet cut inside a column: its report covers the columns it completed (section "Ingest port"), while the accumulator gives such a packet a weight of zero (section "Syndrome accumulator"). The RTL reports zero, which a strict check of the first rule showed on tb_ingest_back_to_back. tb_ingest_back_to_back and tb_ingest_end_reject accept either value for such a packet, and tb_sense_path does not check its weight. The sequencer excludes a short replica whatever its weight, so no job outcome depends on it.
 
 Verification gaps
 -----------------
