@@ -12,7 +12,7 @@ Weaknesses
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
 - Mutant M064 (the index width of ks_soft_buffer taken for one slot or more instead of more than one) is waived as equivalent at the shipped slot counts of 4 and 16, where both expressions give the same width. No eqy proof of the soft buffer was run, as its partitions would take hours. It is the only waiver.
 - Deliberate test bugs on copies of the RTL (test plan, section "Deliberate test bugs on copies of the RTL") show what the soft buffer, ingest and allocator tests miss. A syndrome queue held one entry late passes every test, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held included. It probably only loses a spare entry, because the beat behind every push is held a cycle for the write register, which is not proved. A slot returned to the free list while a checked word is still in flight (the allocator ignoring the write-busy mask) is caught only by tb_ingest_release_held, and only since the soft buffer keeps granted words in port registers. A transfer check against the slot table of the cycle before is caught only by an assertion of the allocator, fixed priority among the ports only by tb_soft_buffer with four ports, and a write granted while its slot is read only by the unit test of the soft buffer. Earlier, on copies of the allocator, an allocator that ignores a transfer close and one that returns a slot before its granted writes land both passed tb_top_stall_resume, tb_top_large_stall_resume and tb_sense_path.
-- The sense-path design gives two rules for the syndrome weight of a packet cut inside a column: its report covers the columns it completed (section "Ingest port"), while the accumulator gives such a packet a weight of zero (section "Syndrome accumulator"). The RTL reports zero, which a strict check of the first rule showed on tb_ingest_back_to_back. tb_ingest_back_to_back and tb_ingest_end_reject accept either value for such a packet, and tb_sense_path does not check its weight. The sequencer excludes a short replica whatever its weight, so no job outcome depends on it.
+- The syndrome weight of a packet cut inside a column is zero (sense-path design, section "Ingest port"). tb_ingest_back_to_back and tb_ingest_end_reject accept either zero or the weight of its completed columns for such a packet, and tb_sense_path does not check it, so a wrong nonzero weight there would pass. The sequencer excludes a short replica whatever its weight, so no job outcome depends on it.
 
 Verification gaps
 -----------------

@@ -33,7 +33,7 @@ first-beat check fails           no report, drained                             
 a later write or the end refused no report, rest drained                              DROPPED_PACKETS
 ================================ ==================================================== ===============
 
-Each packet is counted at most once. The syndrome weight of a short packet covers the columns it completed, and its zero count covers the hard beats it delivered.
+Each packet is counted at most once. The syndrome weight of a short packet whose TLAST falls on the last beat of a column covers the columns it completed, and that of a packet cut inside a column is zero (section "Syndrome accumulator"). The zero count of a short packet covers the hard beats it delivered.
 
 Syndrome accumulator
 --------------------
