@@ -1,5 +1,5 @@
 #include "ks_expiry.h"
-#include "ks_model.h"
+#include "ks_internal.h"
 
 int ks_job_matches(int job, int status, int passes, int iterations, int excluded, int sweight_a,
                    int sweight_b, int flags, int zcount_a, int zcount_b) {
@@ -36,4 +36,61 @@ int ks_expiry_outcome(int code_slot, int frame, int descriptor_iterations, int r
   if (matched[0]) return KS_OUT_DELIVERED;
   if (matched[1]) return KS_OUT_TIMEOUT;
   return -1;
+}
+
+static int column_degree(const ks_code_t *code, int column) {
+  return code->column_start[column + 1] - code->column_start[column];
+}
+
+/* circulants that the syndrome count can still hold ahead of the last column (q) */
+static int held_circulants(const ks_code_t *code, int alone) {
+  int light = code->z == 256 ? 8 : 4;
+  int full_rate = code->z == 256 ? 12 : 6;
+  int heaviest = 0;
+  int largest = 0;
+  int earlier = 0;
+  for (int c = 0; c < code->nb; c++)
+    if (column_degree(code, c) > heaviest) heaviest = column_degree(code, c);
+  if (alone && heaviest <= light) return 0;
+  if (alone && heaviest <= full_rate) return 4;
+
+  /* Columns before the packet's first come from an earlier packet of any code, which has at
+     least three columns, so one in three of them can end a packet. */
+  for (int k = 1; k <= 5; k++) {
+    int c = code->nb - 1 - k;
+    if (c < 0) {
+      earlier++;
+      largest = KS_MAX_MB;
+    } else if (column_degree(code, c) > largest) {
+      largest = column_degree(code, c);
+    }
+  }
+  return 5 * largest + 14 * ((earlier + 2) / 3);
+}
+
+int ks_expiry_bound(int code_slot, int timeout, int ports, int alone, int responses,
+                    int close_delay, int which) {
+  const ks_code_t *code;
+  int last_column;
+  int held;
+  int word_delay;
+  int latest_expiry = 5 * timeout / 4;
+  if (code_slot < 0 || code_slot >= KS_CODE_SLOTS || timeout < 64 || ports < 1 || responses < 0 ||
+      close_delay < 0)
+    return -1;
+  code = ks_code_get(code_slot);
+  if (!code->valid) return -1;
+  last_column = column_degree(code, code->nb - 1);
+  held = held_circulants(code, alone);
+  word_delay = alone && held <= 4 ? 0 : held + 16;
+
+  switch (which) {
+    case KS_EB_DELAY_MIN: return 19 + last_column;
+    case KS_EB_DELAY_MAX: return 19 + last_column + held + ports - 1 + responses;
+    case KS_EB_DELIVERED: return timeout - (19 + last_column + held + ports - 1 + responses);
+    case KS_EB_TIMED_OUT: return latest_expiry + 4 - (19 + last_column);
+    case KS_EB_NOT_COUNTED: return timeout + 7 - (ports - 1) - word_delay;
+    case KS_EB_COUNTED: return latest_expiry + 10 + close_delay;
+    default: return -1;
+  }
 }

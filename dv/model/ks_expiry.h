@@ -16,6 +16,22 @@ int ks_expiry_outcome(int code_slot, int frame, int descriptor_iterations, int r
                       int other_outcome, int status, int passes, int iterations, int excluded,
                       int sweight_a, int sweight_b, int flags, int zcount_a, int zcount_b);
 
+/* ks_expiry_bound selectors, each a count of cycles from the issue of the transfer to the cycle
+   in which its last beat is taken, except the two delays */
+#define KS_EB_DELAY_MIN 0
+#define KS_EB_DELAY_MAX 1
+#define KS_EB_DELIVERED 2   /* a last beat up to here is delivered */
+#define KS_EB_TIMED_OUT 3   /* a last beat after here has timed out */
+#define KS_EB_NOT_COUNTED 4 /* a timed-out packet whose last beat is up to here is not dropped */
+#define KS_EB_COUNTED 5     /* a timed-out packet whose last beat is after here is dropped once */
+
+/* The rule of section "Timeouts" for a packet of the code in code_slot. alone says that no other
+   packet ended on its port in the 256 cycles before its first beat, responses is the number of
+   cycles with a response offered from 64 cycles before the last beat until the end counts, and
+   close_delay is the delay of the close that the rule calls s. -1 on a bad argument. */
+int ks_expiry_bound(int code_slot, int timeout, int ports, int alone, int responses,
+                    int close_delay, int which);
+
 #ifdef __cplusplus
 }
 #endif

@@ -49,6 +49,12 @@ package ks_tb_pkg;
   localparam int KS_JF_CONVERGED = 11;
   localparam int KS_JF_ZERO_A = 14;
   localparam int KS_JF_ZERO_B = 15;
+  localparam int KS_EB_DELAY_MIN = 0;
+  localparam int KS_EB_DELAY_MAX = 1;
+  localparam int KS_EB_DELIVERED = 2;
+  localparam int KS_EB_TIMED_OUT = 3;
+  localparam int KS_EB_NOT_COUNTED = 4;
+  localparam int KS_EB_COUNTED = 5;
 
   // replica outcome of a pass, as the model numbers them
   typedef enum int {
