@@ -36,6 +36,9 @@ class ks_packet;
   bit expired;
   bit window;
   longint unsigned end_target;
+  longint unsigned end_cycle;
+  int bound_timeout = -1;
+  int delivered_bound;
 endclass
 
 class ks_flash_backend;
@@ -55,7 +58,8 @@ class ks_flash_backend;
   int beat_gap_percent = 0;
   int timeout = 600000;
   int late_delay_percent = 250;
-  int expiry_guard = 16;
+  int margin = 16;
+  int response_allowance = 16;
   int die_sense_delay[int];
   int skew_min[2];
   int skew_max[2];
@@ -90,8 +94,14 @@ class ks_flash_backend;
   } die_t;
   die_t dies[128];
 
-  // issue cycles of the expired requests of each die, since reset or DIE_UNBLOCK
+  // issue cycles of expired requests, per die since reset or DIE_UNBLOCK, and of every die since reset
   longint unsigned expiries[int][$];
+  longint unsigned expiry_issues[$];
+
+  // cycles with a response offered, and settled packets whose end is still to be checked against
+  // the responses offered around it
+  longint unsigned response_offers[$];
+  ks_packet ends_to_check[$];
 
   ks_flash_response responses[$];
   bit resp_driving;
@@ -148,6 +158,9 @@ class ks_flash_backend;
     last_seq.delete();
     foreach (dies[d]) dies[d] = '{default: 0};
     expiries.delete();
+    expiry_issues.delete();
+    response_offers.delete();
+    ends_to_check.delete();
     responses.delete();
     resp_driving = 0;
     waiting.delete();
@@ -195,6 +208,8 @@ class ks_flash_backend;
     if (vif.freq_valid && vif.freq_ready) take_request();
     if (vif.fcredit) dut_credits++;
     if (resp_driving && vif.fresp_ready) response_sent();
+    note_response_offer();
+    check_ends();
     for (int p = 0; p < build.ports; p++) if (beat_driving[p] && vif.s_tready[p]) beat_sent(p);
 
     vif.freq_ready <= rng.chance(ready_percent);
@@ -285,6 +300,7 @@ class ks_flash_backend;
   function void block_die(int die_index, longint unsigned issue);
     dies[die_index].blocked_until = issue + 5 * longint'(timeout);
     expiries[die_index].push_back(issue);
+    expiry_issues.push_back(issue);
   endfunction
 
   // The die is blocked from the expiry of a request until 5 to 5.25 TIMEOUT after its issue,
@@ -292,8 +308,8 @@ class ks_flash_backend;
   function bit blocked_between(int die_index, longint unsigned first, longint unsigned last);
     if (!expiries.exists(die_index)) return 0;
     foreach (expiries[die_index][i])
-      if (last + expiry_guard >= expiries[die_index][i] + timeout &&
-          first <= expiries[die_index][i] + (21 * longint'(timeout) + 3) / 4 + 4 + expiry_guard)
+      if (last + margin >= expiries[die_index][i] + timeout &&
+          first <= expiries[die_index][i] + (21 * longint'(timeout) + 3) / 4 + 4 + margin)
         return 1;
     return 0;
   endfunction
@@ -578,15 +594,58 @@ class ks_flash_backend;
     return 0;
   endfunction
 
-  // A transfer expires between 1 and 1.25 TIMEOUT after its issue, up to 4 cycles later for the
-  // tick's rounding, unless its packet has ended. The guard keeps every predicted outcome clear
-  // of that window, where the order is free.
-  function longint unsigned expiry_earliest(ks_packet packet);
-    return packet.request_cycle + longint'(timeout) - expiry_guard;
+  // Every predicted outcome lies outside the windows of the timeout rule, where the order is
+  // free. The back end cannot know whether a packet will be alone on its port, so it takes the
+  // bound for a packet behind another, and it allows for a number of responses offered near the
+  // end, which is checked once the end has counted.
+  function longint unsigned delivered_by(ks_packet packet);
+    if (packet.bound_timeout != timeout) begin
+      packet.bound_timeout = timeout;
+      packet.delivered_bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, 0, response_allowance, 0,
+                                               KS_EB_DELIVERED);
+    end
+    return packet.request_cycle + longint'(packet.delivered_bound);
   endfunction
 
-  function longint unsigned expiry_latest(ks_packet packet);
-    return packet.request_cycle + (5 * longint'(timeout) + 3) / 4 + 4 + expiry_guard;
+  // A close waits 7 + 8n cycles at most, n being the other requests that expire in the quarter
+  // timeout up to this expiry. Every request issued from half a timeout before this one to a
+  // quarter after it is counted, because any of them can expire in that span.
+  function longint unsigned dropped_after(ks_packet packet);
+    int others = 0;
+    int bound;
+    foreach (expiry_issues[i])
+      if (expiry_issues[i] != packet.request_cycle &&
+          expiry_issues[i] + longint'(timeout) / 2 + 8 >= packet.request_cycle &&
+          expiry_issues[i] <= packet.request_cycle + longint'(timeout) / 4 + 8)
+        others++;
+    bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, 0, 0, 7 + 8 * others, KS_EB_COUNTED);
+    return packet.request_cycle + longint'(bound) + 1;
+  endfunction
+
+  // only offers from 64 cycles before the oldest end still to be checked, or before now, are kept
+  function void note_response_offer();
+    longint unsigned oldest = cycle;
+    foreach (ends_to_check[i]) if (ends_to_check[i].end_cycle < oldest) oldest = ends_to_check[i].end_cycle;
+    while (response_offers.size() > 0 && response_offers[0] + 64 < oldest) void'(response_offers.pop_front());
+    if (vif.fresp_valid) response_offers.push_back(cycle);
+  endfunction
+
+  // A packet's end counts up to the end delay after its last beat, and each cycle with a response
+  // offered from 64 cycles before the beat until then adds one to that delay.
+  function void check_ends();
+    for (int i = ends_to_check.size() - 1; i >= 0; i--) begin
+      ks_packet packet = ends_to_check[i];
+      int offered = 0;
+      int delay;
+      foreach (response_offers[k])
+        if (response_offers[k] + 64 >= packet.end_cycle && response_offers[k] <= cycle) offered++;
+      delay = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, 0, offered, 0, KS_EB_DELAY_MAX);
+      if (cycle < packet.end_cycle + longint'(delay)) continue;
+      if (packet.end_cycle + longint'(delay) > packet.request_cycle + longint'(timeout))
+        tb_error($sformatf("%s replica %0d: packet ended %0d cycles after its transfer with %0d responses offered near its end, where the transfer may expire first",
+                           packet.job.name(), packet.replica, packet.end_cycle - packet.request_cycle, offered));
+      ends_to_check.delete(i);
+    end
   endfunction
 
   // cycles that beats take to stream with the block's own backpressure allowed for
@@ -609,13 +668,19 @@ class ks_flash_backend;
     foreach (waiting[i]) begin
       ks_packet packet = waiting[i];
       if (!packet.settle || transfer_streaming(packet)) continue;
-      if (cycle + stream_bound(packet.end_at + 1) < expiry_earliest(packet)) continue;
+      if (cycle + stream_bound(packet.end_at + 1) <= delivered_by(packet)) continue;
       expire_transfer(packet);
     end
+    // later expiries can lengthen the close, so a held packet's hold is renewed when it is due
+    for (int i = waiting.size() - 1; i >= 0; i--)
+      if (waiting[i].expired && waiting[i].due <= cycle) begin
+        longint unsigned after = dropped_after(waiting[i]);
+        if (waiting[i].due < after) waiting[i].due = after;
+      end
     for (int i = waiting.size() - 1; i >= 0; i--)
       if (waiting[i].expired && waiting[i].due <= cycle &&
           cycle + stream_bound(waiting[i].beats.size()) >
-          waiting[i].request_cycle + 4 * longint'(timeout) - expiry_guard) begin
+          waiting[i].request_cycle + 4 * longint'(timeout) - margin) begin
         dropped_expected--;
         sb.hit("expired packet never sent");
         waiting.delete(i);
@@ -630,7 +695,7 @@ class ks_flash_backend;
         ks_packet held = waiting[i];
         held.settle = 0;
         held.expired = 1;
-        if (held.due < expiry_latest(packet)) held.due = expiry_latest(packet);
+        if (held.due < dropped_after(packet)) held.due = dropped_after(packet);
         if (held.outcome == OUT_SHORT) short_sent--;
         if (held.outcome == OUT_LONG) long_sent--;
       end
@@ -739,15 +804,15 @@ class ks_flash_backend;
 
       // a packet that must end before its transfer can expire streams without gaps, and a
       // stall that resumes in time is cut short where it would make the packet late
-      if (packet.settle && cycle + rest >= expiry_earliest(packet)) go = 1;
+      if (packet.settle && cycle + rest >= delivered_by(packet)) go = 1;
       if (beat_index[port] == packet.stall_at) begin
         if (!packet.stall_absolute) begin
           packet.stall_until = cycle + packet.stall_cycles;
-          if (packet.settle && packet.stall_until + rest > expiry_earliest(packet))
-            packet.stall_until = expiry_earliest(packet) > cycle + rest ? expiry_earliest(packet) - rest : cycle;
+          if (packet.settle && packet.stall_until + rest > delivered_by(packet))
+            packet.stall_until = delivered_by(packet) > cycle + rest ? delivered_by(packet) - rest : cycle;
           packet.stall_absolute = 1;
         end
-        if (cycle < packet.stall_until) go = 0;
+        if (cycle < packet.stall_until || !packet.settle && cycle < dropped_after(packet)) go = 0;
         else begin
           packet.stall_at = -1;
           sb.hit(packet.settle ? "stalled packet resumed" : "stalled packet resumed after expiry");
@@ -773,11 +838,18 @@ class ks_flash_backend;
     ks_packet packet = active[port];
     beat_driving[port] = 0;
     beat_index[port]++;
+    if (packet.window && beat_index[port] == 1) begin
+      packet.job.window_start = cycle;
+      packet.job.window_port = port;
+    end
     if (beat_index[port] == packet.end_at + 1) begin
+      packet.end_cycle = cycle;
       if (packet.window) packet.job.window_end = cycle;
-      if (packet.settle && cycle >= expiry_earliest(packet))
+      if (packet.settle) packet.job.end_cycle[packet.replica] = cycle;
+      if (packet.settle && cycle > delivered_by(packet))
         tb_error($sformatf("%s replica %0d: packet ended %0d cycles after its transfer, where the transfer may expire first",
                            packet.job.name(), packet.replica, cycle - packet.request_cycle));
+      if (packet.settle) ends_to_check.push_back(packet);
       if (packet.settle && packet.behind_stall) begin
         queued_delivered++;
         sb.hit("packet queued behind a stalled one delivered");

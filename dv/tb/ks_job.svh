@@ -24,6 +24,8 @@ class ks_job;
   // packet end placed against the expiry of its transfer
   int window_replica = -1;
   int window_offset;
+  longint unsigned window_start;
+  int window_port;
   longint unsigned window_end;
 
   // expectation of the descriptor check
@@ -40,6 +42,7 @@ class ks_job;
   int outcome_flags;
   longint unsigned sense_cycle[2];
   longint unsigned transfer_cycle[2];
+  longint unsigned end_cycle[2];
   bit model_done;
   bit host_error;
   bit calibrated;
