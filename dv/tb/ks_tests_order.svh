@@ -61,6 +61,8 @@ class ks_tests_order extends ks_tests_cal;
   longint unsigned read_answered;
   longint unsigned stream_end;
   int stream_ends;
+  longint unsigned port_ends[4][$];
+  longint unsigned response_offers[$];
   longint unsigned irq_rises[$];
 
   function new(ks_env env_value);
@@ -100,7 +102,9 @@ class ks_tests_order extends ks_tests_cal;
         if (env.vif.s_tvalid[port] && env.vif.s_tready[port] && env.vif.s_tlast[port]) begin
           stream_ends++;
           stream_end = cycle + 1;
+          port_ends[port].push_back(cycle + 1);
         end
+      if (env.vif.fresp_valid) response_offers.push_back(cycle + 1);
       if (env.vif.irq && !irq_before) irq_rises.push_back(cycle);
       write_answer_before = env.vif.csr_bvalid;
       read_answer_before = env.vif.csr_rvalid;
@@ -108,14 +112,18 @@ class ks_tests_order extends ks_tests_cal;
     end
   endtask
 
-  task order_bring_up();
-    bring_up();
+  task start_watching();
     if (!watching_ports) begin
       watching_ports = 1;
       fork
         watch_ports();
       join_none
     end
+  endtask
+
+  task order_bring_up();
+    bring_up();
+    start_watching();
     fw.set_die_class(2, 1, 5);
     fw.set_die_class(6, 3, 6);
   endtask
@@ -228,41 +236,90 @@ class ks_tests_order extends ks_tests_cal;
       end
   endfunction
 
-  // Packet ends swept over the expiry window of their transfers, and some way below it, because
-  // an end that the block takes late shows as an expiry before 1 TIMEOUT.
+  function int offers_between(longint unsigned first, longint unsigned last);
+    int count = 0;
+    foreach (response_offers[i]) count += response_offers[i] >= first && response_offers[i] <= last;
+    return count;
+  endfunction
+
+  // The rule of section "Timeouts" for the window packet of a job, from what the ports showed: r
+  // counts the responses offered from 64 cycles before the last beat until the end can count, and
+  // the close waits at most 7 cycles unless the other replica's end counted before 1 TIMEOUT.
+  function void window_bounds(ks_job job, int timeout, output int bounds[6], output bit alone, output int offered,
+                              output int close_delay);
+    int replica = job.window_replica;
+    int other = 1 - replica;
+    int delay;
+    int other_delay;
+    alone = 1;
+    foreach (port_ends[job.window_port][i])
+      if (port_ends[job.window_port][i] < job.window_start && port_ends[job.window_port][i] + 256 >= job.window_start)
+        alone = 0;
+    offered = 0;
+    do begin
+      delay = ks_expiry_bound(job.code_slot, timeout, env.build.ports, alone, offered, 0, KS_EB_DELAY_MAX);
+      if (offers_between(job.window_end - 64, job.window_end + longint'(delay)) == offered) break;
+      offered = offers_between(job.window_end - 64, job.window_end + longint'(delay));
+    end while (1);
+    other_delay = ks_expiry_bound(job.code_slot, timeout, env.build.ports, 0,
+                                  offers_between(job.end_cycle[other] - 64, job.end_cycle[other] + 256), 0,
+                                  KS_EB_DELAY_MAX);
+    close_delay = job.end_cycle[other] != 0 &&
+                  job.end_cycle[other] + longint'(other_delay) < job.transfer_cycle[replica] + longint'(timeout) ? 0 : 7;
+    for (int which = 0; which < 6; which++)
+      bounds[which] = ks_expiry_bound(job.code_slot, timeout, env.build.ports, alone, offered, close_delay, which);
+  endfunction
+
+  // Packet ends swept from below the bound up to which a packet is delivered to above the one
+  // after which a timed-out packet is counted as dropped, one job alone in the block at a time.
   task expiry_window_test();
     int timeouts[2] = '{256, 258};
-    string regions[3] = '{"before the window", "inside the window", "after the window"};
+    string regions[3] = '{"delivered", "either outcome", "timed out"};
+    string counting[3] = '{"not counted", "counted or not", "counted"};
     int tally[2][3][2];
-    int drained[2][3];
+    int drained[2][3][2];
     int point = 0;
     int timeouts_read;
     int dropped_read;
     bit [31:0] value;
     env.bring_up(0, 1);
+    start_watching();
     judge = new(sb, flash);
     sb.judge = judge;
     flash.balance_ports = 1;
 
+    // The other packet must start at once, because the back end holds a packet that might not end
+    // clear of the window, and a TIMEOUT of 256 leaves it little time.
+    flash.transfer_delay_min = 10;
+    flash.transfer_delay_max = 16;
+
     foreach (timeouts[t]) begin
       int timeout = timeouts[t];
-      int first = timeout;
-      int last = 5 * timeout / 4 + (timeout % 4 != 0 ? 4 : 0);
+      int code_slot = sb.code_slot[1];
+      int first = ks_expiry_bound(code_slot, timeout, env.build.ports, 1, 0, 0, KS_EB_DELIVERED) - 8;
+      int last = ks_expiry_bound(code_slot, timeout, env.build.ports, 1, 0, 0, KS_EB_COUNTED) + 8;
       int latest_delivered = -1;
       int earliest_expired = -1;
+      int latest_kept = -1;
+      int earliest_drained = -1;
       fw.set_register(R_TIMEOUT, timeout);
       tally[t] = '{default: 0};
       drained[t] = '{default: 0};
 
-      for (int offset = first - 24; offset <= last + 8; offset++) begin
+      for (int offset = first; offset <= last; offset++) begin
         ks_job job = env.new_job(point % env.build.tags, 1);
         int replica = point % 2;
         int die_index;
         int ended;
         int region;
+        int counted_region;
         int outcome;
         int timeouts_before;
         int dropped_before;
+        int bounds[6];
+        bit alone;
+        int offered;
+        int close_delay;
         point++;
         take_dies(job);
         die_index = job.channel[replica] * 8 + job.die[replica];
@@ -278,43 +335,54 @@ class ks_tests_order extends ks_tests_cal;
                              timeout, offset, job.name()));
           continue;
         end
+        if (job.outcome[1-replica] != OUT_DELIVERED) begin
+          tb_error($sformatf("%s: the packet of replica %0d was not delivered", job.name(), 1 - replica));
+          continue;
+        end
 
-        // the specification fixes the outcome outside the window only
         ended = int'(job.window_end - job.transfer_cycle[replica]);
         outcome = job.outcome[replica];
-        region = ended < first ? 0 : ended > last ? 2 : 1;
+        window_bounds(job, timeout, bounds, alone, offered, close_delay);
+        region = ended <= bounds[KS_EB_DELIVERED] ? 0 : ended > bounds[KS_EB_TIMED_OUT] ? 2 : 1;
         tally[t][region][outcome == OUT_TIMEOUT]++;
         if (region == 0 && outcome != OUT_DELIVERED)
-          tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, before 1 TIMEOUT (%0d), and timed out",
-                             job.name(), replica, ended, timeout));
+          tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, up to %0d it must be delivered, and timed out",
+                             job.name(), replica, ended, bounds[KS_EB_DELIVERED]));
         if (region == 2 && outcome != OUT_TIMEOUT)
-          tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, after the latest expiry (%0d), and was delivered",
-                             job.name(), replica, ended, last));
+          tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, after %0d it must time out, and was delivered",
+                             job.name(), replica, ended, bounds[KS_EB_TIMED_OUT]));
         if (outcome == OUT_DELIVERED && ended > latest_delivered) latest_delivered = ended;
         if (outcome == OUT_TIMEOUT && (earliest_expired < 0 || ended < earliest_expired)) earliest_expired = ended;
         if (region == 1) sb.hit(pick(outcome == OUT_TIMEOUT, "packet end in the window, timed out", "packet end in the window, delivered"));
         else sb.hit(pick(region == 0, "packet end before the expiry window", "packet end after the expiry window"));
 
-        // The counters must tell the outcome of the completion. An expiry before the last beat
-        // drains that beat and counts the packet, one after it leaves nothing to drain.
+        // TIMEOUTS follows the completion, and DROPPED_PACKETS the rule for a timed-out packet
         fw.read_counter(R_TIMEOUTS, timeouts_read);
         fw.read_counter(R_DROPPED_PACKETS, dropped_read);
         timeouts_read -= timeouts_before;
         dropped_read -= dropped_before;
+        counted_region = ended <= bounds[KS_EB_NOT_COUNTED] ? 0 : ended > bounds[KS_EB_COUNTED] ? 2 : 1;
         if (timeouts_read != (outcome == OUT_TIMEOUT))
           tb_error($sformatf("%s: TIMEOUTS rose by %0d, the completion says replica %0d %s", job.name(), timeouts_read,
                              replica, pick(outcome == OUT_TIMEOUT, "timed out", "was delivered")));
         if (outcome == OUT_DELIVERED && dropped_read != 0)
           tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d with both packets delivered", job.name(), dropped_read));
-        else if (region == 2 && dropped_read != 1)
-          tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d, the last beat came after the latest expiry", job.name(),
-                             dropped_read));
+        else if (outcome == OUT_TIMEOUT && counted_region == 0 && dropped_read != 0)
+          tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d, the last beat came %0d cycles after the transfer, up to %0d it must not count",
+                             job.name(), dropped_read, ended, bounds[KS_EB_NOT_COUNTED]));
+        else if (outcome == OUT_TIMEOUT && counted_region == 2 && dropped_read != 1)
+          tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d, the last beat came %0d cycles after the transfer, after %0d it must count once",
+                             job.name(), dropped_read, ended, bounds[KS_EB_COUNTED]));
         else if (dropped_read < 0 || dropped_read > 1)
           tb_error($sformatf("%s: DROPPED_PACKETS rose by %0d after one expiry", job.name(), dropped_read));
         else begin
           flash.dropped_expected += dropped_read;
-          if (outcome == OUT_TIMEOUT) drained[t][region] += dropped_read;
-          if (outcome == OUT_TIMEOUT) sb.hit(pick(dropped_read != 0, "expired with the last beat drained", "expired after the last beat"));
+          if (outcome == OUT_TIMEOUT) begin
+            drained[t][counted_region][dropped_read]++;
+            if (dropped_read == 0 && ended > latest_kept) latest_kept = ended;
+            if (dropped_read != 0 && (earliest_drained < 0 || ended < earliest_drained)) earliest_drained = ended;
+            sb.hit(pick(dropped_read != 0, "expired with the last beat drained", "expired after the last beat"));
+          end
         end
 
         fw.read_ok(R_BLOCKED_DIES, value);
@@ -328,27 +396,31 @@ class ks_tests_order extends ks_tests_cal;
         end else if (value != 0) begin
           tb_error($sformatf("%s: BLOCKED_DIES %0d after a delivered replica", job.name(), value));
         end
-        $display("expiry window: TIMEOUT %0d, replica %s placed at %0d, ended %0d cycles after its transfer (%s), %s%s",
-                 timeout, pick(replica, "B", "A"), offset, ended, regions[region],
+        $display("expiry window: TIMEOUT %0d, replica %s placed at %0d, ended %0d cycles after its transfer (%s, %s), %s%s, bounds %0d %0d %0d %0d, %s, %0d responses, close delay %0d",
+                 timeout, pick(replica, "B", "A"), offset, ended, regions[region], counting[counted_region],
                  pick(outcome == OUT_TIMEOUT, "timed out", "delivered"),
-                 pick(outcome == OUT_TIMEOUT, pick(dropped_read != 0, ", last beat drained", ", nothing drained"), ""));
+                 pick(outcome == OUT_TIMEOUT, pick(dropped_read != 0, ", last beat drained", ", nothing drained"), ""),
+                 bounds[KS_EB_DELIVERED], bounds[KS_EB_TIMED_OUT], bounds[KS_EB_NOT_COUNTED], bounds[KS_EB_COUNTED],
+                 pick(alone, "alone on its port", "behind another packet"), offered, close_delay);
       end
 
-      $display("expiry window: TIMEOUT %0d, window %0d to %0d cycles, delivered %0d before it, %0d inside it and %0d after it, timed out %0d before it, %0d inside it and %0d after it",
+      $display("expiry window: TIMEOUT %0d, swept %0d to %0d cycles, delivered %0d, %0d and %0d, timed out %0d, %0d and %0d where the rule gives delivered, either and timed out",
                timeout, first, last, tally[t][0][0], tally[t][1][0], tally[t][2][0], tally[t][0][1], tally[t][1][1],
                tally[t][2][1]);
-      $display("expiry window: TIMEOUT %0d, expiries with the last beat drained %0d before the window, %0d inside it and %0d after it",
-               timeout, drained[t][0], drained[t][1], drained[t][2]);
-      $display("expiry window: TIMEOUT %0d, latest end delivered %0d, earliest end timed out %0d", timeout,
-               latest_delivered, earliest_expired);
+      $display("expiry window: TIMEOUT %0d, timed out and not dropped %0d, %0d and %0d, dropped %0d, %0d and %0d where the rule gives not counted, either and counted",
+               timeout, drained[t][0][0], drained[t][1][0], drained[t][2][0], drained[t][0][1], drained[t][1][1],
+               drained[t][2][1]);
+      $display("expiry window: TIMEOUT %0d, latest end delivered %0d, earliest end timed out %0d, latest timed out and not dropped %0d, earliest dropped %0d",
+               timeout, latest_delivered, earliest_expired, latest_kept, earliest_drained);
       if (tally[t][1][0] == 0 || tally[t][1][1] == 0)
         $display("expiry window: TIMEOUT %0d, every point inside the window fell on one side (%s)", timeout,
                  pick(tally[t][1][0] == 0, "timed out", "delivered"));
     end
     flash.balance_ports = 0;
+    flash.set_quiet();
     require({"packet end placed against the expiry", "packet end before the expiry window",
              "packet end after the expiry window", "replica outcome OUT_TIMEOUT", "replica outcome OUT_DELIVERED",
-             "status 0", "status 1"});
+             "expired with the last beat drained", "status 0", "status 1"});
     env.check_counters();
   endtask
   // A CAL_FRAME_THRESHOLD write swept over the add of the frame that takes the frames since the
