@@ -33,7 +33,9 @@ Each request must hold a credit and carry a request id whose kind bit matches th
 Transfer timeouts
 ~~~~~~~~~~~~~~~~~
 
-A transfer expires between 1 and 1.25 TIMEOUT cycles after its issue (4 cycles more for the rounding of the tick) unless its packet has ended, and in that window the order is free. The flash back end keeps every outcome 16 cycles clear of the window. A packet that is still queued when it could no longer end 16 cycles before 1 TIMEOUT, taking two cycles a beat plus 32 for the block's backpressure, is held until 16 cycles after the latest expiry and then streamed whole, so the block drains it and counts it in DROPPED_PACKETS. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of that bound, and a stall that resumes in time is cut short where it would pass it. A packet settled as delivered that ends later than 16 cycles before 1 TIMEOUT fails the test, because its outcome cannot be predicted. Only the test expiry_window places a packet end in the window on purpose, and it lets the model decide the outcome from the completion. The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
+A transfer expires between 1 and 1.25 TIMEOUT cycles after its issue (4 cycles more for the rounding of the tick), unless its packet end has counted first. The section "Timeouts" of the interface specification bounds the cycle of the last beat, counted from the issue, up to which the replica must be delivered and after which it must have timed out, and for a timed-out transfer the cycle up to which the packet must not be counted in DROPPED_PACKETS and after which it must be counted once. Between each pair of bounds either outcome is allowed. The model computes these bounds (ks_expiry_bound) from the code, the number of ports, whether the packet is alone on its port, the responses offered near its end and the delay of the close, and the testbench takes them from there.
+
+The flash back end keeps every outcome that it predicts outside these windows. It cannot know in advance whether a packet will be alone on its port, so it takes the delivery bound of a packet behind another, with 16 responses offered near its end. After each packet that it settles, it counts the responses really offered from 64 cycles before the last beat until the end delay has passed, and fails the test if they push the end past 1 TIMEOUT. A packet that is still queued when it could no longer end by the delivery bound, taking two cycles a beat plus 32 for the block's backpressure, is held and then streamed whole once the bound after which a timed-out packet is counted has passed, so the block drains it and counts it in DROPPED_PACKETS. For that bound the close is taken to wait 7 + 8n cycles, n being the expiries predicted for requests issued from half a timeout before the held one to a quarter timeout after it, and the hold is renewed when it is due, because expiries predicted later can lengthen it. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of the delivery bound, a stall that resumes in time is cut short where it would pass it, and a stalled packet whose transfer is meant to expire resumes no earlier than the counting bound. A packet settled as delivered that ends after the delivery bound fails the test, because its outcome cannot be predicted. Only the test expiry_window places a packet end between the bounds on purpose, and it lets the model decide the outcome from the completion (section "Packet end against the expiry"). The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
 
 A replica that a pass does not sense must lie on a die blocked by an earlier expiry, from that expiry until 5.25 TIMEOUT cycles (plus 4) after the expired request's issue, with a quarter timeout more for the other sense to wait for a credit. Such a replica is settled as blocked when the other replica's transfer is issued, or, when the pass transfers neither replica, at the next pass's first sense or at the completion.
 
@@ -248,11 +250,118 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - CAL_MIN_COUNT of 0xFFFFFFFF. The claim of a fixed test-code frame is found by reads of CAL_STATUS from the end of its packets, and CAL_CTRL is written at every cycle from 12 before to 6 after it, clearing ENABLE in one sweep and setting it in the other. Either claim is accepted, but a write answered 4 cycles or more before the claim must give the new value and one accepted 4 cycles or more after it the old one. CALIBRATED and CAL_FRAMES must agree, and every count is compared with the model at every point. Both builds.
      - cal enable cleared when claimed, cal enable cleared when not claimed, cal enable set when claimed, cal enable set when not claimed
    * - expiry_window
-     - TIMEOUT of 256 and then 258, one job at a time on dies drawn without repeats and replicas on two ports. The last beat of one replica's packet (A and B in turn) is held and handed over at every cycle from 24 cycles before 1 TIMEOUT to 8 cycles after 1.25 TIMEOUT (plus 4 for 258) after the transfer's handshake. The model decides from the completion whether the replica was delivered or timed out, and a completion that fits neither fails. A packet that ended before 1 TIMEOUT must be delivered, and one that ended after the latest expiry must time out with DROPPED_PACKETS counting its drained last beat. TIMEOUTS must rise with every expiry and DROPPED_PACKETS by at most one, BLOCKED_DIES must show the blocked die until DIE_UNBLOCK, and every corrected job's data is checked. The number of points on each side in each region is printed. Both builds.
-     - packet end placed against the expiry, packet end before the expiry window, packet end after the expiry window, outcomes timeout and delivered, status 0, status 1
+     - TIMEOUT of 256 and then 258, one job at a time on dies drawn without repeats and replicas on two ports, with the other replica's packet due 10 to 16 cycles after its transfer. The last beat of one replica's packet (A and B in turn) is held and handed over at every cycle from 8 cycles below the delivery bound to 8 cycles above the counting bound after the transfer's handshake. The model decides from the completion whether the replica was delivered or timed out, and a completion that fits neither fails. The outcome, TIMEOUTS and DROPPED_PACKETS must keep to the bounds of section "Packet end against the expiry", BLOCKED_DIES must show the blocked die until DIE_UNBLOCK, and every corrected job's data is checked. The number of points of each outcome between each pair of bounds is printed. Both builds.
+     - packet end placed against the expiry, packet end before the expiry window, packet end after the expiry window, expired with the last beat drained, outcomes timeout and delivered, status 0, status 1
 
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, TIMEOUTS, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.
+
+Packet end against the expiry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test expiry_window takes the bounds of section "Timeouts" of the interface specification from the model for every point. It finds at the ports whether the packet was alone on its port (no other packet ended there in the 256 cycles before its first beat) and in how many cycles a response was offered from 64 cycles before its last beat until the end delay had passed. It takes the delay of the close as 0 when the other replica's end counted before 1 TIMEOUT after the transfer, and as 7 otherwise, since no other request expires while the job runs alone. Every point of both builds was alone on its port, with no response offered and a close delay of 0, so the bounds were these, in cycles from the transfer's handshake to the last beat:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - build
+     - TIMEOUT
+     - delivered up to
+     - timed out after
+     - not counted up to
+     - counted after
+   * - small
+     - 256
+     - 234
+     - 303
+     - 262
+     - 330
+   * - small
+     - 258
+     - 236
+     - 305
+     - 264
+     - 332
+   * - large
+     - 256
+     - 232
+     - 303
+     - 260
+     - 330
+   * - large
+     - 258
+     - 234
+     - 305
+     - 262
+     - 332
+
+The last beat seen for each outcome under the simulator (``make test-one TB="tb_top_expiry_window tb_top_large_expiry_window"``) was:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - build
+     - TIMEOUT
+     - latest delivered
+     - earliest timed out
+     - latest not counted
+     - earliest counted
+   * - small
+     - 256
+     - 289
+     - 245
+     - 313
+     - 272
+   * - small
+     - 258
+     - 303
+     - 252
+     - 306
+     - 275
+   * - large
+     - 256
+     - 296
+     - 245
+     - 317
+     - 274
+   * - large
+     - 258
+     - 292
+     - 254
+     - 329
+     - 275
+
+The expiry falls anywhere in its tick, so the earliest timeout seen lies 11 to 20 cycles above the delivery bound. A fault that moves the block's end by fewer cycles than that at the lower bound is not found by these runs.
+
+To show that the tests can fail, each change below was made in a copy of the testbench or the model under ``build/planted/``, and the test was run on the copy under the simulator. These were deliberate test bugs, never applied to the testbench that is delivered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - deliberate test bug
+     - test
+     - result
+   * - the model's bound after which a packet must time out lowered by 3 cycles
+     - tb_top_expiry_window
+     - fails (delivered at 303 with TIMEOUT 258)
+   * - the model's bound up to which a packet must be delivered raised by 12 cycles
+     - tb_top_expiry_window
+     - fails (timed out at 243 with TIMEOUT 256)
+   * - the same
+     - tb_top_large_expiry_window
+     - passes (earliest timeouts at 245 and 254, bounds 244 and 246)
+   * - the model's bound after which a packet must time out lowered by 8 cycles
+     - tb_top_large_expiry_window
+     - fails (delivered at 296 with TIMEOUT 256)
+   * - a timed-out packet up to the bound where it must not count expected in DROPPED_PACKETS
+     - tb_top_expiry_window
+     - fails (11 errors)
+   * - a timed-out packet after the bound where it must count expected not counted
+     - tb_top_expiry_window
+     - fails (17 errors)
 
 Load tests
 ~~~~~~~~~~
