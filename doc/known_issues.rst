@@ -1,12 +1,15 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. Two tests are listed there at present, tb_top_expiry_window and tb_top_large_expiry_window (see the first item of the weaknesses).
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. No test is listed there at present.
 
 Weaknesses
 ----------
 
-- The interface specification does not state when a packet counts as ended against the expiry of its transfer. The sequencer takes the end from the ingest report, which follows the last beat by 22 cycles on the test code (22 to 25 in tb_sense_path, seen by a probe outside the suite) and later on codes near the full-rate limits, and no upper bound of that delay is measured. It also does not state whether a packet whose last beat comes after the expiry counts in DROPPED_PACKETS, which depends on whether its last word is granted before the sequencer's close reaches the slot allocator. tb_top_expiry_window and tb_top_large_expiry_window sweep packet ends across the expiry window and fail against the window of the specification: a packet whose last beat is taken up to 13 cycles (small build) or 18 cycles (large build) before 1 TIMEOUT after its transfer can time out, and on the large build a packet whose last beat came a cycle after the latest expiry timed out without DROPPED_PACKETS counting it. The flash back end of the other tests keeps every transfer outcome 16 cycles clear of the window, fewer than the 18 cycles seen on the large build, so a packet that it settles as delivered could time out.
+- The bounds of section "Timeouts" of the interface specification take the latest expiry as 1.25 TIMEOUT + 4 cycles for every TIMEOUT, while its first paragraph puts the expiry no later than 1.25 TIMEOUT where TIMEOUT is a multiple of 4. tb_top_expiry_window and tb_top_large_expiry_window hold the block to the bounds as stated, so with a TIMEOUT of 256 a packet delivered up to 4 cycles after the point where it must already have timed out, or not counted in DROPPED_PACKETS up to 4 cycles after the point where it must already count, would pass. The delivery bound is likewise one cycle below the one that the expiry after 1 TIMEOUT gives.
+- The expiry-window tests reach only a packet alone on its port, with no response offered near its end and a close delay of 0. The terms of the timeout rule for a packet behind another, for responses offered near the end and for other expiries around this one (q, w, r and s of the specification) are used by the flash back end but never tested near their bounds, and the specification derives them from the design rather than from measurements. The expiry falls anywhere in its tick, so the earliest timeout seen lies 11 to 20 cycles above the delivery bound, and a copy of the model with that bound raised by 12 cycles still passes tb_top_large_expiry_window (test plan, section "Packet end against the expiry").
+- For a packet right after another on its port with 16 circulants in every column, the table of section "Timeouts" gives an end delay of up to 132 cycles on the large build, 14 more than its formula gives where the packet has more than five columns (no packet end among the five columns before the last). The model follows the formula, so the flash back end's clearance for such codes is 14 cycles short of the table. Only the backpressure tests use such codes, and they keep the default TIMEOUT, so no packet of theirs ends near its expiry.
+- The flash back end allows for 16 responses offered near a packet end when it decides whether a packet can still end in time. A test that offers more near an end close to that bound fails by the back end's own check, although the block may be right.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 - A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,165.5 cycles a codeword (make test-one TB=tb_top_large_load_cal).
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
