@@ -296,7 +296,7 @@ The test expiry_window takes the bounds of section "Timeouts" of the interface s
      - 262
      - 332
 
-The last beat seen for each outcome under the simulator (``make test-one TB="tb_top_expiry_window tb_top_large_expiry_window"``) was:
+The last beat seen for each outcome, the same under the simulator and under Verilator (``make test-one TB="tb_top_expiry_window tb_top_large_expiry_window"``), was:
 
 .. list-table::
    :header-rows: 1
