@@ -38,11 +38,12 @@ Implementation
 
 - ks_soft_buffer has not been laid out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. The soft buffer from 16 slices in two rows around a channel of 160 um (``make pnr-layout UNIT=ks_soft_buffer``, one attempt) converged in global placement, which neither earlier attempt did, then missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow in the middle of the channel, where it was stopped. Three paths of the RTL need changes before another attempt: the channel grant and the 4:1 select of the port words start from the port inputs in the same cycle, one channel register drives all 16 slices across 1.7 mm in one cycle, and the slices take their reset from the input port. Registering the grant and copying the channel once for each read group moves a write two or three cycles behind its grant, while a calibration read reaches the slices two cycles after its handshake, so the rule that a write never meets a read of its slot must then move into the slice. The grid's M7 straps, which reconnect the five parts into which its first grid fell, and the wider margins are not laid out yet.
 - The port budgets of the constraints count from the ideal clock edge. A unit as wide as the soft buffer (1.7 mm) has 700 to 963 ps of clock latency, so its registered outputs lose that latency from their budget and every register that takes an input directly must make it up for hold. How such units are constrained is open.
-- The equivalence checks of ks_dec_spine, ks_dec_core and ks_ingest take an x of the reference as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). These units read flop arrays of 80, 160 and 6 entries past their last entry, where the RTL gives x, and with x taken as free the checker finds no proof that the pointers stay below the depth, so those checks end undecided. A pass of these units claims nothing for the values that the RTL leaves as x. Arrays whose depth is a power of two, or reads that cannot pass the end, would let them be checked with x free. With this setting the routed ks_dec_core and ks_ingest pass (``make equiv-unit UNIT=ks_dec_core`` and ``UNIT=ks_ingest``), and so does the synthesized spine.
-- ``make pnr`` has not passed every unit in one run on the current RTL. One run of ``make -j2 pnr`` laid out and passed ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_calib, ks_seq and ks_dispatcher and had not reached the other units when the figures were taken, and ks_slot_alloc was laid out alone. ``make equiv`` was not run as a whole. ks_front_end, ks_code_table, ks_host_master and ks_slot_alloc are proved on their new netlists, and the new ks_ingest is proved with x taken as don't care (item above). The other units keep layouts and proofs of RTL that has not changed since.
+- The equivalence checks of ks_dec_spine, ks_dec_core and ks_ingest take an x of the reference as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). These units read flop arrays of 80, 160 and 6 entries past their last entry, where the RTL gives x, and with x taken as free the checker finds no proof that the pointers stay below the depth, so those checks end undecided. A pass of these units claims nothing for the values that the RTL leaves as x. Arrays whose depth is a power of two, or reads that cannot pass the end, would let them be checked with x free. With this setting the routed ks_dec_core and ks_ingest pass (``make equiv``), and so does the synthesized spine. The routed spine was not checked with it.
+- ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). One run of ``make -j2 pnr PNR_CORES=2`` on the current RTL laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check``. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
+- The requirements ask for no negative setup or hold slack at the slow and the fast corner, but ``make pnr-check`` fails a unit only on setup at WC and hold at BC, and reports setup at BC and hold at WC without a limit. In the run of ``make -j2 pnr`` the lane slice ks_dec_slice has -8.2 ps of hold slack at WC, so it, and ks_dec_core built from it, miss that reading of the requirement. Every other unit has at least 14.4 ps of hold slack at WC and 354.5 ps of setup slack at BC. The check was not changed.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
-- The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is not laid out. ``make pnr`` and ``make equiv`` have not passed every unit in one run. Both synthesis estimates meet the clock (1 ps to spare in each, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.
+- The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is not laid out, so ``make pnr`` and ``make equiv``, which passed every unit of PNR_UNITS in one run each, do not yet cover the whole design. Both synthesis estimates meet the clock (1 ps to spare in each, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.
 
 Figures
 -------

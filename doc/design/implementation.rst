@@ -198,32 +198,32 @@ The flow time is the sum of the stages' own times on three threads of a loaded m
 Results
 ~~~~~~~
 
-The units of PNR_UNITS below were synthesized, laid out and checked by one run of ``make pnr`` on the current RTL, on two threads (PNR_CORES=2), which took 36 minutes in all. In that run ks_seq, whose register region now answers through the register slave, ended with 34 router violations on M4 at the pins of its macros as the macro placer had set them, so ``make pnr`` failed on it. ks_seq was then laid out again by ``make pnr-unit UNIT=ks_seq`` with its 13 macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, and passed (its row). ks_dec_spine was laid out alone by ``make pnr-unit UNIT=ks_dec_spine`` (section "Leaf blocks"). Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells.
+The units of PNR_UNITS below were synthesized, laid out and checked by one run of ``make -j2 pnr PNR_CORES=2`` on the current RTL, two units at a time on two threads each. PNR_UNITS was given on the command line with the same fifteen units in another order, ks_dec_core and ks_ingest first, so that the longest layout started first. The run ended with exit 0 after 5,942 s (99 minutes) of wall time, and every unit, the lane slice ks_dec_slice included, passed ``make pnr-check``. The machine's eight cores were shared with other layouts, equivalence checks and simulations, at a load average of 35 to 85 for most of the run. ks_dec_core was laid out within the run by ``make pnr-unit``, which lays out the slice, writes its abstract and then lays out the core from it. ks_seq has its 13 macros set in the grid of ``syn/macro_grid.tcl``, since an earlier run of ``make pnr`` left 34 router violations on M4 at its macro pins as the macro placer had set them. ks_dec_spine is not in PNR_UNITS, and its row is from its own run of ``make pnr-unit UNIT=ks_dec_spine`` (section "Leaf blocks"). Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells.
 
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 unit            cells   macros die (um2) cells     setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
                                          (um2)
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
-ks_front_end    21,224  2      8,061     3,464     221.0    22.4     421.4    33.2     0, 0       531      ``make -j2 pnr``
-ks_code_table   6,945   9      78,569    31,253    41.7     11.9     383.5    61.1     0, 0       250      ``make -j2 pnr``
-ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       546      ``make -j2 pnr``
-ks_ingest       55,655  0      19,115    7,918     336.0    30.1     480.9    53.0     0, 0       935      ``make -j2 pnr``
-ks_mapper       67,488  0      18,750    8,492     366.4    31.6     482.5    46.1     0, 0       1,925    ``make -j2 pnr``
-ks_seq          108,408 13     43,576    18,569    112.3    14.5     393.0    24.6     0, 0       782      ``make -j2 pnr``
-ks_calib        56,286  12     19,417    8,168     272.7    14.4     451.2    38.1     0, 0       279      ``make -j2 pnr``
-ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       64       ``make -j2 pnr``
-ks_llr_tables   16,401  0      5,778     2,344     131.6    34.3     361.5    39.7     0, 0       72       ``make pnr``
-ks_slot_alloc   20,595  2      8,045     3,306     237.4    26.0     450.9    43.8     0, 0       115      ``make pnr-unit UNIT=ks_slot_alloc``
-ks_writeback    25,905  0      8,237     3,540     305.0    25.0     464.9    39.9     0, 0       87       ``make pnr``
-ks_cal_hold     89      0      47        11        501.2    10.1     562.8    73.1     0, 0       17       ``make pnr``
-ks_csr_absent   49      0      18        3         538.2    27.0     580.6    67.8     0, 0       17       ``make pnr``
-ks_top_glue     502     0      189       41        454.1    9.6      543.3    59.9     0, 0       17       ``make pnr``
+ks_front_end    21,224  2      8,061     3,464     221.0    22.4     421.4    33.2     0, 0       322      ``make -j2 pnr``
+ks_code_table   6,945   9      78,569    31,253    41.7     11.9     383.5    61.1     0, 0       283      ``make -j2 pnr``
+ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14.6     0, 0       153      ``make -j2 pnr``
+ks_ingest       55,655  0      19,115    7,918     336.0    30.1     480.9    53.0     0, 0       506      ``make -j2 pnr``
+ks_mapper       67,488  0      18,750    8,492     366.4    31.6     482.5    46.1     0, 0       1,793    ``make -j2 pnr``
+ks_seq          108,408 13     43,576    18,569    112.3    14.5     393.0    24.6     0, 0       714      ``make -j2 pnr``
+ks_calib        56,286  12     19,417    8,168     272.7    14.4     451.2    38.1     0, 0       462      ``make -j2 pnr``
+ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       74       ``make -j2 pnr``
+ks_llr_tables   16,401  0      5,778     2,344     131.6    34.3     361.5    39.7     0, 0       104      ``make -j2 pnr``
+ks_slot_alloc   20,595  2      8,045     3,306     237.4    26.0     450.9    43.8     0, 0       127      ``make -j2 pnr``
+ks_writeback    25,905  0      8,237     3,540     305.0    25.0     464.9    39.9     0, 0       100      ``make -j2 pnr``
+ks_cal_hold     89      0      47        11        501.2    10.1     562.8    73.1     0, 0       18       ``make -j2 pnr``
+ks_csr_absent   49      0      18        3         538.2    27.0     580.6    67.8     0, 0       15       ``make -j2 pnr``
+ks_top_glue     502     0      189       41        454.1    9.6      543.3    59.9     0, 0       16       ``make -j2 pnr``
 ks_dec_spine    90,080  10     33,922    15,074    289.9    16.8     461.9    48.6     0, 0       211      ``make pnr-unit UNIT=ks_dec_spine``
-ks_dec_slice    36,228  36     49,600    12,272    64.7     7.7      431.6    -8.2     0, 0       516      ``make pnr-unit UNIT=ks_dec_slice``
-ks_dec_core     155,918 13     517,777   416,937   8.8      19.7     354.5    47.9     0, 0       1,781    ``make pnr-layout UNIT=ks_dec_core``
+ks_dec_slice    36,228  36     49,600    12,272    64.7     7.7      431.6    -8.2     0, 0       392      ``make -j2 pnr``
+ks_dec_core     155,918 13     517,777   416,937   8.8      19.7     354.5    47.9     0, 0       3,865    ``make -j2 pnr``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-The rows of ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_calib, ks_seq and ks_dispatcher are from one run of ``make -j2 pnr`` (two units at a time, PNR_CORES=2) on the current RTL, started once every change of the RTL was in. That run had laid out and checked these eight units, all passing, when this was written, and it had not yet reached ks_llr_tables and the units after it in PNR_UNITS, ks_dec_core the last of them. ks_slot_alloc, whose write check is now registered, was laid out alone on the same RTL (its row), since the run would not reach it in time. The RTL of ks_llr_tables, ks_writeback, ks_cal_hold, ks_csr_absent and ks_top_glue has not changed since their rows were measured, and the decoder core's rows are from its own runs on the current RTL (section "Decoder core in two half rows"). ks_code_table, ks_host_master, ks_mapper, ks_seq and ks_dispatcher gave the same figures as before. The flow time is the sum of the stages' own times, on two threads (PNR_CORES=2) of a loaded machine, and on three for ks_seq, ks_dec_spine, ks_dec_slice and ks_dec_core. The flow times of the run of ``make -j2 pnr`` were taken while the run of ``.ci/run`` shared the machine, so they do not compare with the others. ks_calib was laid out again by ``make pnr-unit UNIT=ks_calib`` after its saturating count add was split over two cycles, on the RTL of the run "split count add" of ks_small, at a load average of 30 to 70, so its flow time does not compare with the others. Every unit in the table passed ``make pnr-check``. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). Hold at WC is shown but is not a rule of the check. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. The ks_cal_hold rows are of a later run, after its release output was registered, and its flow time there is the sum of the elapsed times of the stages at a load average of about 20.
+Every figure but the flow time is the same as in the earlier layouts of the same RTL, to the tenth of a picosecond, since the flow repeats its layout for the same netlist and settings. The flow time is the sum of the stages' own times, without the sign-off check and the abstract, on two threads of the loaded machine, so it does not compare with runs on three threads or at another load. The core of ks_dec_core took 3,865 s, against 1,781 s on three threads in its first layout (section "Decoder core in two half rows"), and ks_dec_spine's row is on three threads. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). Hold at WC is shown but is not a rule of the check. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. ks_cal_hold has kept that margin since.
 
 ks_top_glue holds the top's own logic around its units: the reset registers, the gates of the port handshakes and the OR of the register responses. Its first layout stopped in global placement, since the core of 33 um2 at 40% utilization could not hold the flow's buffers on its 343 ports (25 um2). The second, at 10% utilization, passed.
 
@@ -587,37 +587,37 @@ slice models                        8 of 8 slow at WC, 8 of 8 fast at BC
 flow time                           1,781 s
 =================================== ================================================
 
-The flow time is the sum of the stages' own times on three threads of a machine loaded far above its eight cores. ks_dec_core is now in PNR_UNITS, so ``make pnr`` lays out the slice and then the core.
+The flow time is the sum of the stages' own times on three threads of a machine loaded far above its eight cores. ks_dec_core is now in PNR_UNITS, so ``make pnr`` lays out the slice and then the core. The run of ``make -j2 pnr`` in section "Results" repeated the layouts of the slice and the core with the same figures, the core in 3,865 s of flow time on two threads.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. The checker's exit code decides. Only exit 0 passes.
 
-=============== ================ ===================================
-unit            result           measured by
-=============== ================ ===================================
-ks_front_end    equal            ``make equiv-unit UNIT=ks_front_end``
-ks_code_table   equal            ``make equiv-unit UNIT=ks_code_table``
-ks_host_master  equal            ``make equiv-unit UNIT=ks_host_master``
-ks_ingest       equal, 934 s     ``make equiv-unit UNIT=ks_ingest``
-ks_mapper       equal            ``make equiv``
-ks_seq          equal            ``make equiv-unit UNIT=ks_seq``
-ks_calib        equal, 332 s     ``make equiv-unit UNIT=ks_calib``
-ks_dispatcher   equal            ``make equiv``
-ks_llr_tables   equal            ``make equiv``
-ks_slot_alloc   equal            ``make equiv-unit UNIT=ks_slot_alloc``
-ks_writeback    equal            ``make equiv``
-ks_cal_hold     equal            ``make equiv``
-ks_csr_absent   equal            ``make equiv``
-ks_top_glue     equal            ``make equiv``
-ks_soft_slot    equal, 10 s      ``make equiv-unit UNIT=ks_soft_slot``
-ks_dec_slice    equal, 67 s      ``make equiv-unit UNIT=ks_dec_slice``
-ks_dec_spine    equal, synth.    ``make synth-unit UNIT=ks_dec_spine``
-ks_dec_core     equal, 179 s     ``make equiv-unit UNIT=ks_dec_core``
-=============== ================ ===================================
+=============== ====================== ============ ===================================
+unit            result                 checker (s)  measured by
+=============== ====================== ============ ===================================
+ks_front_end    equal                  12           ``make -j2 equiv``
+ks_code_table   equal                  5            ``make -j2 equiv``
+ks_host_master  equal                  4            ``make -j2 equiv``
+ks_ingest       equal, x don't care    42           ``make -j2 equiv``
+ks_mapper       equal                  37           ``make -j2 equiv``
+ks_seq          equal                  54           ``make -j2 equiv``
+ks_calib        equal                  92           ``make -j2 equiv``
+ks_dispatcher   equal                  4            ``make -j2 equiv``
+ks_llr_tables   equal                  10           ``make -j2 equiv``
+ks_slot_alloc   equal                  9            ``make -j2 equiv``
+ks_writeback    equal                  16           ``make -j2 equiv``
+ks_cal_hold     equal                  1            ``make -j2 equiv``
+ks_csr_absent   equal                  1            ``make -j2 equiv``
+ks_top_glue     equal                  1            ``make -j2 equiv``
+ks_dec_slice    equal                  12           ``make -j2 equiv``
+ks_dec_core     equal, x don't care    66           ``make -j2 equiv``
+ks_soft_slot    equal                  10           ``make equiv-unit UNIT=ks_soft_slot``
+ks_dec_spine    equal, x don't care    1,071        synthesized netlist, table below
+=============== ====================== ============ ===================================
 
-The netlist of ks_dec_slice is that of its second layout in facing columns, which passed (section "Decoder lane slice in facing columns"), and its time includes the reference. The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
+The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as its second in facing columns (section "Decoder lane slice in facing columns"). The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
 
 These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine hold 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made, but the reference gives x for it, and synthesis may give any value there. The check must show that the netlist agrees with the reference whatever that x holds, which needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. The checks of these units are therefore run with x in the reference taken as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). A pass then claims, as for the other units, that from every power-up of the netlist the RTL can act the same at every output and block pin, wherever the RTL's value is known. It claims nothing for the values that the RTL leaves as x, which are those reads past the end and the x defaults that the reference writes into some multiplexers. The check refuses this setting where the reference also has z, undriven nets or case pragmas. With the x taken as don't care none of the three units needs the reset, so they are compared from any state, and no unit is now checked from a reset.
 
@@ -642,7 +642,7 @@ ks_ingest           no reset, x don't care           equal            686       
 
 The shifter synthesized alone joins its copies of the shift amount and the Z flag as it does in the spine (180 bits of the amount and 8 flags, and 192 unread bits of the amount removed), and it passes the unchanged job. The spine's other parts synthesized alone (ks_dec_issue, ks_dec_write, ks_dec_sched and ks_dec_unload, which holds the second shifter) pass the job with the reset in 5 to 36 s, and only ks_dec_qfifo stalls. The synthesized ks_dec_core has 70,673 cells and the 5 macros of the spine, with its 8 slices as blocks. The routed netlists of that ``make pnr`` run then passed with the new setting, ks_ingest by ``make equiv-unit UNIT=ks_ingest`` (934 s, 241 s of checker time) and ks_dec_core by ``make equiv-unit UNIT=ks_dec_core`` (179 s, 133 s of checker time), with 20,319 registers in the netlist against 21,133 in the reference, as before. ks_dec_core is therefore proved from any state, with its eight slices compared at their pins. The routed spine, which is laid out only on its own, was not checked again.
 
-The rows of ks_front_end, ks_code_table, ks_host_master and ks_slot_alloc are checks of the netlists of this RTL's layouts (section "Results" above), run unit by unit. An earlier check of the new layout of ks_ingest, whose syndrome accumulator was rebuilt, ended undecided (exit 2) after about 60 minutes with x taken as free, as described above. ks_mapper and ks_calib gave the same figures as their earlier layouts of the same RTL, which were proved, and their new netlists were not checked again. The other rows measured by ``make equiv`` are from one run over PNR_UNITS on the routed netlists of an earlier ``make pnr`` run, which passed every unit and took 4 minutes, on RTL that is unchanged for those units. ks_seq was proved again on the netlist of its second layout by ``make equiv-unit UNIT=ks_seq``. That run, like ``make equiv``, recorded the verdict but not the checker's time. ks_calib was proved again on the netlist of its layout with the split count add by ``make equiv-unit UNIT=ks_calib``, at a load average of about 30. The times of the other rows are those of the checker alone, after the reference was written. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
+Every row measured by ``make -j2 equiv`` is from one run of it over PNR_UNITS, on the routed netlists of the ``make -j2 pnr`` run of section "Results", with the job of the document "Tools" that takes x as don't care for ks_dec_core and ks_ingest. It checked the 15 units and the lane slice, two at a time on three threads each, and ended with exit 0 after 217 s of wall time, when the machine had fallen to a load average of about 10. The times in the table are the checker's own wall time from its report, without writing the reference. An earlier run of ``make -j2 equiv`` over the first seven of these netlists (ks_dec_slice, ks_dec_core, ks_ingest, ks_front_end, ks_code_table, ks_host_master and ks_mapper, with PNR_UNITS given on the command line) gave the same verdicts at a load average of about 60, with 324 s for ks_dec_core and 215 s for ks_ingest. Before the don't-care setting, ``make equiv-unit UNIT=ks_ingest`` on the routed netlist of the same run, with x taken as free, ended undecided (exit 2) after 1,602 s of wall time, as no relation between the registers was found. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -654,8 +654,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer to the end (see above), ``make pnr-unit UNIT=ks_dec_core`` as one call (the slice and the core were laid out by ``make pnr-unit UNIT=ks_dec_slice`` and ``make pnr-layout UNIT=ks_dec_core``), the equivalence check of the routed ks_dec_spine with x taken as don't care (its synthesized netlist passes, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
-- ``make pnr`` as a whole after ks_seq's macros were set in the grid. ks_seq alone passed ``make pnr-unit`` and ``make equiv-unit`` with that setting.
+- Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine with x taken as don't care (its synthesized netlist passes, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
 - A second layout of ks_soft_buffer on the shared write channel, and with it the grid's M7 straps, which were only tried on the floorplan.
