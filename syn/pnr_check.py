@@ -5,10 +5,13 @@ import re
 import sys
 from pathlib import Path
 
-# figure, rule and limit; every figure must be in the sign-off report
+# figure, rule and limit; every figure must be in the sign-off report, and setup and hold are
+# checked at both corners
 LIMITS = (
     ("setup_wc", "min", 0.0),
     ("hold_bc", "min", 0.0),
+    ("setup_bc", "min", 0.0),
+    ("hold_wc", "min", 0.0),
     ("nets_routed", "min", 1),
     ("nets_unrouted", "max", 0),
     ("wiring_faults", "max", 0),
@@ -17,7 +20,7 @@ LIMITS = (
     ("ports", "min", 1),
     ("port_delay_findings", "max", 0),
 )
-SHOWN = ("setup_bc", "hold_wc", "cells", "macros", "die_um2", "cell_um2")
+SHOWN = ("cells", "macros", "die_um2", "cell_um2")
 
 
 def read_signoff(path):
