@@ -67,7 +67,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | small build, the same run over 100 completions | 128,701 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
 | large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.60 iterations), over 400 completions | 623,777 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
 | large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.56 iterations), every stream port at one beat a cycle, over 400 completions | 696,084 (862.0 cycles a codeword), tready low under a valid beat in 0 of 1,379,144 port cycles | none, held by the streams at 864 cycles a codeword | `make load` (tb_top_large_load_snr_full_rate_long) |
-| the same on the shared write channel of the soft buffer, short form | 661,011 (907.7 cycles a codeword), tready low under a valid beat in 0 of 145,232 port cycles | none | `make test-one TB=tb_top_large_load_snr_full_rate` |
+| the same with the soft buffer's port registers and group copies (read latency 7), short form | 689,695 (870.0 cycles a codeword), tready low under a valid beat in 0 of 139,192 port cycles | none | `make test-one TB=tb_top_large_load_snr_full_rate` |
 | the block's own stream backpressure on codes beyond the full-rate limits (Z of 128 with 8 circulants a column, Z of 256 with 16), every completion and data byte compared with the model | tready low under a valid beat in 528 cycles (small build) and 1,968 (large build) | above 0 | `make test-one TB="tb_top_backpressure tb_top_large_backpressure"` |
 | ingest at one beat a cycle on every port with packets back to back, codes at the full-rate limits (12 circulants a column at Z of 256, 6 at Z of 128) | tready never low under a valid beat | never low | `make test-one TB=tb_ingest_rate_limits` |
 | large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,801, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
@@ -80,7 +80,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
 | setup slack of ks_large at the slow corner, synthesis estimate | 1 ps (latest path in the count of a calibration frame) | 0 or more at 600 MHz | `make synth` (outside CI) |
-| setup slack of ks_small at the slow corner, synthesis estimate | 1 ps (latest path in the CRC update of the writeback) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
+| setup slack of ks_small at the slow corner, synthesis estimate | 8 ps (641,393 cells, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 5 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
 | setup slack of ks_soft_buffer built of 16 slot slices on the shared write channel, synthesis estimate (slice) | 29 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
 | routed ks_front_end: setup slack at WC, hold slack at BC, router violations | 221.0 ps, 22.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
@@ -106,7 +106,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured on the current RTL, under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed), with the decoder core's registered inputs, the soft buffer's shared write channel and the front end's register region behind the register slave. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
+The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and were not measured again since. The short form of the full-rate run above was run on the current RTL. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
 
 PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region, passed on its second attempt, and the core with four slices above and four below the spine passed on its first, each slice timed by its slow model at WC and its fast model at BC. The soft buffer does not lay out yet: its slot slice on the shared write channel passes and is proved, but the soft buffer from 16 slices in two rows around the channel missed the clock by 960 ps after the clock tree and did not converge in global routing. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check`. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
