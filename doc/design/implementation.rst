@@ -210,7 +210,7 @@ ks_host_master  6,386   0      1,795     808       363.0    21.0     493.2    14
 ks_ingest       55,655  0      19,115    7,918     336.0    30.1     480.9    53.0     0, 0       506      ``make -j2 pnr``
 ks_mapper       67,488  0      18,750    8,492     366.4    31.6     482.5    46.1     0, 0       1,793    ``make -j2 pnr``
 ks_seq          108,408 13     43,576    18,569    112.3    14.5     393.0    24.6     0, 0       714      ``make -j2 pnr``
-ks_calib        56,286  12     19,417    8,168     272.7    14.4     451.2    38.1     0, 0       462      ``make -j2 pnr``
+ks_calib        58,030  12     19,841    8,454     205.5    14.5     428.9    44.8     0, 0       273      ``make -j2 pnr`` on ks_calib alone
 ks_dispatcher   12,026  0      3,866     1,621     363.1    29.4     503.4    14.4     0, 0       74       ``make -j2 pnr``
 ks_llr_tables   16,401  0      5,778     2,344     131.6    34.3     361.5    39.7     0, 0       104      ``make -j2 pnr``
 ks_slot_alloc   20,595  2      8,045     3,306     237.4    26.0     450.9    43.8     0, 0       127      ``make -j2 pnr``
@@ -222,6 +222,8 @@ ks_dec_spine    90,080  10     33,922    15,074    289.9    16.8     461.9    48
 ks_dec_slice    36,228  36     49,600    12,272    64.7     7.7      431.6    -8.2     0, 0       392      ``make -j2 pnr``
 ks_dec_core     155,918 13     517,777   416,937   8.8      19.7     354.5    47.9     0, 0       3,865    ``make -j2 pnr``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
+
+The run above laid out ks_calib from the RTL with a soft-buffer read latency of 5. When the soft buffer took its port words into port registers, SOFT_READ_LATENCY rose to 7, which lengthens the delay line of calibration's count by two stages. ks_calib and ks_mapper were then laid out again from that RTL by one run of ``make -j2 pnr PNR_UNITS="ks_calib ks_mapper" PNR_CORES=3`` and proved by ``make -j2 equiv`` with the same list, and both passed. The row of ks_calib is from that run. ks_mapper, which pairs its data by the data-valid strobe and does not use the constant, gave the same figures as before. The other units do not depend on the constant. The flow time of ks_calib in that run is the sum of the stages' elapsed times in its logs, and the checker time is the wall time of its check.
 
 Every figure but the flow time is the same as in the earlier layouts of the same RTL, to the tenth of a picosecond, since the flow repeats its layout for the same netlist and settings. The flow time is the sum of the stages' own times, without the sign-off check and the abstract, on two threads of the loaded machine, so it does not compare with runs on three threads or at another load. The core of ks_dec_core took 3,865 s, against 1,781 s on three threads in its first layout (section "Decoder core in two half rows"), and ks_dec_spine's row is on three threads. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). Hold at WC is shown but is not a rule of the check. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. ks_cal_hold has kept that margin since.
 
@@ -603,7 +605,7 @@ ks_host_master  equal                  4            ``make -j2 equiv``
 ks_ingest       equal, x don't care    42           ``make -j2 equiv``
 ks_mapper       equal                  37           ``make -j2 equiv``
 ks_seq          equal                  54           ``make -j2 equiv``
-ks_calib        equal                  92           ``make -j2 equiv``
+ks_calib        equal                  about 120    ``make -j2 equiv`` on ks_calib alone
 ks_dispatcher   equal                  4            ``make -j2 equiv``
 ks_llr_tables   equal                  10           ``make -j2 equiv``
 ks_slot_alloc   equal                  9            ``make -j2 equiv``

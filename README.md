@@ -79,7 +79,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
-| setup slack of ks_large at the slow corner, synthesis estimate | 1 ps (latest path in the count of a calibration frame) | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_large at the slow corner, synthesis estimate | 3 ps (1,537,483 cells and 1,306 macros, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth` (outside CI) |
 | setup slack of ks_small at the slow corner, synthesis estimate | 8 ps (641,393 cells, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 5 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
 | setup slack of ks_soft_buffer built of 16 slot slices on the shared write channel, synthesis estimate (slice) | 29 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
@@ -89,7 +89,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_ingest: setup slack at WC, hold slack at BC, router violations | 336.0 ps, 30.1 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_mapper: setup slack at WC, hold slack at BC, router violations | 366.4 ps, 31.6 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_seq: setup slack at WC, hold slack at BC, router violations | 112.3 ps, 14.5 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
-| routed ks_calib: setup slack at WC, hold slack at BC, router violations | 272.7 ps, 14.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
+| routed ks_calib: setup slack at WC, hold slack at BC, router violations | 205.5 ps, 14.5 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr PNR_UNITS="ks_calib ks_mapper"` on the read latency of 7 (outside CI) |
 | routed ks_dispatcher: setup slack at WC, hold slack at BC, router violations | 363.1 ps, 29.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_llr_tables: setup slack at WC, hold slack at BC, router violations | 131.6 ps, 34.3 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_slot_alloc: setup slack at WC, hold slack at BC, router violations | 237.4 ps, 26.0 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
