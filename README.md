@@ -82,7 +82,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | 3 ps (1,537,483 cells and 1,306 macros, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth` (outside CI) |
 | setup slack of ks_small at the slow corner, synthesis estimate | 8 ps (641,393 cells, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 5 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
-| setup slack of ks_soft_buffer built of 16 slot slices on the shared write channel, synthesis estimate (slice) | 29 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
+| setup slack of ks_soft_buffer built of 16 slot slices with port registers and group copies of the write channel, synthesis estimate (slice) | 1 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
 | routed ks_front_end: setup slack at WC, hold slack at BC, router violations | 221.0 ps, 22.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_code_table: setup slack at WC, hold slack at BC, router violations | 41.7 ps, 11.9 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_host_master: setup slack at WC, hold slack at BC, router violations | 363.0 ps, 21.0 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
