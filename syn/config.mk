@@ -73,17 +73,21 @@ ifeq ($(DESIGN_NAME),ks_top_glue)
 export CORE_UTILIZATION = 10
 endif
 
-# The soft buffer's 16 slot slices stand in two rows of eight around a channel of 160 um, which
-# carries the write channel and the read trees and holds the cells, about 2% of the core. Its die
-# is set from the slices for that reason, and placement is timing-driven again, since the cells
-# no longer compete with the slices for room.
+# The soft buffer's 16 slot slices stand in two rows of eight around a channel of 280 um, which
+# carries the write channel and the read trees of the four groups and holds the cells, about 3% of
+# the core. The die is set from the slices and the channel. The cells are spread at a low density,
+# because at the platform's density they gathered in the middle of the channel, where the port
+# nets and the read words of all four groups meet. Its ports count from a clock with the unit's
+# own insertion delay (syn/ks_soft_buffer.sdc).
 ifeq ($(DESIGN_NAME),ks_soft_buffer)
+export SDC_FILE = $(CURDIR)/syn/ks_soft_buffer.sdc
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/soft_buffer_floorplan.tcl
 export IO_CONSTRAINTS = $(CURDIR)/syn/soft_buffer_pins.tcl
 export PDN_TCL = $(CURDIR)/syn/soft_buffer_pdn.tcl
-export DIE_AREA = 0 0 1736.586 638.55
-export CORE_AREA = 1.026 1.08 1735.56 637.47
+export DIE_AREA = 0 0 1736.586 758.43
+export CORE_AREA = 1.026 1.08 1735.56 757.35
 export CORE_UTILIZATION =
+export PLACE_DENSITY = 0.20
 endif
 
 export CORE_UTILIZATION ?= 40

@@ -1,9 +1,9 @@
 # The slot slices are set in two rows on either side of a channel across the core, the lower row
 # in R0 and the upper row in MX, so that every slice has its ports on the channel. The four slices
 # of a read group stand in two neighbouring columns, slots 4g and 4g+1 below and 4g+2 and 4g+3
-# above, so that the group's OR tree is placed in the channel between them. Neighbours are 4 um
-# apart, two halos, which leaves no cell rows between them. The margins of 30 um above and below
-# the rows take the port and output registers and the hold buffers of the inputs near the pins.
+# above, so that the group's copy of the write channel and its OR tree are placed in the channel
+# between them. Neighbours are 4 um apart, two halos, which leaves no cell rows between them. The
+# margins of 30 um above and below the rows take the port and output registers near the pins.
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -49,7 +49,7 @@ set left [expr {$core_x + ($core_width - $row_length) / 2}]
 set lower [snap [expr {$core_y + $margin}] $core_y $row_height]
 set upper [snap [expr {$core_y + $core_height - $margin - $height}] $core_y $row_height]
 set channel [expr {$upper - $lower - $height}]
-if {$left < $core_x || $channel < 100.0} {
+if {$left < $core_x || $channel < 200.0} {
   error "$count slices leave a channel of $channel um in the core"
 }
 
