@@ -108,11 +108,13 @@ module ks_soft_buffer
   logic       [  NUM_SLOTS-1:0] busy_nxt;
   logic       [  NUM_SLOTS-1:0] write_busy_r;
 
-  // group copies of the channel and the read controls, with the slices' reset
-  logic                         group_rst_n_r       [   GROUPS];
-  logic                         group_replica_r     [   GROUPS];
-  logic       [SLOT_ADDR_W-1:0] group_addr_r        [   GROUPS];
-  logic       [      LANES-1:0] group_data_r        [   GROUPS] [  PLANES];
+  // Group copies of the channel and the read controls, with the slices' reset. The copies are
+  // kept, because synthesis would otherwise join the equal registers into one that drives all 16
+  // slices across the unit.
+  (* keep *)logic                         group_rst_n_r       [   GROUPS];
+  (* keep *)logic                         group_replica_r     [   GROUPS];
+  (* keep *)logic       [SLOT_ADDR_W-1:0] group_addr_r        [   GROUPS];
+  (* keep *)logic       [      LANES-1:0] group_data_r        [   GROUPS] [  PLANES];
   logic       [  NUM_SLOTS-1:0] slot_write_r;
   logic       [  NUM_SLOTS-1:0] slot_read_r;
   logic       [  NUM_SLOTS-1:0] slot_read_cal_r;
