@@ -369,7 +369,55 @@ flow time                                   2,644 s to the end of the clock tree
                                             its repairs), and about 3,700 s of global routing
 =========================================== ============================================================
 
-A second attempt was not made. Of the changes the paths above need in the RTL, only o_write_busy from a register of the soft buffer was made in this round. The grant decided on registered port words and a register copy of the write channel for each group move the collision of a write with a calibration read into the slice and change its ports and the specification, and a registered reset for the slices let a write reach the macros in the cycle after a short reset. Without them a second layout could not meet the clock. The margins above and below the rows are now 30 um, so that the port and output registers and the hold buffers of the inputs can sit by the pins, and this setting, like the M7 straps, has not been laid out. The clock latency of a unit this wide against port budgets that count from the ideal edge is not a matter of the RTL, and was not taken up in this round. ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
+The RTL has since been changed along the three paths above, and the soft buffer is laid out a second time on it. The grant and the port select start from registers of the soft buffer only, each read group of four slices takes its own registered copy of the write channel and of the read controls, and the slices take their reset from a register of their group. Synthesis joins equal registers, and it joined the four copies of the channel into one that drove all 16 slices, so the copies carry the attribute keep in the RTL. The floorplan keeps the two rows and the square of each read group, so that a group's copy of the channel and its OR tree are placed in the channel between its own four slices, and the read words are reduced group by group in the channel, not carried along a row over the slices. The channel is widened from 160 um to 280 um by the arithmetic below. The margins above and below the rows stay at 30 um, the ports keep their places, and the grid has the M7 straps. The cells are placed at a density of 0.20 instead of the platform's 0.60, because in the first attempt they gathered in the middle of the channel, where every port net and the read words of all four groups meet.
+
+=================================== ============================= ===================================================
+figure of the second floorplan      value                         derivation
+=================================== ============================= ===================================================
+core                                1,734.5 x 756.3 um            8 slices of 212.8 um, 7 gaps of 4 um and a halo of
+                                    (1,311,776 um2)               2 um at each end across, and 2 rows of 208.2 um,
+                                                                  the channel and the margins of 30 um
+die                                 1,736.6 x 758.4 um            core with margins of 1 um
+                                    (1,317,079 um2)
+channel                             280.0 um                      the rows snapped to the cell rows of 0.27 um
+blocks                              708,830 um2, 54% of the core  16 x 44,302 um2
+ports                               3,074 on the top edge, 3,246  every third M5 track (0.144 um), so they span 443
+                                    on the bottom edge            and 467 um of the middle two fifths (694.6 um)
+=================================== ============================= ===================================================
+
+Track counts are taken as before (section "Soft buffer from slot slices"), with the 25% reduction of the global router. The M6 straps take 14% of M6, and the M7 straps (pairs of 0.288 um every 10.8 um) take 7% of M7.
+
+=================================== ========= ========= ======== ====================
+region                              layer     direction tracks   after the reduction
+=================================== ========= ========= ======== ====================
+channel, 280 um                     M2        along     7,778    5,833
+channel, 280 um                     M4        along     5,833    4,375
+channel, 280 um                     M6        along     3,763    2,822
+over a row of slices, 208.2 um      M6        along     2,797    2,098
+over one slice, 212.8 um            M7        across    3,089    2,317
+=================================== ========= ========= ======== ====================
+
+M2 is left out of the sums below, since it carries the cells' rails and pins. M4 and M6 give the channel 7,197 tracks along it, and 11,393 with M6 over both rows. The cuts across the channel carry the following nets, counted for the widest of each kind.
+
+=============================================== ======== ============= ======================
+cut across the channel                          nets     share of the  share with M6 over
+                                                         channel       both rows
+=============================================== ======== ============= ======================
+outer group to inner group: the outer group's   3,852    54%           34%
+copy of the channel (768 data bits and 12
+controls) and its two read words (3,072)
+middle of an inner group: the same, the group's 7,692    107%          68%
+own read words toward its OR tree (3,072) and
+its own copy of the channel (768)
+inner group to the middle, last OR level of     3,852    54%           34%
+the two groups on one side first
+inner group to the middle, last OR level of     6,924    96%           61%
+all four groups in one gate
+=============================================== ======== ============= ======================
+
+The first attempt had 4,112 tracks in its channel of 160 um and 8,308 with M6 over the rows, against about 6,900 nets at its worst cuts (83%). Across the rows, the 3,246 nets of the bottom pins take 64% of the 5,088 M7 tracks over their span of 467 um, and the 3,074 read outputs take 64% of the 4,820 over 443 um. Synthesis gives 76,597 cells and 22,781 registers around the 16 slices, with 12,216 um2 of cells, 2.5% of the channel, so the density of 0.20 spreads them over at least an eighth of it. Its setup estimate is +88 ps. The longest register-to-register nets run about 650 um, from the channel register in the middle to the copy of an outer group and from the OR registers of an outer group to the output registers. In the first attempt 1,000 um of buffered wire took 760 ps at WC, so either fits in the cycle. A group's copy drives its four slices over at most about 350 um, and a slice needs its write word 366 ps before its own clock edge.
+
+The soft buffer has constraints of its own (``syn/ks_soft_buffer.sdc``). They keep the port budgets of ``syn/ks.sdc`` but count them from a virtual clock, top_clk, instead of the edge at i_clk. A unit 1.7 mm wide has a clock tree of 700 to 963 ps at WC (first attempt), and the top balances its tree to the registers of every unit, so the registers of the neighbouring units are clocked about as late as those of the soft buffer. Counted from the ideal edge at the port, every output register loses that latency from its budget and every input register must hold for it, which left 960 ps of setup and 864 ps of hold unmet in the first attempt after 35,686 hold buffers. top_clk has a source latency of 830 ps, the middle of that range, so a register of the soft buffer at either end of the range is at most 133 ps apart from its neighbour. It is a source latency, because an ideal latency of a virtual clock is dropped once the clocks are propagated. i_clk has the same figure as its ideal latency until its tree is built, so that placement and the repairs before the clock tree see the budgets that hold after it. The top must therefore drive the clock pin of the soft buffer 830 ps ahead of the registers of its neighbours, within the skew that it allows elsewhere.
 
 ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit in synthesis, and the routed unit meets setup with 147.9 ps to spare.
 
