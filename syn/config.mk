@@ -74,7 +74,7 @@ export CORE_UTILIZATION = 10
 endif
 
 # The soft buffer's 16 slot slices stand in two rows of eight around a channel of 280 um, which
-# carries the write channel and the read trees of the four groups and holds the cells, about 3% of
+# carries the write channel and the read trees of the four groups and holds the cells, about 1% of
 # the core. The die is set from the slices and the channel. The cells are spread at a low density,
 # because at the platform's density they gathered in the middle of the channel, where the port
 # nets and the read words of all four groups meet. Its ports count from a clock with the unit's
