@@ -36,8 +36,9 @@ Verification gaps
 Implementation
 --------------
 
-- ks_soft_buffer has not been laid out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. The soft buffer from 16 slices in two rows around a channel of 160 um (``make pnr-layout UNIT=ks_soft_buffer``, one attempt) converged in global placement, which neither earlier attempt did, then missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow in the middle of the channel, where it was stopped. Three paths of the RTL need changes before another attempt: the channel grant and the 4:1 select of the port words start from the port inputs in the same cycle, one channel register drives all 16 slices across 1.7 mm in one cycle, and the slices take their reset from the input port. Registering the grant and copying the channel once for each read group moves a write two or three cycles behind its grant, while a calibration read reaches the slices two cycles after its handshake, so the rule that a write never meets a read of its slot must then move into the slice. The grid's M7 straps, which reconnect the five parts into which its first grid fell, and the wider margins are not laid out yet.
-- The port budgets of the constraints count from the ideal clock edge. A unit as wide as the soft buffer (1.7 mm) has 700 to 963 ps of clock latency, so its registered outputs lose that latency from their budget and every register that takes an input directly must make it up for hold. How such units are constrained is open.
+- ks_soft_buffer does not lay out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. Both attempts of the soft buffer from 16 slices in two rows facing a channel failed in global routing. The first, on a channel of 160 um, missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow. The second, on the RTL with port registers, a copy of the write channel for each read group and a registered reset of the slices, on a channel of 280 um and with port delays counted from a virtual clock, met setup at WC (+0.03 ps) and hold at BC (+4.8 ps) after the clock tree. Its global routing came down from 5,316,757 tracks of overflow after the first routes to 170,516 after about 57 passes, its best figure, without converging, and the run was stopped. Most of the congestion lies at the pin edges of the slices in the middle of the die, beside 27,387 hold buffers that the outputs were given because the virtual clock keeps its WC latency at BC (next item). ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
+- The port budgets of ``syn/ks.sdc`` count from the ideal clock edge, so a unit's registered outputs lose its own clock latency from their budget and its input registers must hold for it. The soft buffer counts its budgets from a virtual clock with a source latency of 830 ps instead (``syn/ks_soft_buffer.sdc``), which stands for the balanced insertion delay of the top. That latency is one figure for both corners, while the soft buffer's tree takes 879 to 969 ps at WC and about 560 ps at BC, so every output got about 270 ps of hold buffers at BC that a neighbour on the same tree would not need. A latency that follows the tree at each corner was tried once through the flow's environment and did not take effect, and was not tried further. The other units, the decoder core with 346 to 562 ps of tree among them, still count from the ideal edge, and nothing checks that the top drives each unit's clock pin as early as its constraints assume, because the tops are not assembled.
+- Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one until their declarations got the attribute keep. Synthesis also builds the last OR level of the soft buffer's read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups cross the channel beside its middle.
 - The equivalence check of the routed ks_dec_core (``make equiv-unit UNIT=ks_dec_core``) ended undecided (exit 2) when its budget of 3,000 s ran out, with the reset held, 129,243 compare points open and 814 registers fewer in the netlist than in the reference, so the core is not proved. Two checks of the synthesized spine run by hand, one with the reset held and one with equal registers kept apart in synthesis and paired one to one, ended undecided as well. The likely cause is the shifter's copies of its shift amount and Z flag for each lane group, which synthesis joins. Checking the shifter apart as its own module was not tried. The lane slice is proved (``make equiv-unit UNIT=ks_dec_slice``).
 - ``make pnr`` has not passed every unit in one run on the current RTL. One run of ``make -j2 pnr`` laid out and passed ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_calib, ks_seq and ks_dispatcher and had not reached the other units when the figures were taken, and ks_slot_alloc was laid out alone. ``make equiv`` was not run as a whole. ks_front_end, ks_code_table, ks_host_master and ks_slot_alloc are proved on their new netlists, and the check of the new ks_ingest (``make equiv-unit UNIT=ks_ingest``) ended undecided (exit 2) after about 60 minutes, with 50 registers unpaired, so ks_ingest is not proved on the current RTL. Naming the reset in its job was not tried. The other units keep layouts and proofs of RTL that has not changed since.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.

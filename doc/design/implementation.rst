@@ -35,7 +35,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the rows of ks_soft_buffer and ks_soft_slot from the soft buffer built of slot slices, the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 16,296 registers of its own, most of them the group registers of the two OR trees. A slice has 796 registers, most of them the write word at its macros. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the row of ks_soft_slot from the soft buffer built of slot slices, the row of ks_soft_buffer from its RTL with port registers and group copies of the write channel, the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 22,781 registers of its own, most of them the group registers of the two OR trees (12,288), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 796 registers, most of them the write word at its macros. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -57,7 +57,7 @@ ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_sl
 ks_calib        48,408    12      14                ``make synth-unit UNIT=ks_calib``
 ks_cal_hold     64        0       507               ``make synth-unit UNIT=ks_cal_hold``
 ks_csr_absent   37        0       924               ``make synth-unit UNIT=ks_csr_absent``
-ks_soft_buffer  56,429    16      29                ``make synth-unit UNIT=ks_soft_buffer``
+ks_soft_buffer  76,597    16      88                ``make synth-unit UNIT=ks_soft_buffer``
 ks_soft_slot    3,930     6       490               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
 ks_large        1,520,336 1,306   1                 ``make synth``
@@ -419,6 +419,39 @@ The first attempt had 4,112 tracks in its channel of 160 um and 8,308 with M6 ov
 
 The soft buffer has constraints of its own (``syn/ks_soft_buffer.sdc``). They keep the port budgets of ``syn/ks.sdc`` but count them from a virtual clock, top_clk, instead of the edge at i_clk. A unit 1.7 mm wide has a clock tree of 700 to 963 ps at WC (first attempt), and the top balances its tree to the registers of every unit, so the registers of the neighbouring units are clocked about as late as those of the soft buffer. Counted from the ideal edge at the port, every output register loses that latency from its budget and every input register must hold for it, which left 960 ps of setup and 864 ps of hold unmet in the first attempt after 35,686 hold buffers. top_clk has a source latency of 830 ps, the middle of that range, so a register of the soft buffer at either end of the range is at most 133 ps apart from its neighbour. It is a source latency, because an ideal latency of a virtual clock is dropped once the clocks are propagated. i_clk has the same figure as its ideal latency until its tree is built, so that placement and the repairs before the clock tree see the budgets that hold after it. The top must therefore drive the clock pin of the soft buffer 830 ps ahead of the registers of its neighbours, within the skew that it allows elsewhere.
 
+The second attempt was laid out on this RTL with these settings, on two threads (PNR_CORES=2) of a machine shared with other layout, equivalence and simulation runs, at a load average of 40 to 80 on its eight cores. The slice's RTL is unchanged, so its layout is reused. It was laid out again in the same build folder by ``make pnr-unit UNIT=ks_soft_slot`` and gave the figures of the table above. The first call of ``make pnr-layout UNIT=ks_soft_buffer`` ended in global placement after 26 minutes, when the operating system stopped the placement for want of memory (3.4 GB of the machine's 24 GB). The layout was then resumed from the same netlist and settings by the flow's own make call, which is not a make target of the project. A check of the grid after the floorplan found every supply shape of VDD and VSS connected, so the M7 straps join the margins, the rows and the channel.
+
+Global placement converged, with a routing estimate of 1.09 times the target for the top 5% of the die on the horizontal layers and 0.87 on the vertical ones, against 1.43 and 1.09 at the end of the first attempt. The clock tree reaches the registers 879 to 969 ps after i_clk at WC, with a skew of 90 ps. After the repairs of the clock tree stage, setup was met at WC (+0.03 ps, from -564.5 ps before the repair on the path from the channel register to the copy of the far group) and hold at BC (+4.8 ps), so the three paths that failed the first attempt now meet the clock. Global routing did not converge. It levelled off near 170,000 tracks of overflow, a quarter of the first attempt's, and was stopped after about 35 minutes.
+
+A global routing of the placement before the clock tree, run outside the flow with the flow's layers and capacities and two extra passes, left 1,782,118 tracks of overflow after its first routes and 498,451 after the passes, against 5,316,757 after the first routes of the flow, which follow the clock tree and its repairs. The clock tree stage therefore tripled the congestion, most likely through its hold buffers. top_clk has the same latency at both corners, but at BC the tree reaches the registers after about 560 ps, so every output must hold about 270 ps longer than a neighbour with the same tree would ask, and the hold repair added 27,387 buffers. Of these, 14,151 lie in the margin under the read outputs on the top edge and 4,405 just below the upper row. In both, the worst gcells lie along the pin edge of the upper row in the middle of the die (x from 600 to 1,100 um, y from 440 to 520 um), where the read trees, the output registers and the hold buffers of the outputs meet, and the next worst along the pin edge of the lower row. Synthesis also builds the last OR level as one gate of groups 0 to 2 and one of group 3, so the cut to the left of the middle carries the words of two groups (the row of 6,924 nets above).
+
+=========================================== ============================================================
+figure                                      second attempt on group copies of the channel
+=========================================== ============================================================
+die, utilization                            1,736.6 x 758.4 um (1,317,079 um2), 56% with the slices
+channel                                     280.0 um
+synthesis                                   76,597 cells, 22,781 registers, setup estimate +88 ps
+global placement                            converged, overflow 0.0996, 15.0e6 um of wire, worst
+                                            slack estimate -0.90 ns
+buffers added                               65,420 after placement, 1,620 in the clock tree, 27,387
+                                            for hold
+cells after the clock tree                  311,625 with 29,743 um2 of cells
+clock tree latency, skew                    879 to 969 ps at WC, 90 ps
+setup slack at WC after the clock tree      +0.03 ps
+hold slack at BC after the clock tree       +4.8 ps (o_cal_rd_data[1403])
+global routing                              5,316,757 tracks of overflow after the first
+                                            routes, 170,516 on 144,074 gcell edges after
+                                            about 57 passes, falling by 0.2% a pass, when
+                                            the run was stopped
+router violations, hold at BC, sign-off     not reached
+flow time                                   2,543 s to the end of the clock tree (1,717 s
+                                            of global placement, 612 s of the clock tree
+                                            and its repairs), and about 2,100 s of global
+                                            routing
+=========================================== ============================================================
+
+A trial outside the flow's make targets placed the same netlist at a density of 0.10 by wire length alone, to see whether spreading the cells further relieves the pin edges. The repair after placement then added 116,602 buffers and the clock tree stage 35,061 hold buffers, and its global routing left 5,657,557 tracks of overflow after the first routes and 3,355,464 after the first extra pass, no better than the attempt, so it was stopped. The same trial was meant to let the virtual clock follow the tree at each corner, which did not take effect. The outputs' hold buffers therefore remain the first thing to remove, by a port latency for each corner that follows the tree, and a last OR level that reduces the two groups on each side before the middle is the second. ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
+
 ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit in synthesis, and the routed unit meets setup with 147.9 ps to spare.
 
 The first layout of ks_slot_alloc left its two macros to the macro placer, which stacked them at the left edge of the die in MY and R180, 0.3 um apart, so that the ends of their pin edges met. Detailed routing stopped with 41 violations at those pins (spacing, end-of-line and corner spacing on M4 against the supply bars), with setup and hold met (82.8 ps and 26.1 ps). With the macros set in the grid side by side, at a pitch of 43.6 um and each with its pin edge facing open core, the second layout routed without violations.
@@ -683,4 +716,4 @@ Not run
 - ``make pnr`` as a whole after ks_seq's macros were set in the grid. ks_seq alone passed ``make pnr-unit`` and ``make equiv-unit`` with that setting.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
-- A second layout of ks_soft_buffer on the shared write channel, and with it the grid's M7 straps, which were only tried on the floorplan.
+- Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer, which its second attempt did not reach.

@@ -82,7 +82,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | 1 ps (latest path in the count of a calibration frame) | 0 or more at 600 MHz | `make synth` (outside CI) |
 | setup slack of ks_small at the slow corner, synthesis estimate | 1 ps (latest path in the CRC update of the writeback) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 5 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
-| setup slack of ks_soft_buffer built of 16 slot slices on the shared write channel, synthesis estimate (slice) | 29 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
+| setup slack of ks_soft_buffer built of 16 slot slices with a copy of the write channel for each read group, synthesis estimate (slice) | 88 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
 | routed ks_front_end: setup slack at WC, hold slack at BC, router violations | 221.0 ps, 22.4 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_code_table: setup slack at WC, hold slack at BC, router violations | 41.7 ps, 11.9 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_host_master: setup slack at WC, hold slack at BC, router violations | 363.0 ps, 21.0 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
@@ -101,12 +101,13 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_dec_core from eight lane slices in two half rows around the spine: setup slack at WC, hold slack at BC, router violations | 8.8 ps, 19.7 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-layout UNIT=ks_dec_core` (outside CI) |
 | routed ks_soft_slot, the slot slice of the shared write channel as a leaf block on M2 to M5: setup slack at WC, hold slack at BC, router violations | 483.9 ps, 16.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_soft_slot` (outside CI) |
 | routed ks_dec_spine laid out alone, before its schedule copies were packed: setup slack at WC, hold slack at BC, router violations | 289.9 ps, 16.8 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dec_spine` (outside CI) |
+| ks_soft_buffer from 16 slot slices, second layout attempt: setup slack at WC and hold slack at BC after the clock tree, global routing overflow | 0.03 ps, 4.8 ps, 170,516 tracks, not converged | 0 or more, 0 or more, converged with no router violation | `make pnr-layout UNIT=ks_soft_buffer`, resumed after global placement (outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
 The figures of `make load` were measured on the current RTL, under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed), with the decoder core's registered inputs, the soft buffer's shared write channel and the front end's register region behind the register slave. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
 
-PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region, passed on its second attempt, and the core with four slices above and four below the spine passed on its first, each slice timed by its slow model at WC and its fast model at BC. The slice is proved equal to its RTL, but the equivalence check of the core ended undecided. The soft buffer does not lay out yet: its slot slice on the shared write channel passes and is proved, but the soft buffer from 16 slices in two rows around the channel missed the clock by 960 ps after the clock tree and did not converge in global routing. One run of `make -j2 pnr` on the current RTL laid out ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_calib, ks_seq and ks_dispatcher, every one passing, and had not reached the other units when these figures were taken. ks_slot_alloc was laid out alone on the same RTL. The units not laid out again have the same RTL as in their rows. The equivalence check of the new ks_ingest ended undecided, so it is not proved on the current RTL. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
+PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region, passed on its second attempt, and the core with four slices above and four below the spine passed on its first, each slice timed by its slow model at WC and its fast model at BC. The slice is proved equal to its RTL, but the equivalence check of the core ended undecided. The soft buffer does not lay out: its slot slice on the shared write channel passes and is proved, but neither attempt of the soft buffer from 16 slices in two rows around the channel converged in global routing. The second, with a copy of the write channel for each read group and port delays counted from a virtual clock, met setup and hold after the clock tree, and its global routing levelled off near 170,000 tracks of overflow, a quarter of the first attempt's. One run of `make -j2 pnr` on the current RTL laid out ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_calib, ks_seq and ks_dispatcher, every one passing, and had not reached the other units when these figures were taken. ks_slot_alloc was laid out alone on the same RTL. The units not laid out again have the same RTL as in their rows. The equivalence check of the new ks_ingest ended undecided, so it is not proved on the current RTL. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
 Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with layout runs, took 62 minutes. Its tests gave 240 passed and 6 failed, four of them the two expiry-window tests listed in `dv/known_failures.txt`, and lint, elab, formal and mutants passed. The other two were tb_top_cal_derive_start_edge, whose sweep no longer reached a frame held by a derivation on the merged RTL, and coverage failed on that test, on cover point names that held commas, which separate the test plan's cover points, and on one exclusion whose line had moved. The sweep now starts earlier and passes under both simulators on both builds, the cover points were renamed, the exclusion was given its new line, and `.ci/run` was not run again as a whole after these changes.
 
