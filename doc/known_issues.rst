@@ -41,8 +41,9 @@ Verification gaps
 Implementation
 --------------
 
-- ks_soft_buffer has not been laid out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. The soft buffer from 16 slices in two rows around a channel of 160 um (``make pnr-layout UNIT=ks_soft_buffer``, one attempt) converged in global placement, which neither earlier attempt did, then missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow in the middle of the channel, where it was stopped. The three paths of the RTL that this attempt found have since been changed: the channel now takes the port words from port registers and decides from registers only, each read group of four slices has its own registered copy of the channel and of the read controls, and the slices take their reset from one register per group. The soft buffer has not been laid out on this RTL. The rule that a write never meets a read of its slot stays in the soft buffer, because the reads gained two register stages, so the channel sees from registers every read that its word can meet. SOFT_READ_LATENCY therefore rose from 5 to 7, which lengthens the delay line of ks_cal_count by two stages of 257 registers and the mapper's load of the default code from 152 to 154 cycles, and ks_calib and ks_mapper were laid out with the latency of 5. The port inputs still enter the port registers and xfer_r directly, so the hold repair of the first attempt remains to be seen. The grid's M7 straps, which reconnect the five parts into which its first grid fell, and the wider margins are not laid out yet.
-- The port budgets of the constraints count from the ideal clock edge. A unit as wide as the soft buffer (1.7 mm) has 700 to 963 ps of clock latency, so its registered outputs lose that latency from their budget and every register that takes an input directly must make it up for hold. How such units are constrained is open.
+- ks_soft_buffer does not lay out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. Both attempts of the soft buffer from 16 slices in two rows facing a channel failed in global routing. The first, on a channel of 160 um, missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow. The second, on an earlier form of the RTL with port registers, a copy of the write channel for each read group and a registered reset of the slices (design document, section on the soft buffer's second attempt), on a channel of 280 um and with port delays counted from a virtual clock, met setup at WC (+0.03 ps) and hold at BC (+4.8 ps) after the clock tree. Its global routing came down from 5,316,757 tracks of overflow after the first routes to 170,516 after about 57 passes, its best figure, without converging, and the run was stopped. Most of the congestion lies at the pin edges of the slices in the middle of the die, beside 27,387 hold buffers that the outputs were given because the virtual clock keeps its WC latency at BC (next item). ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
+- The port budgets of ``syn/ks.sdc`` count from the ideal clock edge, so a unit's registered outputs lose its own clock latency from their budget and its input registers must hold for it. The soft buffer counts its budgets from a virtual clock with a source latency of 830 ps instead (``syn/ks_soft_buffer.sdc``), which stands for the balanced insertion delay of the top. That latency is one figure for both corners, while the soft buffer's tree takes 879 to 969 ps at WC and about 560 ps at BC, so every output got about 270 ps of hold buffers at BC that a neighbour on the same tree would not need. A latency that follows the tree at each corner was tried once through the flow's environment and did not take effect, and was not tried further. The other units, the decoder core with 346 to 562 ps of tree among them, still count from the ideal edge, and nothing checks that the top drives each unit's clock pin as early as its constraints assume, because the tops are not assembled.
+- Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also builds the last OR level of the soft buffer's read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups cross the channel beside its middle.
 - The equivalence checks of ks_dec_spine, ks_dec_core and ks_ingest take an x of the reference as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). These units read flop arrays of 80, 160 and 6 entries past their last entry, where the RTL gives x, and with x taken as free the checker finds no proof that the pointers stay below the depth, so those checks end undecided. A pass of these units claims nothing for the values that the RTL leaves as x. Arrays whose depth is a power of two, or reads that cannot pass the end, would let them be checked with x free. With this setting the routed ks_dec_core and ks_ingest pass (``make equiv``), and so does the synthesized spine. The routed spine was not checked with it.
 - ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). One run of ``make -j2 pnr PNR_CORES=2`` on the current RTL laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check``. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
 - The requirements ask for no negative setup or hold slack at the slow and the fast corner, but ``make pnr-check`` fails a unit only on setup at WC and hold at BC, and reports setup at BC and hold at WC without a limit. In the run of ``make -j2 pnr`` the lane slice ks_dec_slice has -8.2 ps of hold slack at WC, so it, and ks_dec_core built from it, miss that reading of the requirement. Every other unit has at least 14.4 ps of hold slack at WC and 354.5 ps of setup slack at BC. The check was not changed.
