@@ -44,8 +44,8 @@ Implementation
 - ks_soft_buffer has not been laid out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. The soft buffer from 16 slices in two rows around a channel of 160 um (``make pnr-layout UNIT=ks_soft_buffer``, one attempt) converged in global placement, which neither earlier attempt did, then missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow in the middle of the channel, where it was stopped. The three paths of the RTL that this attempt found have since been changed: the channel now takes the port words from port registers and decides from registers only, each read group of four slices has its own registered copy of the channel and of the read controls, and the slices take their reset from one register per group. The soft buffer has not been laid out on this RTL. The rule that a write never meets a read of its slot stays in the soft buffer, because the reads gained two register stages, so the channel sees from registers every read that its word can meet. SOFT_READ_LATENCY therefore rose from 5 to 7, which lengthens the delay line of ks_cal_count by two stages of 257 registers and the mapper's load of the default code from 152 to 154 cycles, and ks_calib and ks_mapper were laid out with the latency of 5. The port inputs still enter the port registers and xfer_r directly, so the hold repair of the first attempt remains to be seen. The grid's M7 straps, which reconnect the five parts into which its first grid fell, and the wider margins are not laid out yet.
 - The port budgets of the constraints count from the ideal clock edge. A unit as wide as the soft buffer (1.7 mm) has 700 to 963 ps of clock latency, so its registered outputs lose that latency from their budget and every register that takes an input directly must make it up for hold. How such units are constrained is open.
 - The equivalence checks of ks_dec_spine, ks_dec_core and ks_ingest take an x of the reference as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). These units read flop arrays of 80, 160 and 6 entries past their last entry, where the RTL gives x, and with x taken as free the checker finds no proof that the pointers stay below the depth, so those checks end undecided. A pass of these units claims nothing for the values that the RTL leaves as x. Arrays whose depth is a power of two, or reads that cannot pass the end, would let them be checked with x free. With this setting the routed ks_dec_core and ks_ingest pass (``make equiv``), and so does the synthesized spine. The routed spine was not checked with it.
-- ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). One run of ``make -j2 pnr PNR_CORES=2`` on the current RTL laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check``. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
-- The requirements ask for no negative setup or hold slack at the slow and the fast corner, but ``make pnr-check`` fails a unit only on setup at WC and hold at BC, and reports setup at BC and hold at WC without a limit. In the run of ``make -j2 pnr`` the lane slice ks_dec_slice has -8.2 ps of hold slack at WC, so it, and ks_dec_core built from it, miss that reading of the requirement. Every other unit has at least 14.4 ps of hold slack at WC and 354.5 ps of setup slack at BC. The check was not changed.
+- ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). One run of ``make -j2 pnr PNR_CORES=2`` on the current RTL laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
+- ``make pnr-check`` fails a unit on negative setup or hold slack at either corner. The last run of ``make -j2 pnr`` was made while it limited setup at WC and hold at BC only, and under the present check the lane slice ks_dec_slice of that run fails with -8.2 ps of hold slack at WC, on the path from i_aligned[54]. The flow's hold repair ends on the parasitics of the global route, and the routed wires moved that path by 9.6 ps. The slice now has a hold margin of 20 ps. Laid out again with it by ``make pnr-unit UNIT=ks_dec_core``, the slice has 30.6 ps of hold slack at WC and 16.6 ps at BC, and the core from it 50.0 ps and 18.4 ps, and both netlists are proved equal to their RTL. ``make pnr`` has not been run as a whole under the present check. Every unit but the slice and ks_cal_hold repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. In the run of ``make -j2 pnr`` these units had at least 14.4 ps of hold slack at WC and 9.6 ps at BC, and the hold repair of the core's new layout ended 0.1 ps over after global routing.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 - The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is not laid out, so ``make pnr`` and ``make equiv``, which passed every unit of PNR_UNITS in one run each, do not yet cover the whole design. Both synthesis estimates meet the clock (1 ps to spare in each, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.

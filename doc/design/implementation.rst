@@ -198,7 +198,7 @@ The flow time is the sum of the stages' own times on three threads of a loaded m
 Results
 ~~~~~~~
 
-The units of PNR_UNITS below were synthesized, laid out and checked by one run of ``make -j2 pnr PNR_CORES=2`` on the current RTL, two units at a time on two threads each. PNR_UNITS was given on the command line with the same fifteen units in another order, ks_dec_core and ks_ingest first, so that the longest layout started first. The run ended with exit 0 after 5,942 s (99 minutes) of wall time, and every unit, the lane slice ks_dec_slice included, passed ``make pnr-check``. The machine's eight cores were shared with other layouts, equivalence checks and simulations, at a load average of 35 to 85 for most of the run. ks_dec_core was laid out within the run by ``make pnr-unit``, which lays out the slice, writes its abstract and then lays out the core from it. ks_seq has its 13 macros set in the grid of ``syn/macro_grid.tcl``, since an earlier run of ``make pnr`` left 34 router violations on M4 at its macro pins as the macro placer had set them. ks_dec_spine is not in PNR_UNITS, and its row is from its own run of ``make pnr-unit UNIT=ks_dec_spine`` (section "Leaf blocks"). Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells.
+The units of PNR_UNITS below were synthesized, laid out and checked by one run of ``make -j2 pnr PNR_CORES=2`` on the current RTL, two units at a time on two threads each. PNR_UNITS was given on the command line with the same fifteen units in another order, ks_dec_core and ks_ingest first, so that the longest layout started first. The run ended with exit 0 after 5,942 s (99 minutes) of wall time, and every unit, the lane slice ks_dec_slice included, passed ``make pnr-check`` as it then was, with limits on setup at WC and hold at BC only. The machine's eight cores were shared with other layouts, equivalence checks and simulations, at a load average of 35 to 85 for most of the run. ks_dec_core was laid out within the run by ``make pnr-unit``, which lays out the slice, writes its abstract and then lays out the core from it. ks_seq has its 13 macros set in the grid of ``syn/macro_grid.tcl``, since an earlier run of ``make pnr`` left 34 router violations on M4 at its macro pins as the macro placer had set them. ks_dec_spine is not in PNR_UNITS, and its row is from its own run of ``make pnr-unit UNIT=ks_dec_spine`` (section "Leaf blocks"). Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells.
 
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 unit            cells   macros die (um2) cells     setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
@@ -221,9 +221,11 @@ ks_top_glue     502     0      189       41        454.1    9.6      543.3    59
 ks_dec_spine    90,080  10     33,922    15,074    289.9    16.8     461.9    48.6     0, 0       211      ``make pnr-unit UNIT=ks_dec_spine``
 ks_dec_slice    36,228  36     49,600    12,272    64.7     7.7      431.6    -8.2     0, 0       392      ``make -j2 pnr``
 ks_dec_core     155,918 13     517,777   416,937   8.8      19.7     354.5    47.9     0, 0       3,865    ``make -j2 pnr``
+ks_dec_slice    37,176  36     49,600    12,364    68.4     16.6     434.0    30.6     0, 0       201      ``make pnr-unit UNIT=ks_dec_core``
+ks_dec_core     133,804 13     517,777   415,318   144.5    18.4     347.3    50.0     0, 0       605      ``make pnr-unit UNIT=ks_dec_core``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
-Every figure but the flow time is the same as in the earlier layouts of the same RTL, to the tenth of a picosecond, since the flow repeats its layout for the same netlist and settings. The flow time is the sum of the stages' own times, without the sign-off check and the abstract, on two threads of the loaded machine, so it does not compare with runs on three threads or at another load. The core of ks_dec_core took 3,865 s, against 1,781 s on three threads in its first layout (section "Decoder core in two half rows"), and ks_dec_spine's row is on three threads. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). Hold at WC is shown but is not a rule of the check. The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. ks_cal_hold has kept that margin since.
+Every figure of the ``make -j2 pnr`` rows but the flow time is the same as in the earlier layouts of the same RTL, to the tenth of a picosecond, since the flow repeats its layout for the same netlist and settings. The flow time is the sum of the stages' own times, without the sign-off check and the abstract, on two threads of the loaded machine, so it does not compare with runs on three threads or at another load. The core of ks_dec_core took 3,865 s, against 1,781 s on three threads in its first layout (section "Decoder core in two half rows"), and ks_dec_spine's row is on three threads. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). The check now fails a unit on negative setup or hold slack at either corner. Under that rule the ks_dec_slice row of ``make -j2 pnr`` fails on its hold slack at WC, and every other row of that run passes. The two rows measured by ``make pnr-unit UNIT=ks_dec_core`` are the slice laid out again with a hold margin of 20 ps and the core laid out from its abstract, on the same RTL and three threads, and both pass with all four figures (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. ks_cal_hold has kept that margin since.
 
 ks_top_glue holds the top's own logic around its units: the reset registers, the gates of the port handshakes and the OR of the register responses. Its first layout stopped in global placement, since the core of 33 um2 at 40% utilization could not hold the flow's buffers on its 343 ports (25 um2). The second, at 10% utilization, passed.
 
@@ -518,24 +520,26 @@ The first attempt (``make pnr-unit UNIT=ks_dec_slice`` on the RTL before the sig
 
 The second attempt (``make pnr-unit UNIT=ks_dec_slice`` on the packed sign memory, 36 macros) passed ``make pnr-check``. Global routing left 1 track of overflow on 1 gcell edge, 105% at the tightest spot (62.7, 206.3 um), beside the pin edge of the left inner column, and the router ended without a violation. The hold repair put 11,008 buffers on the paths from the inputs.
 
-=================================== ============================================ ============================================
-figure                              first attempt                                second attempt
-=================================== ============================================ ============================================
-port budgets outside the slice      60% on inputs, 75% on outputs                50% on both
-macros                              38 (five sign macros)                        36 (three sign macros)
-die, core utilization               160.0 x 310.0 um (49,600 um2), 27.4%         the same die, 25.3%
-cells after layout                  41,973 (13,314 um2)                          36,228 (12,272 um2)
-global routing overflow             5 tracks, 0.0% of the die above 100%         1 track, 0.1% of the die above 100%
-router violations, opens            0, 0                                         0, 0
-clock tree latency at WC            291 to 569 ps                                278 to 519 ps (after the clock tree)
-setup slack at WC                   -335.1 ps, outputs; -43.6 ps from i_aligned  +64.7 ps
-hold slack at BC                    +1.3 ps                                      +7.7 ps
-setup slack at BC                   -15.2 ps                                     +431.6 ps
-hold slack at WC                    +20.2 ps                                     -8.2 ps
-flow time                           284 s                                        516 s
-=================================== ============================================ ============================================
+The second attempt missed hold at WC by 8.2 ps, on the path from i_aligned[54] to q_r[54]. The input changes 83.3 ps after the clock edge at the port (its minimum delay), while q_r[54] takes the clock 481 ps down the slice's tree at WC, so eight hold buffers carry the path. Ten of the twelve paths nearest to hold at WC start at a port (i_aligned and i_read_address). The hold repair after global routing, which times on the global route's parasitics, ended with this path as its worst at 1.4 ps over, and the extracted wires of the routed layout put it 8.2 ps short. With the flow's default hold margin of 0 nothing was left for that shift. The third attempt (``make pnr-unit UNIT=ks_dec_core``, which lays out the slice before the core) sets a hold margin of 20 ps for the slice (HOLD_SLACK_MARGIN in ``syn/ks_dec_slice/config.mk``) and changes nothing else. The hold repair put 11,971 buffers into it, 963 more than before, and ended 20.0 ps over after global routing. The routed layout has 30.6 ps at WC and 16.6 ps at BC, so the routed wires moved hold by a few picoseconds either way, and the slice passed ``make pnr-check``.
 
-The flow time is the sum of the stages' own times on three threads of a machine loaded far above its eight cores. Hold at WC is not a rule of the check, which times hold at BC only. Both attempts show that M2 to M5 carry a slice of 32 lanes in this die, with global routing at 105% of capacity at its tightest spot, so the slice keeps 32 lanes and the leaf keeps to M5.
+=================================== ============================================ ============================================ ============================================
+figure                              first attempt                                second attempt                               third attempt
+=================================== ============================================ ============================================ ============================================
+port budgets outside the slice      60% on inputs, 75% on outputs                50% on both                                  50% on both
+macros                              38 (five sign macros)                        36 (three sign macros)                       36 (three sign macros)
+die, core utilization               160.0 x 310.0 um (49,600 um2), 27.4%         the same die, 25.3%                          the same die, 25.4%
+cells after layout                  41,973 (13,314 um2)                          36,228 (12,272 um2)                          37,176 (12,364 um2)
+global routing overflow             5 tracks, 0.0% of the die above 100%         1 track, 0.1% of the die above 100%          1 track, 0.0% of the die above 100%
+router violations, opens            0, 0                                         0, 0                                         0, 0
+clock tree latency at WC            291 to 569 ps                                278 to 519 ps (after the clock tree)         278 to 519 ps (after the clock tree)
+setup slack at WC                   -335.1 ps, outputs; -43.6 ps from i_aligned  +64.7 ps                                     +68.4 ps
+hold slack at BC                    +1.3 ps                                      +7.7 ps                                      +16.6 ps
+setup slack at BC                   -15.2 ps                                     +431.6 ps                                    +434.0 ps
+hold slack at WC                    +20.2 ps                                     -8.2 ps                                      +30.6 ps
+flow time                           284 s                                        516 s                                        201 s
+=================================== ============================================ ============================================ ============================================
+
+The flow time is the sum of the stages' own times on three threads of a machine loaded far above its eight cores (a load average of about 16 to 30 for the third attempt). The check now limits setup and hold at both corners, so the second attempt fails it on hold at WC and the third passes. The attempts show that M2 to M5 carry a slice of 32 lanes in this die, with global routing at 105% of capacity at its tightest spot, so the slice keeps 32 lanes and the leaf keeps to M5.
 
 Decoder core in two half rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -571,32 +575,37 @@ Every net into a slice leaves a register of the spine or of the core's input sta
 
 The first attempt (``make pnr-layout UNIT=ks_dec_core`` from the abstract of the slice's second attempt, on the RTL with the core's input registers) passed ``make pnr-check``. Synthesis gave 70,673 cells, 20,332 registers and 5 macros beside the 8 slices. The parent's clock tree took 346 to 562 ps at WC to its registers and the clock pins of the slices. The paths from the core's inputs to its input registers needed that much delay for hold, and the hold repair added 53,849 buffers, most of them on these paths. Global routing ended with 305 tracks of overflow on 301 gcell edges, none of the die above what detailed routing can fill, and 107% at the tightest spot (143.6, 427.5 um), at the foot of the upper half row. The router started at 14,194 violations and ended without one. Every supply shape was connected, and each of the eight slices was timed by its slow model at WC and its fast model at BC.
 
-=================================== ================================================
-figure                              first attempt
-=================================== ================================================
-die, utilization with the blocks    690.1 x 750.3 um (517,777 um2), 81%
-strip for the spine, density        120.2 um, 0.35
-clock tree balanced to              clock pins of the blocks
-cells after layout                  155,918 with the 8 slices and 5 macros (18,733 um2 of cells), 53,849 of them hold buffers
-global routing overflow             305 tracks, 0.0% of the die above 100%
-router violations, opens            0, 0
-setup slack at WC                   +8.8 ps
-hold slack at BC                    +19.7 ps
-setup slack at BC, hold slack at WC +354.5 ps, +47.9 ps
-slice models                        8 of 8 slow at WC, 8 of 8 fast at BC
-flow time                           1,781 s
-=================================== ================================================
+=================================== ================================================ ================================================
+figure                              first attempt                                    second attempt
+=================================== ================================================ ================================================
+slice abstract from                 second attempt of the slice                      third attempt of the slice
+die, utilization with the blocks    690.1 x 750.3 um (517,777 um2), 81%              the same die, 81%
+strip for the spine, density        120.2 um, 0.35                                   the same
+clock tree balanced to              clock pins of the blocks                         the same
+clock tree latency at WC            346 to 562 ps                                    289 to 538 ps
+cells after layout with the blocks  155,918 (18,733 um2 of cells)                    133,804 (17,114 um2 of cells)
+hold buffers                        53,849                                           32,296
+global routing overflow             305 tracks, 0.0% of the die above 100%           360 tracks, 0.0% of the die above 100%
+router violations, opens            0, 0                                             0, 0
+setup slack at WC                   +8.8 ps                                          +144.5 ps
+hold slack at BC                    +19.7 ps                                         +18.4 ps
+setup slack at BC, hold slack at WC +354.5 ps, +47.9 ps                              +347.3 ps, +50.0 ps
+slice models                        8 of 8 slow at WC, 8 of 8 fast at BC             the same
+flow time                           1,781 s                                          605 s
+=================================== ================================================ ================================================
 
 The flow time is the sum of the stages' own times on three threads of a machine loaded far above its eight cores. ks_dec_core is now in PNR_UNITS, so ``make pnr`` lays out the slice and then the core. The run of ``make -j2 pnr`` in section "Results" repeated the layouts of the slice and the core with the same figures, the core in 3,865 s of flow time on two threads.
+
+The second attempt (``make pnr-unit UNIT=ks_dec_core PNR_CORES=3``) laid out the slice again with its hold margin of 20 ps (the slice's third attempt, section "Decoder lane slice in facing columns"), wrote its abstract and laid out the core from it, with the core's settings unchanged. Synthesis gave 70,678 cells and 20,332 registers beside the 8 slices. The hold repair added 32,296 buffers, 21,553 fewer than the first attempt, and ended 0.1 ps over after global routing, at the core's own hold margin of 0. Global routing ended with 360 tracks of overflow on 357 gcell edges and 105% at the tightest spot (136.8, 428.6 um). The router started at 12,813 violations and ended without one. The core passed ``make pnr-check`` with all four figures. Its latest path at WC runs from i_load_column[1] to the input register load_column_r[3][1], where that of the first attempt ran from i_start_valid to start_r[21].
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. The checker's exit code decides. Only exit 0 passes.
 
-=============== ====================== ============ ===================================
+=============== ====================== ============ =====================================
 unit            result                 checker (s)  measured by
-=============== ====================== ============ ===================================
+=============== ====================== ============ =====================================
 ks_front_end    equal                  12           ``make -j2 equiv``
 ks_code_table   equal                  5            ``make -j2 equiv``
 ks_host_master  equal                  4            ``make -j2 equiv``
@@ -613,11 +622,13 @@ ks_csr_absent   equal                  1            ``make -j2 equiv``
 ks_top_glue     equal                  1            ``make -j2 equiv``
 ks_dec_slice    equal                  12           ``make -j2 equiv``
 ks_dec_core     equal, x don't care    66           ``make -j2 equiv``
+ks_dec_slice    equal                  18           ``make equiv-unit UNIT=ks_dec_slice``
+ks_dec_core     equal, x don't care    68           ``make equiv-unit UNIT=ks_dec_core``
 ks_soft_slot    equal                  10           ``make equiv-unit UNIT=ks_soft_slot``
 ks_dec_spine    equal, x don't care    1,071        synthesized netlist, table below
-=============== ====================== ============ ===================================
+=============== ====================== ============ =====================================
 
-The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as its second in facing columns (section "Decoder lane slice in facing columns"). The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
+The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as its second in facing columns (section "Decoder lane slice in facing columns"). The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). The rows of ks_dec_slice and ks_dec_core measured by ``make equiv-unit`` are the netlists of the slice's third attempt and the core's second (section "Decoder core in two half rows"), each checked on three threads. The core's netlist has 20,319 registers against 21,133 in the reference, as before. A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
 
 These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine hold 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made, but the reference gives x for it, and synthesis may give any value there. The check must show that the netlist agrees with the reference whatever that x holds, which needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. The checks of these units are therefore run with x in the reference taken as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). A pass then claims, as for the other units, that from every power-up of the netlist the RTL can act the same at every output and block pin, wherever the RTL's value is known. It claims nothing for the values that the RTL leaves as x, which are those reads past the end and the x defaults that the reference writes into some multiplexers. The check refuses this setting where the reference also has z, undriven nets or case pragmas. With the x taken as don't care none of the three units needs the reset, so they are compared from any state, and no unit is now checked from a reset.
 
@@ -657,4 +668,5 @@ Not run
 - Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine with x taken as don't care (its synthesized netlist passes, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
+- ``make pnr`` as a whole since the check took limits on setup and hold at both corners. Of its units only the lane slice and the decoder core were laid out again under it, by ``make pnr-unit UNIT=ks_dec_core``.
 - A second layout of ks_soft_buffer on the shared write channel, and with it the grid's M7 straps, which were only tried on the floorplan.

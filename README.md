@@ -97,9 +97,10 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_cal_hold: setup slack at WC, hold slack at BC, router violations | 501.2 ps, 10.1 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_csr_absent: setup slack at WC, hold slack at BC, router violations | 538.2 ps, 27.0 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
 | routed ks_top_glue: setup slack at WC, hold slack at BC, router violations | 454.1 ps, 9.6 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
-| routed ks_dec_slice, the lane slice of the decoder core as a leaf block on M2 to M5: setup slack at WC, hold slack at BC, router violations | 64.7 ps, 7.7 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
-| routed ks_dec_core from eight lane slices in two half rows around the spine: setup slack at WC, hold slack at BC, router violations | 8.8 ps, 19.7 ps, 0 | 0 or more, 0 or more, 0 | `make -j2 pnr` (outside CI) |
-| `make pnr` over the 15 units of PNR_UNITS (ks_dec_core with its lane slice), one run | 15 of 15 units passed `make pnr-check`, 5,942 s of wall time at two units at a time | every unit passes | `make -j2 pnr PNR_CORES=2` (outside CI) |
+| routed ks_dec_slice, the lane slice of the decoder core as a leaf block on M2 to M5 with a hold margin of 20 ps: setup and hold slack at WC, setup and hold slack at BC, router violations | 68.4 ps, 30.6 ps, 434.0 ps, 16.6 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_dec_core` (outside CI) |
+| routed ks_dec_core from eight lane slices in two half rows around the spine, from the slice of the row above: setup and hold slack at WC, setup and hold slack at BC, router violations | 144.5 ps, 50.0 ps, 347.3 ps, 18.4 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_dec_core` (outside CI) |
+| equivalence of the routed ks_dec_slice and ks_dec_core of the two rows above with their RTL | both proved equal (exit 0), ks_dec_core with x of the RTL taken as don't care | every netlist proved, exit 0 | `make equiv-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_core` (outside CI) |
+| `make pnr` over the 15 units of PNR_UNITS (ks_dec_core with its lane slice), one run | 15 of 15 units passed `make pnr-check` as it then was (setup at WC and hold at BC), 5,942 s of wall time at two units at a time. Under the present check, which also limits setup at BC and hold at WC, its lane slice fails with -8.2 ps of hold slack at WC | every unit passes | `make -j2 pnr PNR_CORES=2` (outside CI) |
 | `make equiv` over the routed netlists of that run (the 15 units and the lane slice), one run | 16 of 16 proved equal (exit 0), ks_dec_core and ks_ingest with x of the RTL taken as don't care, 217 s of wall time | every netlist proved, exit 0 | `make -j2 equiv` (outside CI) |
 | routed ks_soft_slot, the slot slice of the shared write channel as a leaf block on M2 to M5: setup slack at WC, hold slack at BC, router violations | 483.9 ps, 16.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_soft_slot` (outside CI) |
 | routed ks_dec_spine laid out alone, before its schedule copies were packed: setup slack at WC, hold slack at BC, router violations | 289.9 ps, 16.8 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dec_spine` (outside CI) |
@@ -108,11 +109,11 @@ Every figure names the make target that measured it. Targets are the requirement
 
 The figures of `make load` were measured on the current RTL, under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed), with the decoder core's registered inputs, the soft buffer's shared write channel and the front end's register region behind the register slave. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
 
-PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region, passed on its second attempt, and the core with four slices above and four below the spine passed on its first, each slice timed by its slow model at WC and its fast model at BC. The soft buffer does not lay out yet: its slot slice on the shared write channel passes and is proved, but the soft buffer from 16 slices in two rows around the channel missed the clock by 960 ps after the clock tree and did not converge in global routing. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check`. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
+PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. The soft buffer does not lay out yet: its slot slice on the shared write channel passes and is proved, but the soft buffer from 16 slices in two rows around the channel missed the clock by 960 ps after the clock tree and did not converge in global routing. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
 Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with layout runs, took 62 minutes. Its tests gave 240 passed and 6 failed, four of them the two expiry-window tests listed in `dv/known_failures.txt`, and lint, elab, formal and mutants passed. The other two were tb_top_cal_derive_start_edge, whose sweep no longer reached a frame held by a derivation on the merged RTL, and coverage failed on that test, on cover point names that held commas, which separate the test plan's cover points, and on one exclusion whose line had moved. The sweep now starts earlier and passes under both simulators on both builds, the cover points were renamed, the exclusion was given its new line, and `.ci/run` was not run again as a whole after these changes.
 
-The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is not laid out, so `make pnr` and `make equiv` do not yet cover the whole design, and the lane slice of the decoder core has -8.2 ps of hold slack at the slow corner, which the layout check does not enforce.
+The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is not laid out, so `make pnr` and `make equiv` do not yet cover the whole design, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
 
 ## Layout
 
