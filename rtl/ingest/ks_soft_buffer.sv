@@ -108,10 +108,8 @@ module ks_soft_buffer
   logic       [  NUM_SLOTS-1:0] busy_nxt;
   logic       [  NUM_SLOTS-1:0] write_busy_r;
 
-  // Group copies of the channel and the read controls, with the slices' reset. The reset copies
-  // are kept, because synthesis joins equal registers into one that would reach all 16 slices.
-  (* keep *)
-  logic                         group_rst_n_r       [   GROUPS];
+  // group copies of the channel and the read controls, with the slices' reset kept apart
+  (* keep *) logic              group_rst_n_r       [   GROUPS];
   logic                         group_replica_r     [   GROUPS];
   logic       [SLOT_ADDR_W-1:0] group_addr_r        [   GROUPS];
   logic       [      LANES-1:0] group_data_r        [   GROUPS] [  PLANES];
