@@ -1054,6 +1054,20 @@ module tb_ingest_channel #(
     void'(ks_frame_free(job.handle));
   endtask
 
+  // a whole packet of both replicas on the outer ports, reported and read back
+  task automatic whole_packets_compared(input string what);
+    ingest_job_t job;
+    job = new_job(CODE_Z128_LIGHT);
+    request_slot(job, 2'b11);
+    for (int r = 0; r < REPLICAS; r++) expect_report(job, r);
+    fork
+      send(0, packet_of(job, 0));
+      send(PORTS - 1, packet_of(job, 1));
+    join
+    wait_reports(what);
+    check_slot(job);
+  endtask
+
   task automatic end_reject_sweep(input end_kind_e kind, input int code, input int first,
                                   input int last, input bit by_release, input bit crowd,
                                   input bit follow, input string what);
@@ -1093,18 +1107,7 @@ module tb_ingest_channel #(
     end_reject_sweep(END_CUT, CODE_Z128_HEAVY, -6, 20, 1'b0, 1'b1, 1'b1,
                      "close at the end of a cut packet on 8 circulants, every port, next packet behind");
     // one packet with an end word that is granted, so the test also ends with a load compared
-    begin
-      ingest_job_t job;
-      job = new_job(CODE_Z128_LIGHT);
-      request_slot(job, 2'b11);
-      for (int r = 0; r < REPLICAS; r++) expect_report(job, r);
-      fork
-        send(0, packet_of(job, 0));
-        send(PORTS - 1, packet_of(job, 1));
-      join
-      wait_reports("whole packets after the sweeps");
-      check_slot(job);
-    end
+    whole_packets_compared("whole packets after the sweeps");
   endtask
 
   // Calibration reads of a slot in every cycle from a cycle swept across a word time, so that in
@@ -1161,18 +1164,7 @@ module tb_ingest_channel #(
     end
 
     // a whole packet afterwards, so the test ends with a load compared
-    begin
-      ingest_job_t job;
-      job = new_job(CODE_Z128_LIGHT);
-      request_slot(job, 2'b11);
-      for (int r = 0; r < REPLICAS; r++) expect_report(job, r);
-      fork
-        send(0, packet_of(job, 0));
-        send(PORTS - 1, packet_of(job, 1));
-      join
-      wait_reports("whole packets after the releases");
-      check_slot(job);
-    end
+    whole_packets_compared("whole packets after the releases");
   endtask
 
   initial begin
