@@ -45,11 +45,11 @@ Implementation
 - The port budgets of ``syn/ks.sdc`` count from the ideal clock edge, so a unit's registered outputs lose its own clock latency from their budget and its input registers must hold for it. The soft buffer counts its budgets from a virtual clock with a source latency of 830 ps instead (``syn/ks_soft_buffer.sdc``), which stands for the balanced insertion delay of the top. That latency is one figure for both corners, while the soft buffer's tree takes 879 to 969 ps at WC and about 560 ps at BC, so every output got about 270 ps of hold buffers at BC that a neighbour on the same tree would not need. A latency that follows the tree at each corner was tried once through the flow's environment and did not take effect, and was not tried further. The other units, the decoder core with 346 to 562 ps of tree among them, still count from the ideal edge, and nothing checks that the top drives each unit's clock pin as early as its constraints assume, because the tops are not assembled.
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also builds the last OR level of the soft buffer's read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups cross the channel beside its middle.
 - The equivalence checks of ks_dec_spine, ks_dec_core and ks_ingest take an x of the reference as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). These units read flop arrays of 80, 160 and 6 entries past their last entry, where the RTL gives x, and with x taken as free the checker finds no proof that the pointers stay below the depth, so those checks end undecided. A pass of these units claims nothing for the values that the RTL leaves as x. Arrays whose depth is a power of two, or reads that cannot pass the end, would let them be checked with x free. With this setting the routed ks_dec_core and ks_ingest pass (``make equiv``), and so does the synthesized spine. The routed spine was not checked with it.
-- ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). One run of ``make -j2 pnr PNR_CORES=2`` on the current RTL laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
+- ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). One run of ``make -j2 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). That run was made on the RTL with a soft-buffer read latency of 5. The latency is now 7, which changes ks_calib, so ks_calib and ks_mapper were laid out and proved again by one run of ``make pnr`` and ``make equiv`` over these two units, and both passed. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
 - ``make pnr-check`` fails a unit on negative setup or hold slack at either corner. The last run of ``make -j2 pnr`` was made while it limited setup at WC and hold at BC only, and under the present check the lane slice ks_dec_slice of that run fails with -8.2 ps of hold slack at WC, on the path from i_aligned[54]. The flow's hold repair ends on the parasitics of the global route, and the routed wires moved that path by 9.6 ps. The slice now has a hold margin of 20 ps. Laid out again with it by ``make pnr-unit UNIT=ks_dec_core``, the slice has 30.6 ps of hold slack at WC and 16.6 ps at BC, and the core from it 50.0 ps and 18.4 ps, and both netlists are proved equal to their RTL. ``make pnr`` has not been run as a whole under the present check. Every unit but the slice and ks_cal_hold repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. In the run of ``make -j2 pnr`` these units had at least 14.4 ps of hold slack at WC and 9.6 ps at BC, and the hold repair of the core's new layout ended 0.1 ps over after global routing.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
-- The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is not laid out, so ``make pnr`` and ``make equiv``, which passed every unit of PNR_UNITS in one run each, do not yet cover the whole design. Both synthesis estimates meet the clock (1 ps to spare in each, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.
+- The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is not laid out, so ``make pnr`` and ``make equiv``, which passed every unit of PNR_UNITS in one run each, do not yet cover the whole design. ``make pnr`` has not been run as a whole on the current RTL under the present check (items above). Both synthesis estimates meet the clock (3 ps to spare in ks_large and 8 ps in ks_small, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.
 
 Figures
 -------
