@@ -35,7 +35,7 @@ Verification gaps
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
 - The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them. M018, M020 and M021 were proved again on the changed front end, allocator and syndrome accumulator. The proof of M047 was not repeated to its end after the register-file wrapper began packing two entries to a word (stopped after 25 minutes with 76 of 1,470 partitions proved and none failed), so its verdict stands on the wrapper before that change.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
-- The Verilator builds of the top-level testbenches dominate CI. The last run of ``.ci/run`` took 62 minutes on 8 cores shared with layout, synthesis and equivalence runs, above the half hour that CI aims at. A machine with 2 cores will take several times as long.
+- The Verilator builds of the top-level testbenches dominate CI. The last run of ``.ci/run`` took 49 minutes on 8 cores shared with another run of it and with layout runs, and the one before it 62 minutes, above the half hour that CI aims at. A machine with 2 cores will take several times as long.
 - The top-level Verilator builds have a limit of 3,600 s, which a machine loaded by other work can exceed, and every top-level test then fails under Verilator. A build that hits the limit leaves its compiler processes running, because the test runner ends only the Verilator process.
 
 Implementation

@@ -112,7 +112,7 @@ The figures of `make load` were measured under the simulator alone (`make load S
 
 PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. The soft buffer does not lay out: its slot slice on the shared write channel passes and is proved, but neither attempt of the soft buffer from 16 slices in two rows around the channel converged in global routing. The second, on an earlier form of the port registers with a copy of the write channel for each read group and port delays counted from a virtual clock, met setup and hold after the clock tree, and its global routing levelled off near 170,000 tracks of overflow, a quarter of the first attempt's. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
-Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.3% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with layout, synthesis and equivalence runs, passed in 62 minutes: 262 test runs passed and 0 failed, no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.3% of branches with every cover point of the test plan reached. That run was made before the last changes, which are documents, layout settings, the keep attribute on the soft buffer's reset copies and one shared task of the ingest testbench, whose four runs passed under both simulators.
+Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.3% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with another run of it and with layout runs, passed in 49 minutes: 262 test runs passed and 0 failed, no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.3% of branches with every cover point of the test plan reached. Only documents changed after that run.
 
 The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is not laid out, so `make pnr` and `make equiv` do not yet cover the whole design, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
 
