@@ -5,9 +5,8 @@ module ks_soft_slot
     input logic i_clk,
     input logic i_rst_n,
 
-    // reads of this slot, from the registered read requests of the buffer
+    // read of this slot, from the group's copy of the read stage
     input logic                   i_read,
-    input logic                   i_read_cal,
     input logic [SLOT_ADDR_W-1:0] i_read_addr,
 
     // write channel, with this slot's bit of the channel's one-hot slot
@@ -16,25 +15,22 @@ module ks_soft_slot
     input logic [SLOT_ADDR_W-1:0] i_channel_addr,
     input logic [      LANES-1:0] i_channel_data   [PLANES],
 
-    // read word in the cycle after the macro read, with the client that asked for it
-    output logic             o_rd_load,
-    output logic             o_rd_cal,
-    output logic [LANES-1:0] o_rd_data[REPLICAS][PLANES],
+    // read word, valid in the cycle after the macro read
+    output logic             o_rd_valid,
+    output logic [LANES-1:0] o_rd_data [REPLICAS][PLANES],
 
     output logic o_write_busy
 );
 
   // macro controls and write data
-  logic                   en_r          [REPLICAS];
-  logic                   we_r          [REPLICAS];
+  logic                   en_r     [REPLICAS];
+  logic                   we_r     [REPLICAS];
   logic [SLOT_ADDR_W-1:0] addr_r;
-  logic [      LANES-1:0] wdata_r       [  PLANES];
+  logic [      LANES-1:0] wdata_r  [  PLANES];
 
   // read in flight
-  logic                   access_load_r;
-  logic                   access_cal_r;
-  logic                   data_load_r;
-  logic                   data_cal_r;
+  logic                   access_r;
+  logic                   data_r;
 
   // The buffer never puts a write of this slot on the channel in a cycle that reads it, so a
   // read and a write never meet here. A read takes the macros of both replicas.
@@ -63,15 +59,11 @@ module ks_soft_slot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      access_load_r <= 1'b0;
-      access_cal_r  <= 1'b0;
-      data_load_r   <= 1'b0;
-      data_cal_r    <= 1'b0;
+      access_r <= 1'b0;
+      data_r   <= 1'b0;
     end else begin
-      access_load_r <= i_read && !i_read_cal;
-      access_cal_r  <= i_read && i_read_cal;
-      data_load_r   <= access_load_r;
-      data_cal_r    <= access_cal_r;
+      access_r <= i_read;
+      data_r   <= access_r;
     end
   end
 
@@ -91,13 +83,10 @@ module ks_soft_slot
     end
   end
 
-  assign o_rd_load = data_load_r;
-  assign o_rd_cal = data_cal_r;
+  assign o_rd_valid   = data_r;
   assign o_write_busy = we_r[0] || we_r[1];
 
 `ifndef SYNTHESIS
-  a_read_one_client :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(data_load_r && data_cal_r));
   a_read_or_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_channel_write));
   a_one_replica_written :
@@ -107,7 +96,9 @@ module ks_soft_slot
       (!we_r[0] || en_r[0]) && (!we_r[1] || en_r[1]));
   a_read_at_macros :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access_load_r || access_cal_r |-> en_r[0] && !we_r[0] && en_r[1] && !we_r[1]);
+      access_r |-> en_r[0] && !we_r[0] && en_r[1] && !we_r[1]);
+  a_data_after_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_r == $past(access_r));
 `endif
 
 endmodule
