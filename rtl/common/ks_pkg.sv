@@ -30,7 +30,7 @@ package ks_pkg;
   localparam int CORES_MAX = 4;
 
   // cycles from a soft-buffer read handshake to its data-valid strobe
-  localparam int SOFT_READ_LATENCY = 7;
+  localparam int SOFT_READ_LATENCY = 8;
 
   // flash geometry
   localparam int CHANNELS = 16;

@@ -34,22 +34,23 @@ module ks_sense_path
     output ingest_report_t o_report,
 
     // loads
-    input  logic                i_load_rd_valid,
-    output logic                o_load_rd_ready,
-    input  slot_t               i_load_rd_slot,
-    input  column_t             i_load_rd_column,
-    output logic                o_load_rd_data_valid,
-    output logic    [LANES-1:0] o_load_rd_data      [REPLICAS][PLANES],
-    input  logic                i_load_end_valid,
-    input  slot_t               i_load_end_slot,
+    input  logic    i_load_rd_valid,
+    output logic    o_load_rd_ready,
+    input  slot_t   i_load_rd_slot,
+    input  column_t i_load_rd_column,
+    output logic    o_load_rd_data_valid,
+    input  logic    i_load_end_valid,
+    input  slot_t   i_load_end_slot,
 
     // calibration reads
-    input  logic                i_cal_rd_valid,
-    output logic                o_cal_rd_ready,
-    input  slot_t               i_cal_rd_slot,
-    input  column_t             i_cal_rd_column,
-    output logic                o_cal_rd_data_valid,
-    output logic    [LANES-1:0] o_cal_rd_data      [REPLICAS][PLANES],
+    input  logic    i_cal_rd_valid,
+    output logic    o_cal_rd_ready,
+    input  slot_t   i_cal_rd_slot,
+    input  column_t i_cal_rd_column,
+    output logic    o_cal_rd_data_valid,
+
+    // read word of both clients
+    output logic [LANES-1:0] o_rd_data[REPLICAS][PLANES],
 
     // code table
     output logic                       o_cv_en     [ NUM_PORTS],
@@ -208,17 +209,16 @@ module ks_sense_path
       .i_cal_rd_slot       (i_cal_rd_slot),
       .i_cal_rd_column     (i_cal_rd_column),
       .o_cal_rd_data_valid (cal_data_valid),
-      .o_cal_rd_data       (o_cal_rd_data),
       .i_load_rd_valid     (i_load_rd_valid),
       .o_load_rd_ready     (o_load_rd_ready),
       .i_load_rd_slot      (i_load_rd_slot),
       .i_load_rd_column    (i_load_rd_column),
       .o_load_rd_data_valid(load_data_valid),
-      .o_load_rd_data      (o_load_rd_data)
+      .o_rd_data           (o_rd_data)
   );
 
   // a read taken in the cycle before a reset would otherwise show its strobe in the first reset cycle
-  assign o_cal_rd_data_valid = cal_data_valid && i_rst_n;
+  assign o_cal_rd_data_valid  = cal_data_valid && i_rst_n;
   assign o_load_rd_data_valid = load_data_valid && i_rst_n;
 
   // report merge, one report a cycle into a queue of two per slot

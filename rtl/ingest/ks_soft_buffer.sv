@@ -18,20 +18,21 @@ module ks_soft_buffer
     output logic       [NUM_SLOTS-1:0] o_write_busy,
 
     // calibration reads
-    input  logic                i_cal_rd_valid,
-    output logic                o_cal_rd_ready,
-    input  slot_t               i_cal_rd_slot,
-    input  column_t             i_cal_rd_column,
-    output logic                o_cal_rd_data_valid,
-    output logic    [LANES-1:0] o_cal_rd_data      [REPLICAS][PLANES],
+    input  logic    i_cal_rd_valid,
+    output logic    o_cal_rd_ready,
+    input  slot_t   i_cal_rd_slot,
+    input  column_t i_cal_rd_column,
+    output logic    o_cal_rd_data_valid,
 
     // load reads
-    input  logic                i_load_rd_valid,
-    output logic                o_load_rd_ready,
-    input  slot_t               i_load_rd_slot,
-    input  column_t             i_load_rd_column,
-    output logic                o_load_rd_data_valid,
-    output logic    [LANES-1:0] o_load_rd_data      [REPLICAS][PLANES]
+    input  logic    i_load_rd_valid,
+    output logic    o_load_rd_ready,
+    input  slot_t   i_load_rd_slot,
+    input  column_t i_load_rd_column,
+    output logic    o_load_rd_data_valid,
+
+    // read word of either client, qualified by its data-valid strobe
+    output logic [LANES-1:0] o_rd_data[REPLICAS][PLANES]
 );
 
   localparam int INDEX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
@@ -39,9 +40,14 @@ module ks_soft_buffer
   localparam int GROUP_SLOTS = 4;
   localparam int GROUPS = (NUM_SLOTS + GROUP_SLOTS - 1) / GROUP_SLOTS;
 
-  // request register, read stage, group copy, slice access, macro data, group OR and output
-  // register
-  localparam int READ_STAGES = 7;
+  // The slices stand in two rows, the first half of the slots on one side of the write channel
+  // and the second half on the other, so the groups of each side are ORed before they meet.
+  localparam int SIDES = (GROUPS > 1) ? 2 : 1;
+  localparam int SIDE_GROUPS = (GROUPS + SIDES - 1) / SIDES;
+
+  // request register, read stage, group copy, slice access, macro data, group OR, side OR and
+  // output register
+  localparam int READ_STAGES = 8;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -70,11 +76,8 @@ module ks_soft_buffer
 
   // slot reads taken this cycle, and the read stage
   logic       [  NUM_SLOTS-1:0] reading;
-  logic       [  NUM_SLOTS-1:0] reading_cal;
   logic       [  NUM_SLOTS-1:0] read_stage_r;
-  logic       [  NUM_SLOTS-1:0] read_cal_stage_r;
-  column_t                      cal_column_stage_r;
-  column_t                      load_column_stage_r;
+  column_t                      read_column_stage_r;
 
   // port words, their answers and the port registers
   xfer_id_t                     xfer_r              [NUM_PORTS];
@@ -108,27 +111,28 @@ module ks_soft_buffer
   logic       [  NUM_SLOTS-1:0] busy_nxt;
   logic       [  NUM_SLOTS-1:0] write_busy_r;
 
-  // group copies of the channel and the read controls, with the slices' reset kept apart
+  // group copies of the channel and the read stage, with the slices' reset kept apart
   (* keep *) logic              group_rst_n_r       [   GROUPS];
   logic                         group_replica_r     [   GROUPS];
   logic       [SLOT_ADDR_W-1:0] group_addr_r        [   GROUPS];
   logic       [      LANES-1:0] group_data_r        [   GROUPS] [  PLANES];
+  logic       [SLOT_ADDR_W-1:0] group_read_addr_r   [   GROUPS];
   logic       [  NUM_SLOTS-1:0] slot_write_r;
   logic       [  NUM_SLOTS-1:0] slot_read_r;
-  logic       [  NUM_SLOTS-1:0] slot_read_cal_r;
-  logic       [SLOT_ADDR_W-1:0] slot_read_addr_r    [NUM_SLOTS];
 
-  // slice read words and the two OR trees
-  logic       [  NUM_SLOTS-1:0] rd_load;
-  logic       [  NUM_SLOTS-1:0] rd_cal;
+  // slice read words and the read tree
+  logic       [  NUM_SLOTS-1:0] rd_valid;
   logic       [      LANES-1:0] rd_data             [NUM_SLOTS] [REPLICAS] [PLANES];
   logic       [  NUM_SLOTS-1:0] slice_busy;
-  logic                         group_load_valid_r;
-  logic                         group_cal_valid_r;
-  logic       [      LANES-1:0] group_load_r        [   GROUPS] [REPLICAS] [PLANES];
-  logic       [      LANES-1:0] group_cal_r         [   GROUPS] [REPLICAS] [PLANES];
+  logic       [      LANES-1:0] group_word_r        [   GROUPS] [REPLICAS] [PLANES];
+  logic       [      LANES-1:0] side_word_r         [    SIDES] [REPLICAS] [PLANES];
+  logic                         side_valid;
   logic       [READ_STAGES-2:0] cal_stage_r;
   logic       [READ_STAGES-2:0] load_stage_r;
+
+  if (READ_STAGES != SOFT_READ_LATENCY) begin : g_latency_mismatch
+    $error("the read path of the soft buffer does not match SOFT_READ_LATENCY");
+  end
 
   // calibration reads are never held back
   assign o_cal_rd_ready = i_rst_n;
@@ -142,11 +146,13 @@ module ks_soft_buffer
     if (i_cal_rd_valid) cal_req_r <= '{slot: i_cal_rd_slot, column: i_cal_rd_column};
   end
 
-  // load reads, with a skid entry behind the head while calibration reads the head's slot
+  // Load reads share the one read port with calibration, so the head waits in every cycle that
+  // takes a calibration read, whatever its slot. A skid entry behind the head keeps the ready
+  // off the outcome.
   assign load_in = '{slot: i_load_rd_slot, column: i_load_rd_column};
   assign o_load_rd_ready = !load_skid_valid_r && i_rst_n;
   assign load_in_fire = i_load_rd_valid && o_load_rd_ready;
-  assign load_take = load_valid_r && !(cal_valid_r && cal_req_r.slot == load_req_r.slot);
+  assign load_take = load_valid_r && !cal_valid_r;
   assign load_head_free = !load_valid_r || load_take;
 
   always_comb begin
@@ -174,30 +180,23 @@ module ks_soft_buffer
     if (!load_head_free && load_in_fire) load_skid_r <= load_in;
   end
 
-  // Slot reads decode the registered requests without the outcome, because a held load always
-  // targets a slot that calibration reads in the same cycle.
+  // A held load is no read of its slot, so the ports may write that slot while the load waits.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      reading_cal[s] = cal_valid_r && int'(cal_req_r.slot) == s;
-      reading[s] = reading_cal[s] || (load_valid_r && int'(load_req_r.slot) == s);
+      reading[s] = (cal_valid_r && int'(cal_req_r.slot) == s) ||
+          (load_take && int'(load_req_r.slot) == s);
     end
   end
 
   // A read reaches its macros three cycles after it is taken, as does a word taken by the
   // channel, so the channel refuses a word in a cycle that takes a read of its slot.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_stage_r     <= '0;
-      read_cal_stage_r <= '0;
-    end else begin
-      read_stage_r     <= reading;
-      read_cal_stage_r <= reading_cal;
-    end
+    if (!i_rst_n) read_stage_r <= '0;
+    else read_stage_r <= reading;
   end
 
   always_ff @(posedge i_clk) begin
-    cal_column_stage_r  <= cal_req_r.column;
-    load_column_stage_r <= load_req_r.column;
+    read_column_stage_r <= cal_valid_r ? cal_req_r.column : load_req_r.column;
   end
 
   // The allocator checks the transfer id that a port showed in the previous cycle against the
@@ -331,17 +330,21 @@ module ks_soft_buffer
 
   assign o_write_busy = write_busy_r;
 
-  // Each group registers its own copy of the channel and the read controls beside its slices,
-  // and its slices take their reset from the group's reset register. A copy loads only words of
-  // its own slots, which also keeps synthesis from merging the copies into one.
+  // Each group registers its own copy of the channel and the read stage beside its slices, and
+  // its slices take their reset from the group's reset register. A copy loads only for its own
+  // slots, which also keeps synthesis from merging the copies into one.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic group_write;
+    logic group_read;
 
     always_comb begin
       group_write = 1'b0;
+      group_read  = 1'b0;
       for (int k = 0; k < GROUP_SLOTS; k++) begin
-        if (g * GROUP_SLOTS + k < NUM_SLOTS)
+        if (g * GROUP_SLOTS + k < NUM_SLOTS) begin
           group_write = group_write || channel_write_r[g*GROUP_SLOTS+k];
+          group_read  = group_read || read_stage_r[g*GROUP_SLOTS+k];
+        end
       end
     end
 
@@ -353,86 +356,82 @@ module ks_soft_buffer
         group_addr_r[g]    <= channel_addr_r;
         group_data_r[g]    <= channel_data_r;
       end
+      if (group_read) group_read_addr_r[g] <= SLOT_ADDR_W'(read_column_stage_r);
     end
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     always_ff @(posedge i_clk) begin
       if (!group_rst_n_r[s/GROUP_SLOTS]) begin
-        slot_write_r[s]    <= 1'b0;
-        slot_read_r[s]     <= 1'b0;
-        slot_read_cal_r[s] <= 1'b0;
+        slot_write_r[s] <= 1'b0;
+        slot_read_r[s]  <= 1'b0;
       end else begin
-        slot_write_r[s]    <= channel_write_r[s];
-        slot_read_r[s]     <= read_stage_r[s];
-        slot_read_cal_r[s] <= read_cal_stage_r[s];
+        slot_write_r[s] <= channel_write_r[s];
+        slot_read_r[s]  <= read_stage_r[s];
       end
-    end
-
-    always_ff @(posedge i_clk) begin
-      slot_read_addr_r[s] <= SLOT_ADDR_W'(read_cal_stage_r[s] ? cal_column_stage_r :
-                                                                 load_column_stage_r);
     end
 
     ks_soft_slot slice (
         .i_clk            (i_clk),
         .i_rst_n          (group_rst_n_r[s/GROUP_SLOTS]),
         .i_read           (slot_read_r[s]),
-        .i_read_cal       (slot_read_cal_r[s]),
-        .i_read_addr      (slot_read_addr_r[s]),
+        .i_read_addr      (group_read_addr_r[s/GROUP_SLOTS]),
         .i_channel_write  (slot_write_r[s]),
         .i_channel_replica(group_replica_r[s/GROUP_SLOTS]),
         .i_channel_addr   (group_addr_r[s/GROUP_SLOTS]),
         .i_channel_data   (group_data_r[s/GROUP_SLOTS]),
-        .o_rd_load        (rd_load[s]),
-        .o_rd_cal         (rd_cal[s]),
+        .o_rd_valid       (rd_valid[s]),
         .o_rd_data        (rd_data[s]),
         .o_write_busy     (slice_busy[s])
     );
   end
 
-  // read word of the addressed slot, ORed by groups of slices and then across groups
+  // group OR of the addressed slice's word, beside the group
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int r = 0; r < REPLICAS; r++) begin
         for (int p = 0; p < PLANES; p++) begin
-          logic [LANES-1:0] load_word;
-          logic [LANES-1:0] cal_word;
-          load_word = '0;
-          cal_word  = '0;
+          logic [LANES-1:0] word;
+          word = '0;
           for (int k = 0; k < GROUP_SLOTS; k++) begin
             if (g * GROUP_SLOTS + k < NUM_SLOTS) begin
-              load_word = load_word | (rd_data[g*GROUP_SLOTS+k][r][p] &
-                  {LANES{rd_load[g*GROUP_SLOTS+k]}});
-              cal_word = cal_word | (rd_data[g*GROUP_SLOTS+k][r][p] &
-                  {LANES{rd_cal[g*GROUP_SLOTS+k]}});
+              word = word | (rd_data[g*GROUP_SLOTS+k][r][p] & {LANES{rd_valid[g*GROUP_SLOTS+k]}});
             end
           end
-          group_load_r[g][r][p] <= load_word;
-          group_cal_r[g][r][p]  <= cal_word;
+          group_word_r[g][r][p] <= word;
         end
       end
     end
   end
 
+  // The OR of each side is registered on its own side, so the words of one side cross the
+  // channel once and synthesis cannot regroup the last OR across the sides.
   always_ff @(posedge i_clk) begin
-    if (group_load_valid_r) begin
+    for (int side = 0; side < SIDES; side++) begin
       for (int r = 0; r < REPLICAS; r++) begin
         for (int p = 0; p < PLANES; p++) begin
           logic [LANES-1:0] word;
           word = '0;
-          for (int g = 0; g < GROUPS; g++) word = word | group_load_r[g][r][p];
-          o_load_rd_data[r][p] <= word;
+          for (int k = 0; k < SIDE_GROUPS; k++) begin
+            if (side * SIDE_GROUPS + k < GROUPS)
+              word = word | group_word_r[side*SIDE_GROUPS+k][r][p];
+          end
+          side_word_r[side][r][p] <= word;
         end
       end
     end
-    if (group_cal_valid_r) begin
+  end
+
+  assign side_valid = cal_stage_r[READ_STAGES-3] || load_stage_r[READ_STAGES-3];
+
+  always_ff @(posedge i_clk) begin
+    if (side_valid) begin
       for (int r = 0; r < REPLICAS; r++) begin
         for (int p = 0; p < PLANES; p++) begin
           logic [LANES-1:0] word;
           word = '0;
-          for (int g = 0; g < GROUPS; g++) word = word | group_cal_r[g][r][p];
-          o_cal_rd_data[r][p] <= word;
+          for (int side = 0; side < SIDES; side++) word = word | side_word_r[side][r][p];
+          o_rd_data[r][p] <= word;
         end
       end
     end
@@ -449,9 +448,7 @@ module ks_soft_buffer
     end
   end
 
-  assign group_cal_valid_r = cal_stage_r[READ_STAGES-3];
-  assign group_load_valid_r = load_stage_r[READ_STAGES-3];
-  assign o_cal_rd_data_valid = cal_stage_r[READ_STAGES-2];
+  assign o_cal_rd_data_valid  = cal_stage_r[READ_STAGES-2];
   assign o_load_rd_data_valid = load_stage_r[READ_STAGES-2];
 
 `ifndef SYNTHESIS
@@ -505,9 +502,11 @@ module ks_soft_buffer
     a_read_stage_to_group :
     assert property (@(posedge i_clk) disable iff (!slices_out_of_reset) slot_read_r[s] == $past(
         read_stage_r[s]
-    ) && slot_read_cal_r[s] == $past(
-        read_cal_stage_r[s]
     ));
+    // every read taken reaches its slice and returns its word exactly once
+    a_read_to_slice :
+    assert property (@(posedge i_clk) disable iff (!slices_out_of_reset)
+        read_stage_r[s] |=> slot_read_r[s] ##2 rd_valid[s]);
     // the write and a read of the slot reach the slice in different cycles
     a_write_apart_from_read :
     assert property (@(posedge i_clk) disable iff (!slices_out_of_reset)
@@ -558,14 +557,25 @@ module ks_soft_buffer
     )]);
   end
 
-  a_one_reader_a_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_load) && $onehot0(rd_cal));
+  a_one_read_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reading));
+  a_one_slice_word :
+  assert property (@(posedge i_clk) disable iff (!slices_out_of_reset) $onehot0(rd_valid));
+  a_slice_word_to_bus :
+  assert property (@(posedge i_clk) disable iff (!slices_out_of_reset)
+      (|rd_valid) == (cal_stage_r[READ_STAGES-5] || load_stage_r[READ_STAGES-5]));
+  a_one_client_on_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_cal_rd_data_valid && o_load_rd_data_valid));
   a_cal_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cal_rd_valid |-> ##SOFT_READ_LATENCY o_cal_rd_data_valid);
+  a_load_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_take |-> ##(SOFT_READ_LATENCY - 1) o_load_rd_data_valid);
   a_load_wait_for_cal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_valid_r && !load_take |-> cal_valid_r && cal_req_r.slot == load_req_r.slot);
+      load_valid_r && !load_take |-> cal_valid_r);
   a_load_skid_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_skid_valid_r |-> load_valid_r);
   a_load_head_held :

@@ -65,10 +65,9 @@ module ks_slot_formal
   logic        [    LANES-1:0] wr_data            [NUM_PORTS] [PLANES];
   logic                        cal_rd_ready;
   logic                        cal_rd_data_valid;
-  logic        [    LANES-1:0] cal_rd_data        [ REPLICAS] [PLANES];
   logic                        load_rd_ready;
   logic                        load_rd_data_valid;
-  logic        [    LANES-1:0] load_rd_data       [ REPLICAS] [PLANES];
+  logic        [    LANES-1:0] rd_data            [ REPLICAS] [PLANES];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign wr_xfer[p] = i_wr_req[p].xfer;
@@ -127,13 +126,12 @@ module ks_slot_formal
       .i_cal_rd_slot       (i_cal_rd_slot),
       .i_cal_rd_column     (i_cal_rd_column),
       .o_cal_rd_data_valid (cal_rd_data_valid),
-      .o_cal_rd_data       (cal_rd_data),
       .i_load_rd_valid     (i_load_rd_valid),
       .o_load_rd_ready     (load_rd_ready),
       .i_load_rd_slot      (i_load_rd_slot),
       .i_load_rd_column    (i_load_rd_column),
       .o_load_rd_data_valid(load_rd_data_valid),
-      .o_load_rd_data      (load_rd_data)
+      .o_rd_data           (rd_data)
   );
 
   // A port holds its word up to and including the cycle of its answer, as the ingest does.

@@ -45,7 +45,6 @@
   slot_t load_rd_slot = '0;
   column_t load_rd_column = '0;
   logic load_rd_data_valid;
-  logic [LANES-1:0] load_rd_data[REPLICAS][PLANES];
   logic load_end_valid = 1'b0;
   slot_t load_end_slot = '0;
   logic cal_rd_valid = 1'b0;
@@ -53,7 +52,7 @@
   slot_t cal_rd_slot = '0;
   column_t cal_rd_column = '0;
   logic cal_rd_data_valid;
-  logic [LANES-1:0] cal_rd_data[REPLICAS][PLANES];
+  logic [LANES-1:0] rd_data[REPLICAS][PLANES];
 
   // code table
   csr_req_t csr_req = '0;
@@ -136,7 +135,6 @@
       .i_load_rd_slot      (load_rd_slot),
       .i_load_rd_column    (load_rd_column),
       .o_load_rd_data_valid(load_rd_data_valid),
-      .o_load_rd_data      (load_rd_data),
       .i_load_end_valid    (load_end_valid),
       .i_load_end_slot     (load_end_slot),
       .i_cal_rd_valid      (cal_rd_valid),
@@ -144,7 +142,7 @@
       .i_cal_rd_slot       (cal_rd_slot),
       .i_cal_rd_column     (cal_rd_column),
       .o_cal_rd_data_valid (cal_rd_data_valid),
-      .o_cal_rd_data       (cal_rd_data),
+      .o_rd_data           (rd_data),
       .o_cv_en             (cv_en),
       .o_cv_code           (cv_code),
       .o_cv_version        (cv_version),

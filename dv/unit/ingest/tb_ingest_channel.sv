@@ -409,9 +409,9 @@ module tb_ingest_channel #(
         int pattern;
         pattern = k < z ? ks_frame_pattern(handle, r, read.column * z + k) : 0;
         for (int p = 0; p < PLANES; p++) begin
-          if (load_rd_data[r][p][k] !== pattern[p]) begin
+          if (rd_data[r][p][k] !== pattern[p]) begin
             $error("slot %0d column %0d replica %0d plane %0d lane %0d: %b, expected %b",
-                   read.slot, read.column, r, p, k, load_rd_data[r][p][k], pattern[p]);
+                   read.slot, read.column, r, p, k, rd_data[r][p][k], pattern[p]);
             errors++;
             return;
           end

@@ -401,7 +401,7 @@ module tb_sense_path #(
           errors++;
         end
         if (latency > SOFT_READ_LATENCY) loads_held++;
-        check_column("load", read, load_rd_data);
+        check_column("load", read, rd_data);
         if (slot_check[read.slot] != 0) columns_checked++;
       end
     end
@@ -450,7 +450,7 @@ module tb_sense_path #(
         end else begin
           column_read_t read;
           read = cal_expect.pop_front().read;
-          check_column("calibration", read, cal_rd_data);
+          check_column("calibration", read, rd_data);
           if (slot_check[read.slot] != 0) cal_columns_checked++;
         end
       end else if (cal_expect.size() != 0 && cal_expect[0].due <= cycle) begin
