@@ -28,12 +28,14 @@ module ks_calib
     output logic                o_claimed_read,
 
     // soft buffer
-    output logic                o_cal_rd_valid,
-    input  logic                i_cal_rd_ready,
-    output slot_t               o_cal_rd_slot,
-    output column_t             o_cal_rd_column,
-    input  logic                i_cal_rd_data_valid,
-    input  logic    [LANES-1:0] i_cal_rd_data      [REPLICAS][PLANES],
+    output logic    o_cal_rd_valid,
+    input  logic    i_cal_rd_ready,
+    output slot_t   o_cal_rd_slot,
+    output column_t o_cal_rd_column,
+    input  logic    i_cal_rd_data_valid,
+
+    // shared read bus of the soft buffer, registered in the count
+    input logic [LANES-1:0] i_rd_data[REPLICAS][PLANES],
 
     // shadow tables
     output logic       o_lock_req,
@@ -254,7 +256,7 @@ module ks_calib
       .o_rd_valid     (o_cal_rd_valid),
       .o_rd_column    (o_cal_rd_column),
       .i_rd_data_valid(i_cal_rd_data_valid),
-      .i_rd_data      (i_cal_rd_data),
+      .i_rd_data      (i_rd_data),
       .o_counts       (frame_counts),
       .o_busy         (counting_busy)
   );

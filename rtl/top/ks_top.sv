@@ -213,6 +213,9 @@ module ks_top
   logic           report_ready;
   ingest_report_t report;
 
+  // soft-buffer read word, fanned out to the mapper and calibration
+  logic [LANES-1:0] soft_rd_data [REPLICAS][PLANES];
+
   // dispatch and load
   logic        dispatch_valid;
   logic        dispatch_ready;
@@ -225,7 +228,6 @@ module ks_top
   slot_t       load_rd_slot;
   column_t     load_rd_column;
   logic        load_rd_data_valid;
-  logic [LANES-1:0] load_rd_data [REPLICAS][PLANES];
   logic        load_end_valid;
   slot_t       load_end_slot;
   core_t       load_end_core;
@@ -282,7 +284,6 @@ module ks_top
   slot_t            cal_rd_slot;
   column_t          cal_rd_column;
   logic             cal_rd_data_valid;
-  logic [LANES-1:0] cal_rd_data [REPLICAS][PLANES];
   logic             cal_lock_req;
   logic             cal_lock_grant;
   logic             cal_wr_valid;
@@ -532,7 +533,6 @@ module ks_top
     .i_load_rd_slot      (load_rd_slot),
     .i_load_rd_column    (load_rd_column),
     .o_load_rd_data_valid(load_rd_data_valid),
-    .o_load_rd_data      (load_rd_data),
     .i_load_end_valid    (alloc_release_valid),
     .i_load_end_slot     (alloc_release_slot),
     .o_cv_en             (cv_en),
@@ -547,7 +547,7 @@ module ks_top
     .i_cal_rd_slot       (cal_rd_slot),
     .i_cal_rd_column     (cal_rd_column),
     .o_cal_rd_data_valid (cal_rd_data_valid),
-    .o_cal_rd_data       (cal_rd_data),
+    .o_rd_data           (soft_rd_data),
     .i_csr_req           (csr_req),
     .o_csr_rsp           (csr_rsp_sense)
   );
@@ -599,7 +599,7 @@ module ks_top
     .o_load_rd_slot      (load_rd_slot),
     .o_load_rd_column    (load_rd_column),
     .i_load_rd_data_valid(load_rd_data_valid),
-    .i_load_rd_data      (load_rd_data),
+    .i_rd_data           (soft_rd_data),
     .o_core_wr_valid     (core_wr_valid),
     .o_core_wr_core      (core_wr_core),
     .o_core_wr_buffer    (core_wr_buffer),
@@ -712,7 +712,7 @@ module ks_top
     .o_cal_rd_slot      (cal_rd_slot),
     .o_cal_rd_column    (cal_rd_column),
     .i_cal_rd_data_valid(cal_rd_data_valid),
-    .i_cal_rd_data      (cal_rd_data),
+    .i_rd_data          (soft_rd_data),
     .o_lock_req         (cal_lock_req),
     .i_lock_grant       (cal_lock_grant),
     .o_wr_valid         (cal_wr_valid),

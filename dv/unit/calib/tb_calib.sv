@@ -122,7 +122,7 @@ module tb_calib;
       .o_cal_rd_slot      (cal_rd_slot),
       .o_cal_rd_column    (cal_rd_column),
       .i_cal_rd_data_valid(cal_rd_data_valid),
-      .i_cal_rd_data      (cal_rd_data),
+      .i_rd_data          (cal_rd_data),
       .o_lock_req         (lock_req),
       .i_lock_grant       (lock_grant),
       .o_wr_valid         (wr_valid),

@@ -94,7 +94,7 @@ module tb_mapper;
       .o_load_rd_slot      (load_rd_slot),
       .o_load_rd_column    (load_rd_column),
       .i_load_rd_data_valid(load_rd_data_valid),
-      .i_load_rd_data      (load_rd_data),
+      .i_rd_data           (load_rd_data),
       .o_core_wr_valid     (core_wr_valid),
       .o_core_wr_core      (core_wr_core),
       .o_core_wr_buffer    (core_wr_buffer),
