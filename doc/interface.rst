@@ -431,6 +431,23 @@ transfer closed by a timeout while its packet is arriving                       
 
 Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, or while its syndrome accumulator is behind. A port keeps one beat a cycle for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. With heavier columns it can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 
+Soft-buffer reads
+-----------------
+
+The soft buffer (ks_soft_buffer) has one read port, which calibration and the mapper's loads share. A read names a slot and a column and returns the three planes of both replicas of that column on one read bus (o_rd_data, REPLICAS x PLANES words of LANES bits, 1,536 bits). A data-valid strobe for each client says whose word the bus carries: o_cal_rd_data_valid for calibration and o_load_rd_data_valid for loads. At most one strobe is high in a cycle. The bus is defined only in a cycle in which one of them is high, and each client registers it at its own port. L below is SOFT_READ_LATENCY of ks_pkg, 8 cycles.
+
+Calibration reads come first. o_cal_rd_ready is high in every cycle in which i_rst_n is high, so every calibration read that is presented (i_cal_rd_valid high) is accepted. A calibration read presented in cycle t is taken in cycle t + 1 and returns its word in cycle t + L with o_cal_rd_data_valid, whatever the loads do.
+
+A load read is accepted in cycle t when i_load_rd_valid and o_load_rd_ready are both high. Accepted loads wait in a queue of two entries, the head and a skid entry behind it. o_load_rd_ready comes from a register and is low only while the skid entry is full and while i_rst_n is low. A cycle takes at most one read, and a cycle c takes no load if a calibration read was presented in cycle c - 1, whatever slot it names. Loads are taken one at a time in the order they were accepted, each in the first cycle that comes after its acceptance and after the take of the load before it and that is not taken by calibration. A load taken in cycle c returns its word in cycle c + L - 1 with o_load_rd_data_valid, so loads return in the order they were accepted.
+
+A load accepted in cycle t therefore returns in cycle t + L + w, where w counts the cycles from t + 1 on in which it is not yet taken. For a load that enters an empty queue, or one whose head is taken in cycle t, these are exactly the cycles c for which a calibration read was presented in cycle c - 1. A load accepted while the head waits enters the skid entry and waits one cycle more, the cycle that takes the head. For example, with a load waiting at the head in cycle t because of a calibration read presented in cycle t - 1, and no calibration read in cycles t and t + 1, the head is taken in cycle t + 1 and a load accepted in cycle t is taken in cycle t + 2 and returns in cycle t + L + 1.
+
+A slot is read in cycle c if a calibration read of it was presented in cycle c - 1 or a load read of it is taken in cycle c. A load that waits does not read its slot. In a cycle that reads a slot, the soft buffer refuses every port word with column data for that slot: the word is neither granted into its port register nor taken from the port register onto the write channel, and it waits (design document, section "Soft buffer" of the sense path).
+
+A reset drops every read in flight. While i_rst_n is low both ready outputs are low and requests are ignored. The registers of the read path reset at the end of the first cycle of a reset, so a strobe due in that cycle can still rise at ks_soft_buffer, and the sense path (ks_sense_path) masks both strobes with i_rst_n, so at its ports they are low in every cycle of reset. A read whose strobe would fall in a later cycle of the reset, or after it, is not answered. A read presented or accepted in the first cycle after reset is taken and answered as above.
+
+A load of Nb columns takes Nb + L + 3 cycles in the mapper from its acceptance to o_load_end when no calibration read meets it, 155 cycles for the default code (144 columns), as tb_mapper measured (``make test-one TB=tb_mapper``). Each cycle in which one of its reads waits at the head adds one cycle. Calibration reads one column for each information column of its claimed frame that the writeback returns, and claims one frame at a time, so a load loses at most one claimed frame's information columns (128 on the default code) to it. The mapper budget is therefore 144 cycles a load plus at most one such frame, and four loads of 155 cycles and one such frame take 748 of the 5,200 cycles of a codeword.
+
 Interrupt
 ---------
 

@@ -17,7 +17,7 @@ Count
 
 The writeback shows calibration its CRC read: the start pulse with tag, slot and Z, every returned column of the CRC pass with its index and 256 decoded bits, and the verdict. All of these are registered at the port of ks_calib before use, so the soft reads that a returned column starts leave calibration from registers, and the chain from the writeback through calibration into the soft buffer holds a register at each boundary. The frame being read is the claimed one when its tag and slot match the claim, and calibration then tells the writeback, which sets the calibrated bit of the pass result for a corrected frame. The sequencer copies that bit of the last result of a job into the CALIBRATED flag.
 
-For each returned column of the claimed frame, calibration reads the same column of the held slot through the first-priority port of the soft buffer. The soft data returns SOFT_READ_LATENCY cycles later (section "Soft buffer" of the sense path), so the decoded column waits in a delay line of that length and both meet in the cycle the soft data arrives. An assertion of ks_calib checks every count against the soft reads in the order their data returns: the read taken off by each data-valid strobe must be of the same slot and column as the decoded column at the end of the delay line. Counting then takes the three registered steps below.
+For each returned column of the claimed frame, calibration reads the same column of the held slot through the soft buffer's read port, where its reads come first and are never held back. The soft data returns SOFT_READ_LATENCY cycles later on the read bus that the soft buffer shares with the mapper, with calibration's own data-valid strobe (section "Soft-buffer reads" of the interface specification). Calibration registers the bus at its port in the cycle after that strobe, so the decoded column waits in a delay line of SOFT_READ_LATENCY + 1 stages and both meet at the port register. An assertion of ks_calib checks every count against the soft reads in the order their data returns: the read taken off by each data-valid strobe must be of the same slot and column as the decoded column that entered the delay line SOFT_READ_LATENCY cycles before. Counting then takes the three registered steps below.
 
 ============= ==========================================================================
 stage         action
@@ -85,7 +85,7 @@ i_read_valid, i_read_column, i_read_data[LANES]               in                
 i_crc_valid, i_crc_good                                       in                  verdict, good when converged and matching
 o_claimed_read                                                out                 the frame being read is the claimed one
 o_cal_rd_valid/i_cal_rd_ready, o_cal_rd_slot, o_cal_rd_column out/in              soft-buffer reads
-i_cal_rd_data_valid, i_cal_rd_data[REPLICAS][PLANES]          in                  soft planes, SOFT_READ_LATENCY cycles later
+i_cal_rd_data_valid, i_rd_data[REPLICAS][PLANES]              in                  soft planes on the shared read bus, SOFT_READ_LATENCY cycles later
 o_lock_req, i_lock_grant                                      out/in              shadow-table lock
 o_wr_valid, o_wr_class, o_wr_table                            out    llr_table_t  pulse, one whole class
 o_swap_valid                                                  out                 pulse, swap request

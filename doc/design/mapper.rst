@@ -40,9 +40,9 @@ LOAD_READ    one column read a cycle on o_load_rd, held while i_load_rd_ready is
 LOAD_DRAIN   waits for the write of column Nb - 1
 ============ ======================================================================
 
-Read data passes through two register stages (ks_mapper_lanes): the descrambled planes are registered, then each lane looks up both patterns, adds the two weighted entries and saturates, and the sum is registered as o_core_wr_llr. A column is therefore written to the core two cycles after its read data arrives. The entry of a replica with weight code 0 is forced to zero after the lookup by a flag registered with the tables. Its weighted table is already zero, but its buffer rows may never have been written, and the mask keeps unknown planes out of the sum in simulation. o_load_end is pulsed one cycle after the write of the last column, and the next load can be accepted in that cycle.
+Read data passes through two register stages (ks_mapper_lanes): the descrambled planes are registered from the read bus, then each lane looks up both patterns, adds the two weighted entries and saturates, and the sum is registered as o_core_wr_llr. A column is therefore written to the core two cycles after its read data arrives. The entry of a replica with weight code 0 is forced to zero after the lookup by a flag registered with the tables. Its weighted table is already zero, but its buffer rows may never have been written, and the mask keeps unknown planes out of the sum in simulation. o_load_end is pulsed one cycle after the write of the last column, and the next load can be accepted in that cycle.
 
-The mapper pairs read data with its reads by the data-valid strobe and counts on SOFT_READ_LATENCY only for the table registers being ready. A load of Nb columns takes Nb + SOFT_READ_LATENCY + 3 cycles from the cycle it is accepted to o_load_end when the soft buffer never holds the reads back, which is 154 cycles for the default code. tb_mapper measured 154 cycles with its soft-buffer model at that latency (``make test-one TB=tb_mapper``).
+The soft buffer returns the words of loads and calibration on one read bus, and the mapper takes a word only in a cycle with i_load_rd_data_valid, into the input stage of ks_mapper_lanes, which is the register at its port. It pairs read data with its reads by that strobe and counts on SOFT_READ_LATENCY only for the table registers being ready. The load time, and what calibration reads add to it, are given in the section "Soft-buffer reads" of the interface specification.
 
 Dispatcher
 ----------

@@ -70,7 +70,7 @@ Soft buffer
 
 The soft buffer (ks_soft_buffer) is built of one slot slice (ks_soft_slot) per slot, 16 in the large build and 4 in the small one. A slice holds the six macros of its slot, one per replica and plane, each a 256 x 256 one-port macro (fakeram7_256x256) addressed by column, together with the registered enable and write enable of each replica, one registered address and one registered write word of three planes. A slot uses columns 0 to Nb - 1, at most 160, and the other 96 words of each macro are unused. The large build has 96 macros and the small build 24. A slice is laid out once as a leaf block and placed once for each slot.
 
-The slices form read groups of four (GROUP_SLOTS), one in the small build and four in the large one, and the slices of a group are placed together. Each group has its own registered copy of the write channel (replica, column and the three planes, and the write bit of each of its slots) and of the read controls of its slots, and its own reset register. The central registers (the port registers, the arbitration, the channel register and the read requests) take only registers of the soft buffer into the 768-bit select, and the copies carry the words the rest of the way to the slices in a cycle of their own.
+The slices form read groups of four consecutive slots (GROUP_SLOTS), one in the small build and four in the large one, and the slices of a group are placed together. The slices stand in two rows, one on each side of the write channel, with the first half of the slots on one side and the second half on the other, so in the large build groups 0 and 1 form one side and groups 2 and 3 the other. The small build, with one group, has one side. Each group has its own registered copy of the write channel (replica, column and the three planes, and the write bit of each of its slots) and of the read controls of its slots, and its own reset register. The central registers (the port registers, the arbitration, the channel register and the read requests) take only registers of the soft buffer into the 768-bit select, and the copies carry the words the rest of the way to the slices in a cycle of their own.
 
 =========================== ======================================== ===========================================
 register                    count                                    contents
@@ -79,11 +79,13 @@ port register               NUM_PORTS                                a granted w
 channel register            1                                        the word taken from one port register,
                                                                      one-hot slot
 read request registers      1 calibration, 2 load (head and skid)    slot and column
-read stage                  1                                        read and calibration bit of each slot, the
-                                                                     two columns
+read stage                  1                                        read bit of each slot, the column read
 group copy                  one per group                            write and read bits of its slots, replica,
-                                                                     column, planes, read column of each slot
+                                                                     column, planes, read column
 group reset                 one per group                            i_rst_n of the cycle before
+group word                  one per group                            OR of the read words of its slices
+side word                   one per side                             OR of the group words of its side
+read bus                    1                                        OR of the side words (o_rd_data)
 =========================== ======================================== ===========================================
 
 Write channel
@@ -97,7 +99,7 @@ In each cycle a word that can be decided and has not yet been answered is handle
 2. Otherwise it is granted, and taken into the port's own port register, if that register is empty and the word carries no column data (data_en) or its slot is not read in this cycle. o_wr_grant is high in the next cycle. Every port can be granted in the same cycle.
 3. Otherwise the word waits at its port unanswered and is decided again in the next cycle, so a close or release drops it.
 
-A slot is read in a cycle when a read of the slot is taken at the read request registers in that cycle (section "Reads"). In each cycle the channel takes at most one word from the port registers, among those that carry no column data or whose slot is not read in that cycle, round robin with the port after the one taken last first. The decision uses registers only. The word then passes the channel register, its group's copy and the slice's macro controls, one cycle each, and is written at the end of the third cycle after it was taken. A read taken in a cycle also reaches the macros at the end of the third cycle after it, so a write and a read of one slot never meet at the macros.
+Whether a slot is read in a cycle is defined in the section "Soft-buffer reads" of the interface specification. A calibration read counts from the cycle after it is presented, and a load only in the cycle it is taken, so a load that waits behind calibration does not hold back the words of its slot. In each cycle the channel takes at most one word from the port registers, among those that carry no column data or whose slot is not read in that cycle, round robin with the port after the one taken last first. The decision uses registers only. The word then passes the channel register, its group's copy and the slice's macro controls, one cycle each, and is written at the end of the third cycle after it was taken. A read taken in a cycle also reaches the macros at the end of the third cycle after it, so a write and a read of one slot never meet at the macros.
 
 A packet end without column data (data_en low) passes through the port register and the channel like a column word but writes nothing. The allocator marks the transfer done from o_wr_grant, in the cycle after the grant. Because the check is made against the table of the grant cycle, a word is granted only while its transfer is receiving on its port in that cycle, and a close or release takes effect for every word still waiting at its port in the cycle after it is applied. Only the port holding a transfer passes the check, so no two ports ever write one replica of a slot.
 
@@ -120,28 +122,31 @@ A slot returns to the free list only after every write to it that passed the che
 Reads
 ~~~~~
 
-A registered calibration read is always taken. A load read waits in a two-entry queue whose head is taken unless calibration reads the same slot in that cycle, so o_load_rd_ready comes from a register. The read requests are decoded into a read bit and a calibration bit for each slot, registered in the read stage and again in each group's copy, which also selects the column of each slot. A read takes the macros of both replicas of its slot. The slice flags its read word as a load or a calibration word in the cycle after the macro read, and the word returns through two registered AND-OR trees, one for loads and one for calibration. The first level ORs the flagged words of groups of four slices into group registers, and the second ORs the groups into the output register, so no multiplexer of more than four inputs of 1,536 bits sits in one cycle. The small build, with one group, has the same stages.
+Loads and calibration share one read port and one read tree, and the read rule and its latencies are those of the section "Soft-buffer reads" of the interface specification. A registered calibration read is always taken. A load read waits in a two-entry queue, and its head is taken in every cycle in which the calibration request register holds no read, so o_load_rd_ready comes from a register and no path runs from a slot compare into the load queue. The read request of the cycle is decoded into a read bit for each slot and registered with its column in the read stage, and again in the copy of the group that holds the slot. A group's copy of the read column loads only when one of its own slots is read, which keeps the copies apart in synthesis. A read takes the macros of both replicas of its slot, and the slice raises its read strobe with the macro read word in the cycle after the macro read.
 
-Read data returns SOFT_READ_LATENCY cycles (7, ks_pkg) after the read handshake, with a data-valid strobe. Calibration reads always take exactly this latency. A load read takes longer when it is held behind a calibration read of its slot, and the mapper pairs its data by the strobe. A read is taken at the read request registers SOFT_READ_LATENCY - 1 cycles before its strobe. Both read strobes are held low at the ports while i_rst_n is low.
+The word returns through one registered AND-OR tree. The first level ANDs each slice's word with its strobe and ORs the four slices of a group into the group word beside the group. The second ORs the group words of each side into a side word on that side, and the third ORs the two side words into the output register, o_rd_data, which loads only when a read reaches it. The side level is a register of its own so that each side's words cross the middle of the channel once and synthesis cannot regroup the last OR across the sides. No multiplexer of more than four inputs of 1,536 bits sits in one cycle. The small build, with one group and one side, has the same stages.
 
 ========================= =================================================
 cycle after the handshake stage
 ========================= =================================================
-1                         read request register, load taken from the queue
+1                         calibration request register, load taken from the queue
 2                         read stage
 3                         group copy
 4                         slice controls at the macros, macro read at the end
-5                         macro read word, flagged by client
-6                         group registers of the two OR trees
-7                         output registers and data-valid strobes
+5                         macro read word and the slice's read strobe
+6                         group words
+7                         side words
+8                         read bus and data-valid strobe
 ========================= =================================================
+
+The table counts from the handshake of a read that is not held, so a load read taken later than the cycle after its handshake moves down it by as many cycles. The data-valid strobes run in two delay lines beside the tree, one for each client, and the output register loads from the side words in a cycle in which either strobe reaches the side stage.
 
 Reset
 ~~~~~
 
 The central registers take i_rst_n directly. Each group's reset register holds i_rst_n of the cycle before and resets the group's copy and its slices, so these stay in reset for one cycle after i_rst_n rises and a reset of one cycle resets them too. A read or word handshaken in the first cycle after reset reaches the group copy three cycles later, two cycles after the slices have left reset, so no request accepted then is lost. A word that is in its group copy during a reset of one cycle is still written, at the end of the first cycle after the reset. The contents of the macros are undefined after reset, and a column is defined for a new owner only once it has written it.
 
-The calibration read port returns the same descrambled planes as the load port. At the top level ks_calib reads through it the slot of its claimed frame, and tb_sense_path reads through it while loads run. The load end of a claimed slot reaches the allocator through ks_cal_hold, which delays it until calibration has counted the frame.
+A calibration read returns the same descrambled planes as a load read of the same column. At the top level ks_calib reads through it the slot of its claimed frame, and tb_sense_path reads through it while loads run. The load end of a claimed slot reaches the allocator through ks_cal_hold, which delays it until calibration has counted the frame.
 
 Ports
 ~~~~~
@@ -156,28 +161,26 @@ o_wr_reject                      out     [NUM_PORTS]               registered, t
 o_write_busy                     out     [NUM_SLOTS]               registered, slots with a granted data word not yet written at its macros
 i_cal_rd_valid, o_cal_rd_ready   in, out                           one column read, never held back
 i_cal_rd_slot, i_cal_rd_column   in      slot_t, column_t
-o_cal_rd_data_valid              out                               SOFT_READ_LATENCY cycles after the handshake
-o_cal_rd_data                    out     [REPLICAS][PLANES][LANES] descrambled planes of the column
+o_cal_rd_data_valid              out                               registered, the read bus carries a calibration word
 i_load_rd_valid, o_load_rd_ready in, out                           one column read, ready from a register
 i_load_rd_slot, i_load_rd_column in      slot_t, column_t
-o_load_rd_data_valid             out                               SOFT_READ_LATENCY cycles or more after the handshake, in request order
-o_load_rd_data                   out     [REPLICAS][PLANES][LANES] descrambled planes of the column
+o_load_rd_data_valid             out                               registered, the read bus carries a load word
+o_rd_data                        out     [REPLICAS][PLANES][LANES] registered, descrambled planes of the column read
 ================================ ======= ========================= ======================================================================
 
-The slice (ks_soft_slot) has no parameter, so one layout serves every slot. Its inputs, its reset included, come from its group's registers and its read outputs go to the group registers of the OR trees.
+The slice (ks_soft_slot) has no parameter, so one layout serves every slot. Its inputs, its reset included, come from its group's registers and its read outputs go to the group word of the read tree.
 
 =================== === ========================= ========================================================
 port                dir type                      meaning
 =================== === ========================= ========================================================
 i_rst_n             in                            the group's reset register
 i_read              in                            this slot is read in this cycle
-i_read_cal          in                            the read is a calibration read
-i_read_addr         in  [SLOT_ADDR_W]             column read
+i_read_addr         in  [SLOT_ADDR_W]             column read, the group's copy
 i_channel_write     in                            this slot's write bit in the group copy of the channel
 i_channel_replica   in                            replica of the channel word
 i_channel_addr      in  [SLOT_ADDR_W]             column of the channel word
 i_channel_data      in  [PLANES][LANES]           the three planes of the channel word
-o_rd_load, o_rd_cal out                           read word valid for the load or calibration tree
+o_rd_valid          out                           registered, o_rd_data holds the word of a read
 o_rd_data           out [REPLICAS][PLANES][LANES] macro read word, both replicas
 o_write_busy        out                           a macro write is registered at the macros
 =================== === ========================= ========================================================

@@ -35,7 +35,7 @@ Karlstad-LDPC is a soft-decision read-recovery subsystem for an all-flash array 
 - Job interface of 64-byte descriptors and 32-byte completion entries in host-memory rings, with a phase bit, descriptor checks and reject causes, and a level interrupt.
 - Up to eight recovery passes per job, pass 0 at zero threshold offsets and later passes from a recipe table.
 - Sense and transfer requests with per-tag sequence counts, credits, out-of-order responses, per-request timeouts and die blocking after a timeout.
-- A soft buffer of one slice per slot with registered requests and read trees, and four sense stream ports with transfer-id checks on every bank write, short, long, stale and duplicate packet handling, descrambling, zero count and an on-the-fly syndrome weight.
+- A soft buffer of one slice per slot with registered requests and one read port and registered read tree that loads and calibration share, calibration first, and four sense stream ports with transfer-id checks on every bank write, short, long, stale and duplicate packet handling, descrambling, zero count and an on-the-fly syndrome weight.
 - Replica classification by zero count, syndrome weight and the difference of the two replicas' weights, with weights 0, 1/2, 3/4 and 1 and a saturating 7-bit merge through 32 die-class LLR tables.
 - Four run-time loadable codes with two versions each (Z of 128 or 256, up to 16 by 160 base matrix, 640 circulants), swapped under traffic without affecting bound jobs.
 - Layered normalized min-sum cores with 256 lanes in eight lane slices around a spine, 8-bit posteriors, compressed 6-bit messages, hazard scoreboard with column-overlap bypass, early stop and double-buffered posteriors.
@@ -77,7 +77,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
 | correction rate, good plus misdirected replica against the good one alone | 0.00 % difference | within 1 % | `make fer` |
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
-| mapper load of the default code (144 columns) | 154 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
+| mapper load of the default code (144 columns) | 155 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
 | setup slack of ks_large at the slow corner, synthesis estimate | 3 ps (1,537,483 cells and 1,306 macros, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth` (outside CI) |
 | setup slack of ks_small at the slow corner, synthesis estimate | 8 ps (641,393 cells, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
