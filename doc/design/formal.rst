@@ -82,7 +82,7 @@ a_return_bound      a released slot is back on the free list within NUM_SLOTS + 
                     NUM_PORTS + 6 (14) cycles, however long or short other slots are held
 =================== =========================================================================
 
-The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or once its granted data words have been written. A word granted in the release cycle can wait in its port register behind the reads of its slot that were handshaken before the release (a calibration read and two queued loads) and behind the other port, and then takes four more cycles to its macros. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once. The reference counts the granted data words of each slot that have not yet been written, from o_wr_grant and the write enables of the slices. Writes in the first cycle after a reset are not counted, because the slices leave reset a cycle after i_rst_n and can still write a word granted before the reset.
+The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or once its granted data words have been written. A word granted in the release cycle can wait in its port register behind a calibration read of its slot handshaken before the release and behind the other port, and then takes four more cycles to its macros. No load read of the slot can still wait then, because a slot is released only while none waits (m_release_unread). The soft buffer holds a load behind calibration reads of any slot, so without that assumption a queued load could read its slot any time after the release, and the mapper, which ends a load only after its last read has returned, never releases a slot that way. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once. The reference counts the granted data words of each slot that have not yet been written, from o_wr_grant and the write enables of the slices. Writes in the first cycle after a reset are not counted, because the slices leave reset a cycle after i_rst_n and can still write a word granted before the reset.
 
 ================= ============================================================================
 assumption        statement
@@ -93,7 +93,11 @@ m_one_release     a free and a load end never name the same slot in one cycle
 m_close_owned     a close names an owned slot
 m_cal_read_owned  a calibration read handshake names an owned slot
 m_load_read_owned a load read handshake names an owned slot
+m_release_unread  a free or a load end never names a slot whose load read waits in the soft
+                  buffer's queue or is handshaken in that cycle
 ================= ============================================================================
+
+m_release_unread names the soft buffer's load queue, so like the helpers it is stated in the proof top only and has no simulator form. A helper states that every load in the queue names an owned slot.
 
 Sequencer
 ---------

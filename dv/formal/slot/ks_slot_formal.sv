@@ -239,6 +239,32 @@ module ks_slot_formal
     end
   end
 
+  // The mapper ends a load only after its last read has returned, and a slot is freed only while
+  // no load runs on it, so no slot is released while a load read of it waits in the soft buffer.
+  // Loads wait behind calibration reads of every slot, so without this a queued load could read
+  // its slot long after the release.
+  logic [NUM_SLOTS-1:0] load_waiting;
+
+  always_comb begin
+    load_waiting = '0;
+    if (buffer.load_valid_r) load_waiting[LIST_W'(buffer.load_req_r.slot)] = 1'b1;
+    if (buffer.load_skid_valid_r) load_waiting[LIST_W'(buffer.load_skid_r.slot)] = 1'b1;
+    if (i_load_rd_valid && load_rd_ready) load_waiting[LIST_W'(i_load_rd_slot)] = 1'b1;
+  end
+
+  always_comb begin
+    if (i_rst_n && !first_r) begin
+      m_release_unread :
+      assume (!(i_free_valid && load_waiting[LIST_W'(i_free_slot)]) &&
+          !(i_load_end_valid && load_waiting[LIST_W'(i_load_end_slot)]));
+      h_load_read_owned :
+      assert ((!buffer.load_valid_r || (int'(buffer.load_req_r.slot) < NUM_SLOTS &&
+          props.owned_r[LIST_W'(buffer.load_req_r.slot)])) &&
+          (!buffer.load_skid_valid_r || (int'(buffer.load_skid_r.slot) < NUM_SLOTS &&
+          props.owned_r[LIST_W'(buffer.load_skid_r.slot)])));
+    end
+  end
+
   logic [NUM_PORTS-1:0] data_grant_r;
   logic [NUM_PORTS-1:0] held_twice_r;
 
