@@ -6,7 +6,7 @@ The mutation tests measure whether the unit tests notice a small fault in the RT
 Table and runner
 ----------------
 
-The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The first 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Rows M031 to M034 were added with ``dv/scripts/mutants.py draw --count 4 --seed 20261220 rtl/dec/ks_dec_forward.sv`` over the forward stage of the decoder core, and rows M035 to M039 with ``dv/scripts/mutants.py draw --count 5`` over the calibration files (``rtl/calib``, package excluded). Rows M040 to M049 were added with ``dv/scripts/mutants.py draw --count 10 --seed 20261220 rtl/dec/ks_dec_slice.sv rtl/dec/ks_dec_spine.sv`` over the lane slice and the spine of the decoder core. Rows M050 and M051 were added with ``dv/scripts/mutants.py draw --count 2 --seed 20261220 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv`` when the soft buffer was rebuilt from slot slices, in place of M011, which left the table then because its line is gone. Both fell on ks_soft_buffer. Their lines are gone since the soft buffer gained one shared write channel, and rows M063 and M064 were drawn in their place with ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. Both fell on ks_soft_buffer again, and were given tb_sense_path, the test that instantiates the soft buffer, in place of the unit's first test, tb_code_table. Row M025 left the table when the register slave replaced its line in the code table. Rows M060 to M062 were drawn with ``dv/scripts/mutants.py draw --count 1 --seed 20261221 rtl/ingest/ks_code_table.sv``, which keeps the share of the ingest unit, and ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/common/ks_csr_slave.sv`` over the register slave, and renumbered from M040 to M042. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows. Rows M024, M026 and M031 to M034 left the table when the decoder core was built of lane slices and a spine. Their lines, in ks_dec_core, ks_dec_qfifo and ks_dec_forward, are gone, and the forward stage is no longer a module of its own.
+The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The first 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Rows M031 to M034 were added with ``dv/scripts/mutants.py draw --count 4 --seed 20261220 rtl/dec/ks_dec_forward.sv`` over the forward stage of the decoder core, and rows M035 to M039 with ``dv/scripts/mutants.py draw --count 5`` over the calibration files (``rtl/calib``, package excluded). Rows M040 to M049 were added with ``dv/scripts/mutants.py draw --count 10 --seed 20261220 rtl/dec/ks_dec_slice.sv rtl/dec/ks_dec_spine.sv`` over the lane slice and the spine of the decoder core. Rows M050 and M051 were added with ``dv/scripts/mutants.py draw --count 2 --seed 20261220 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv`` when the soft buffer was rebuilt from slot slices, in place of M011, which left the table then because its line is gone. Both fell on ks_soft_buffer. Their lines are gone since the soft buffer gained one shared write channel, and rows M063 and M064 were drawn in their place with ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. Both fell on ks_soft_buffer again, and were given tb_sense_path, the test that instantiates the soft buffer, in place of the unit's first test, tb_code_table. Row M063 left the table when the soft buffer gained one read port and one read tree, because its line is gone, and row M065 was drawn in its place with ``dv/scripts/mutants.py draw --count 1 --seed 20261222 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. It fell on ks_soft_buffer and was given tb_sense_path for the same reason. Row M025 left the table when the register slave replaced its line in the code table. Rows M060 to M062 were drawn with ``dv/scripts/mutants.py draw --count 1 --seed 20261221 rtl/ingest/ks_code_table.sv``, which keeps the share of the ingest unit, and ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/common/ks_csr_slave.sv`` over the register slave, and renumbered from M040 to M042. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows. Rows M024, M026 and M031 to M034 left the table when the decoder core was built of lane slices and a spine. Their lines, in ks_dec_core, ks_dec_qfifo and ks_dec_forward, are gone, and the forward stage is no longer a module of its own.
 
 ``make mutants`` runs every row of the units listed in ``dv/mutants/units.txt``. For each row the runner copies ``rtl/`` and ``dv/``, replaces the line, builds the test and runs it under the simulator from a random initial state of the unit, as ``make test`` does. A mutant is killed when its test fails and survives when the test passes. A survivor must get a test that kills it or a proof that it is equivalent to the RTL. At most two survivors may be waived instead, each with a reason in ``dv/mutants/waivers.txt``. The runner reports a waived mutant as waived, and a mutant whose proof has passed as equivalent without running its test. ``make mutants`` fails on any survivor, and on any mutant that does not build, whose line is gone or whose test hits the wall-clock limit.
 
@@ -16,6 +16,8 @@ Results
 The last run of ``.ci/run``, on the soft buffer with port registers and a copy of the write channel for each read group, ended ``make mutants`` with ``5 equivalent, 40 killed, 1 waived`` for the 46 rows, M060 among the equivalent ones and M064 the waived one. The table gives the verdict of each row in that run. The run before it, on the decoder core built of lane slices, the soft buffer built of slot slices and the register slave, ended with ``4 equivalent, 41 killed, 1 waived``. M018, M020, M021 and M047 are proved equivalent (below), and M020's proof was run again on the changed slot allocator (``dv/mutants/equiv/prove.py --jobs 2 M020``) and passed. M060 was then waived, as equivalent under the register bus protocol, which holds a request until it is answered. It has since been proved equivalent under that protocol (below), its waiver is withdrawn, and its row run alone with ``dv/scripts/mutants.py run --ids M060`` counts it as equivalent. M036, M040, M042, M043 and M050 first survived and are now killed (below). After the 1R1W RAM wrapper began packing narrow memories and the decoder core registered its request inputs, rows M016, M023 and M040 to M049 were run again (``dv/scripts/mutants.py run --ids`` with the simulator commands of ``tools/tools.mk``) and kept their verdicts: 11 killed and M047 equivalent. The proof of M047 was not repeated to its end on the packed wrapper. A run of ``dv/mutants/equiv/prove.py M047`` was stopped after 25 minutes with 76 of its 1,470 partitions passed and none failed.
 
 The soft buffer's shared write channel and the accumulator that counts one packet while the next accumulates changed the files of rows M005, M014, M020, M021, M063 and M064. ``dv/scripts/mutants.py run --ids M005 M014 M063 M064 --jobs 2``, with the simulator commands of the make include in tools/, then gave ``3 killed, 1 waived``. M064 survived tb_sense_path before its waiver, as it changes nothing at 4 or 16 slots, and is the only waiver (``dv/mutants/waivers.txt`` gives its reason). The proofs of M020 and M021 were run again on the changed modules and passed (below). The port registers and group copies of the soft buffer moved the line of M063 from 321 to 429 and left both lines in place. ``dv/scripts/mutants.py run --ids M063 M064 --jobs 2`` then gave ``1 killed, 1 waived``: M063 is still killed by tb_sense_path, and M064 still changes nothing at 4 or 16 slots.
+
+The soft buffer's single read port changed the files of rows M015, M036 to M039, M064 and M065 and the units that tb_sense_path, tb_calib and tb_mapper run. It moved the lines of M036 and M037 in ks_cal_count from 100 and 110 to 114 and 124, of M038 and M039 in ks_calib from 388 and 374 to 390 and 376, and of M064 from 37 to 38, and left their text unchanged. ``dv/scripts/mutants.py run --ids M005 M014 M015 M020 M021 M035 M036 M037 M038 M039 M064 M065 --jobs 2``, every row whose file changed or whose test is one of these three, with the simulator commands of the make include in tools/, then gave ``2 equivalent, 9 killed, 1 waived``. M020 and M021 are counted as equivalent by their committed proofs, which were not run again because their modules did not change. M064 still changes nothing at 4 or 16 slots, and M065 is killed by tb_sense_path. The table gives the verdicts of this run for these rows and those of the last run of ``.ci/run`` for the others, which were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -219,28 +221,28 @@ The soft buffer's shared write channel and the accumulator that counts one packe
      - killed
    * - M036
      - calib
-     - rtl/calib/ks_cal_count.sv:100
+     - rtl/calib/ks_cal_count.sv:114
      - ``column_valid_r <= 1'b0;``
      - ``column_valid_r <= 1'b1;``
      - tb_calib
      - killed
    * - M037
      - calib
-     - rtl/calib/ks_cal_count.sv:110
+     - rtl/calib/ks_cal_count.sv:124
      - ``end else if (column_valid_r) begin``
      - ``end else if (!(column_valid_r)) begin``
      - tb_calib
      - killed
    * - M038
      - calib
-     - rtl/calib/ks_calib.sv:388
+     - rtl/calib/ks_calib.sv:390
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``
      - tb_calib
      - killed
    * - M039
      - calib
-     - rtl/calib/ks_calib.sv:374
+     - rtl/calib/ks_calib.sv:376
      - ``for (int bin = 0; bin < BINS; bin++) begin``
      - ``for (int bin = 0; bin <= BINS; bin++) begin``
      - tb_calib
@@ -336,20 +338,20 @@ The soft buffer's shared write channel and the accumulator that counts one packe
      - ``error_r <= 1'b1;``
      - tb_ks_csr_slave
      - killed
-   * - M063
-     - ingest
-     - rtl/ingest/ks_soft_buffer.sv:429
-     - ``if (group_cal_valid_r) begin``
-     - ``if (!(group_cal_valid_r)) begin``
-     - tb_sense_path
-     - killed
    * - M064
      - ingest
-     - rtl/ingest/ks_soft_buffer.sv:37
+     - rtl/ingest/ks_soft_buffer.sv:38
      - ``localparam int INDEX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;``
      - ``localparam int INDEX_W = (NUM_SLOTS >= 1) ? $clog2(NUM_SLOTS) : 1;``
      - tb_sense_path
      - waived
+   * - M065
+     - ingest
+     - rtl/ingest/ks_soft_buffer.sv:224
+     - ``else held_valid_r <= accept | (held_valid_r & ~take);``
+     - ``else held_valid_r <= accept | (held_valid_r | ~take);``
+     - tb_sense_path
+     - killed
 
 M050 first survived tb_sense_path and was then killed by an assertion of ks_soft_buffer on the slot of a granted write. Its line, like that of M051, went with the port registers when the soft buffer gained its shared write channel.
 
