@@ -460,6 +460,15 @@ module ks_soft_buffer
     for (int g = 0; g < GROUPS; g++) slices_out_of_reset = slices_out_of_reset && group_rst_n_r[g];
   end
 
+  // The slices leave reset a cycle after the central registers, so a read taken before a reset
+  // can still show at a slice after it. The bus check starts once such reads have drained.
+  logic [3:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) settle_r <= '0;
+    else if (int'(settle_r) != READ_STAGES) settle_r <= settle_r + 1'b1;
+  end
+
   logic [NUM_SLOTS-1:0] held_busy;
 
   always_comb begin
@@ -562,7 +571,7 @@ module ks_soft_buffer
   a_one_slice_word :
   assert property (@(posedge i_clk) disable iff (!slices_out_of_reset) $onehot0(rd_valid));
   a_slice_word_to_bus :
-  assert property (@(posedge i_clk) disable iff (!slices_out_of_reset)
+  assert property (@(posedge i_clk) disable iff (int'(settle_r) != READ_STAGES)
       (|rd_valid) == (cal_stage_r[READ_STAGES-5] || load_stage_r[READ_STAGES-5]));
   a_one_client_on_bus :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

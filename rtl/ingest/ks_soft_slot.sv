@@ -98,7 +98,7 @@ module ks_soft_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       access_r |-> en_r[0] && !we_r[0] && en_r[1] && !we_r[1]);
   a_data_after_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_r == $past(access_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_r == $past(access_r && i_rst_n));
 `endif
 
 endmodule
