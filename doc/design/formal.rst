@@ -175,6 +175,8 @@ The soft buffer's shared write channel changed what the slot proof top wires tog
 
 The soft buffer's port registers and group copies changed the slot proof again. The reference now counts the granted data words of each slot not yet written instead of assuming a fixed delay from grant to bank, a_landed_granted and the two read assumptions were added, and a_return_bound was raised to the bound above. The helpers tie that count and o_write_busy to the port registers, the channel register, the group copies and the slices, keep the slot of a port register within NUM_SLOTS, let a calibration read register hold a released slot only in the cycle after its release, and let a port register hold a data word of a released slot for at most 2 x NUM_PORTS cycles. ``make formal-slot JOBS=3`` passed all three tasks on that RTL at a load average of about 45 (prove 201 s, progress 218 s, cover 207 s after the start). An earlier run without the last three helpers proved the properties and failed the progress task by an induction counterexample that started from a calibration read of a released slot, and a run at a load average of about 80 ran all three tasks past their limit.
 
+The soft buffer's single read port changed the slot proof once more. A load now waits behind calibration reads of any slot, and the prove task failed by an induction counterexample that started from two queued loads of a released slot and held a word of that slot in its port register past the helper's bound. The proof top then gained m_release_unread and the helper on the slots of queued loads. ``make formal-slot JOBS=3`` passed all three tasks on that RTL at a load average of about 50 (prove 321 s, progress 476 s, cover 389 s). A run before it at a load average of about 90 passed the prove task and ran the progress and cover tasks past their limit.
+
 Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
 
 Planted faults
