@@ -440,7 +440,7 @@ Calibration reads come first. o_cal_rd_ready is high in every cycle in which i_r
 
 A load read is accepted in cycle t when i_load_rd_valid and o_load_rd_ready are both high. Accepted loads wait in a queue of two entries, the head and a skid entry behind it. o_load_rd_ready comes from a register and is low only while the skid entry is full and while i_rst_n is low. A cycle takes at most one read, and a cycle c takes no load if a calibration read was presented in cycle c - 1, whatever slot it names. Loads are taken one at a time in the order they were accepted, each in the first cycle that comes after its acceptance and after the take of the load before it and that is not taken by calibration. A load taken in cycle c returns its word in cycle c + L - 1 with o_load_rd_data_valid, so loads return in the order they were accepted.
 
-A load accepted in cycle t therefore returns in cycle t + L + w, where w counts the cycles from t + 1 on in which it is not yet taken. For a load that enters an empty queue, or one whose head is taken in cycle t, these are exactly the cycles c for which a calibration read was presented in cycle c - 1. A load accepted while the head waits enters the skid entry and waits one cycle more, the cycle that takes the head. For example, with a load waiting at the head in cycle t because of a calibration read presented in cycle t - 1, and no calibration read in cycles t and t + 1, the head is taken in cycle t + 1 and a load accepted in cycle t is taken in cycle t + 2 and returns in cycle t + L + 1.
+A load accepted in cycle t therefore returns in cycle t + L + w, where w counts the cycles from t + 1 on in which it is not yet taken. For a load accepted in a cycle in which the queue is empty or its head is taken, these are exactly the cycles c for which a calibration read was presented in cycle c - 1. A load accepted while the head waits enters the skid entry and waits one cycle more, the cycle that takes the head. For example, with a load waiting at the head in cycle t because of a calibration read presented in cycle t - 1, and no calibration read in cycles t and t + 1, the head is taken in cycle t + 1 and a load accepted in cycle t is taken in cycle t + 2 and returns in cycle t + L + 1.
 
 A slot is read in cycle c if a calibration read of it was presented in cycle c - 1 or a load read of it is taken in cycle c. A load that waits does not read its slot. In a cycle that reads a slot, the soft buffer refuses every port word with column data for that slot: the word is neither granted into its port register nor taken from the port register onto the write channel, and it waits (design document, section "Soft buffer" of the sense path).
 
