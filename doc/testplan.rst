@@ -512,11 +512,20 @@ Soft buffer unit test
 
 tb_soft_buffer drives every input of ks_soft_buffer from one clocked process and checks every output as it stood in the cycle that the clock edge ends. The ports show their words as the ingest does, each held up to and including its answer, with the next word at the earliest in the cycle after the answer. The allocator is a table of transfers receiving on one port with the slot's generation, and i_wr_ok gives its check of the id that the port showed in the previous cycle. A packet ends with a word without column data.
 
-The soft buffer takes a granted word into a port register of its own and puts it on the write channel later, which the ports do not show. The reference therefore logs, for every cycle, the word each port showed with its check result and its answer, o_write_busy and the slots read, and replays the cycle SOFT_READ_LATENCY + 1 cycles later, when the loads taken in it are known from their data-valid strobes. A read is taken at the request register SOFT_READ_LATENCY - 1 cycles before its strobe, which for a calibration read is the cycle after its handshake. In each replayed cycle the channel first takes one word, round robin after the port taken last, among the port registers whose word was granted in an earlier cycle and carries no column data or belongs to a slot not read in that cycle. A word that can be decided in that cycle must then be rejected if its check failed, granted if its check passed, its port register was empty at the start of the cycle (a word taken by the channel frees it for the next cycle only) and it carries no column data or its slot is not read, and left unanswered otherwise. A read taken in cycle R must return the last word whose channel cycle came before R, and o_write_busy must be set for a slot from the cycle of the grant of a data word to three cycles after its channel cycle, and in no other cycle. Columns not written since the last reset are not compared. After a reset the channel order is unknown until one word has been taken alone, and the cases are arranged so that this happens, since the replay fails where two words could be taken first.
+The testbench models the read requests from the read rule of the soft buffer. A calibration read is taken at the request register in the cycle after its handshake. A load joins a queue of two entries, and its head is taken in the first cycle after the load's handshake in which the calibration request register is empty, whatever slot calibration reads. Loads are taken in order, at most one a cycle, so a load waits in every cycle that follows a calibration handshake while it is at the head, and behind the head while it is not. A slot is read in a cycle in which a read of it is taken, and a load waiting in the queue does not read its slot.
 
-The other checks are a grant only for a word whose check passed in the cycle before, a rejection in the cycle after every failed check and never after a passed one, a wait of at most NUM_PORTS cycles from the first cycle in which a word can be decided to its answer unless its slot was read, calibration data exactly SOFT_READ_LATENCY cycles after the read and load data no earlier and in order, and no ready, strobe or answer in reset. The bound on the wait follows from the rules above, because the channel serves a port register within NUM_PORTS - 1 cycles of its grant while no read holds it, and the port's next word is granted in the cycle after.
+The soft buffer takes a granted word into a port register of its own and puts it on the write channel later, which the ports do not show. The reference therefore logs, for every cycle, the word each port showed with its check result and its answer, o_write_busy and the slots read, and replays the cycle SOFT_READ_LATENCY + 1 cycles later, once the reads taken in the cycle after it have returned their data. In each replayed cycle the channel first takes one word, round robin after the port taken last, among the port registers whose word was granted in an earlier cycle and carries no column data or belongs to a slot not read in that cycle. A word that can be decided in that cycle must then be rejected if its check failed, granted if its check passed, its port register was empty at the start of the cycle (a word taken by the channel frees it for the next cycle only) and it carries no column data or its slot is not read, and left unanswered otherwise. A read taken in cycle R must return the last word whose channel cycle came before R, and o_write_busy must be set for a slot from the cycle of the grant of a data word to three cycles after its channel cycle, and in no other cycle. Columns not written since the last reset are not compared. After a reset the channel order is unknown until one word has been taken alone, and the cases are arranged so that this happens, since the replay fails where two words could be taken first.
 
-The cases are: a load, a calibration read and a word in the first cycle after reset, every port completing a word in the same cycle at 12 and at 6 cycles a word (Z of 256 and 128), the words of one port held by loads and then calibration reads of their slot while the other ports write other slots within the bound, a close while a word waits behind a read (rejected in the next cycle), every port showing its next word in the cycle after each answer (the ports must finish within NUM_PORTS cycles of each other), reset with words waiting followed by a word in the first cycle after it, six rounds of random packets, periods, loads, calibration reads, closes and one reset, and the read sweeps. In the read sweeps a calibration read, and then a load read, of one column of a slot is swept one cycle a run from 4 cycles before the cycle in which a word for that column can first be granted to 8 cycles after it, first with that port alone and then with every other port showing a word in the same cycle, so that the word may wait in its port register. Each sweep must have compared reads taken before the grant, while the word waited in its port register, and after its channel cycle. tb_soft_buffer_read_sweep and its small form run the first case and the read sweeps alone.
+The other checks are a grant only for a word whose check passed in the cycle before, a rejection in the cycle after every failed check and never after a passed one, a wait of at most NUM_PORTS cycles from the first cycle in which a word can be decided to its answer unless its slot was read, every read word on the one read bus exactly SOFT_READ_LATENCY - 1 cycles after the model takes it (for a calibration read SOFT_READ_LATENCY cycles after its handshake, for a load that plus the cycles it waited), never both strobes in one cycle, o_load_rd_ready high in every cycle out of reset except those in which two loads wait, and no ready, strobe or answer in reset. The bound on the wait follows from the rules above, because the channel serves a port register within NUM_PORTS - 1 cycles of its grant while no read holds it, and the port's next word is granted in the cycle after.
+
+The cases are: a load, a calibration read and a word in the first cycle after reset, every port completing a word in the same cycle at 12 and at 6 cycles a word (Z of 256 and 128), the words of one port held by loads and then calibration reads of their slot while the other ports write other slots within the bound, a close while a word waits behind a read (rejected in the next cycle), every port showing its next word in the cycle after each answer (the ports must finish within NUM_PORTS cycles of each other), reset with words waiting followed by a word in the first cycle after it, six rounds of random packets, periods, loads, calibration reads, closes and one reset, and the read sweeps. The first case already holds its load for a cycle, since the calibration read of the same cycle reads another slot.
+
+Two groups of cases meet loads with calibration reads, on slots whose columns the cases before have written:
+
+* Loads of one slot on 70 % of the cycles and calibration reads of another on 40 %, for 400 cycles each, with the two slots in different read groups (slots 1 and 6 and then 6 and 1, in the small build 1 and 2), in one group (2 and 3) and on one slot (3). Each must have cycles with both handshakes and loads held behind a calibration read of another slot, or of the slot itself.
+* A stream of 40 loads of one slot at one a cycle behind a run of 1, 2, 3, 5, 8, 13 and 20 calibration reads that starts four cycles after the first load, of another slot (slot 0 behind slot 7, in the small build slot 3) and of the slot itself (7, in the small build 3). Each run holds the whole stream for as many cycles as it is long, so the last load must return exactly 40 + SOFT_READ_LATENCY + the run length cycles after the cycle before the first handshake, and o_load_rd_ready must be low in exactly as many cycles as the run is long. The same runs follow with a load every other cycle, one of them handshaken with the first calibration read, so that loads also arrive during a run, and each must hold a load.
+
+In the read sweeps a calibration read, and then a load read, of one column of a slot is swept one cycle a run from 4 cycles before the cycle in which a word for that column can first be granted to 8 cycles after it, first with that port alone and then with every other port showing a word in the same cycle, so that the word may wait in its port register. Then both are swept together, the load handshaken from two cycles before to two cycles after the calibration read: both of the slot, the load of the slot behind a calibration read of another slot, and the calibration read of the slot with a load of another slot, the first two also with every port writing. Each sweep must have compared reads of the swept slot taken before the grant, while the word waited in its port register, and after its channel cycle, and each sweep of both clients must have held some loads behind the calibration read and not others. tb_soft_buffer_read_sweep and its small form run the first case and the read sweeps alone.
 
 Results
 ~~~~~~~

@@ -44,13 +44,12 @@ module tb_soft_buffer #(
   slot_t cal_rd_slot = '0;
   column_t cal_rd_column = '0;
   logic cal_rd_data_valid;
-  logic [LANES-1:0] cal_rd_data[REPLICAS][PLANES];
   logic load_rd_valid = 1'b0;
   logic load_rd_ready;
   slot_t load_rd_slot = '0;
   column_t load_rd_column = '0;
   logic load_rd_data_valid;
-  logic [LANES-1:0] load_rd_data[REPLICAS][PLANES];
+  logic [LANES-1:0] rd_data[REPLICAS][PLANES];
 
   ks_soft_buffer #(
       .NUM_PORTS(PORTS),
@@ -70,13 +69,12 @@ module tb_soft_buffer #(
       .i_cal_rd_slot       (cal_rd_slot),
       .i_cal_rd_column     (cal_rd_column),
       .o_cal_rd_data_valid (cal_rd_data_valid),
-      .o_cal_rd_data       (cal_rd_data),
       .i_load_rd_valid     (load_rd_valid),
       .o_load_rd_ready     (load_rd_ready),
       .i_load_rd_slot      (load_rd_slot),
       .i_load_rd_column    (load_rd_column),
       .o_load_rd_data_valid(load_rd_data_valid),
-      .o_load_rd_data      (load_rd_data)
+      .o_rd_data           (rd_data)
   );
 
   // allocator: one transfer per slot and replica, receiving on one port
@@ -107,26 +105,45 @@ module tb_soft_buffer #(
   int rejects[PORTS];
   int longest_wait[PORTS];
 
-  // reads, by the cycle in which they are taken at the request register
+  // Reads, with the cycle of the handshake and the cycle in which each is taken at the request
+  // register. A calibration read is taken in the cycle after its handshake. A load waits in a
+  // queue, and its head is taken in the first cycle in which the calibration request register is
+  // empty, whatever slot calibration reads.
   typedef struct {
     int slot;
     int column;
+    int accepted;
     int taken;
+    int waited;
+    bit held_other;
     bit sweep;
+    int not_before;
   } read_t;
 
+  read_t load_queue[$];
   read_t load_reads[$];
   read_t cal_reads[$];
+  bit cal_registered = 1'b0;
+  int cal_registered_slot = 0;
+  read_t cal_script[int];
   int last_read_at[SLOTS];
   int columns_compared = 0;
   int unknown_reads = 0;
-  int load_held = 0;
+  int loads_taken = 0;
+  int loads_held = 0;
+  int loads_held_other = 0;
+  int load_wait_cycles = 0;
+  int ready_low_cycles = 0;
+  int reads_together = 0;
+  int last_load_return = -1;
 
   // controls of the sequence
   int load_hold_slot = -1;
   int cal_hold_slot = -1;
   int load_percent = 0;
   int cal_percent = 0;
+  int load_pick_slot = -1;
+  int cal_pick_slot = -1;
   int close_slot[$];
   int close_replica[$];
   int finished_at[PORTS];
@@ -136,12 +153,13 @@ module tb_soft_buffer #(
   int sweep_cal_at = -1;
   int sweep_load_at = -1;
   int sweep_slot = 0;
-  int sweep_column = 0;
+  int sweep_cal_slot = 0;
+  int sweep_load_slot = 0;
   bit sweep_crowd = 1'b0;
 
   // What the ports showed, what was answered and which slots were read, by cycle. The channel
-  // cannot be seen at the ports, so the reference replays it once every read of a cycle is known,
-  // which for a load is when its data returns.
+  // cannot be seen at the ports, so the reference replays a cycle once the reads taken in the
+  // cycle after it have returned their data.
   localparam int LAG = SOFT_READ_LATENCY + 1;
 
   typedef struct {
@@ -180,7 +198,7 @@ module tb_soft_buffer #(
   int bank_writes[SLOTS][REPLICAS][COLUMNS];
 
   typedef struct {
-    string source;
+    bit is_load;
     read_t read;
     logic [LANES-1:0] data[REPLICAS][PLANES];
     int writes_before;
@@ -188,9 +206,11 @@ module tb_soft_buffer #(
 
   returned_t returned[$];
   int sweep_writes_before = 0;
-  int sweep_before = 0;
-  int sweep_waiting = 0;
-  int sweep_after = 0;
+  int sweep_before[2];
+  int sweep_waiting[2];
+  int sweep_after[2];
+  int sweep_load_held = 0;
+  int sweep_load_free = 0;
 
   function automatic void forget_banks();
     for (int s = 0; s < SLOTS; s++) begin
@@ -202,6 +222,27 @@ module tb_soft_buffer #(
 
   function automatic void forget_reads();
     for (int s = 0; s < SLOTS; s++) last_read_at[s] = -100;
+  endfunction
+
+  function automatic void forget_read_model();
+    load_queue.delete();
+    load_reads.delete();
+    cal_reads.delete();
+    cal_script.delete();
+    cal_registered = 1'b0;
+  endfunction
+
+  function automatic read_t make_read(input int slot, input int column);
+    read_t read;
+    read.slot = slot;
+    read.column = column;
+    read.accepted = -1;
+    read.taken = -1;
+    read.waited = 0;
+    read.held_other = 1'b0;
+    read.sweep = 1'b0;
+    read.not_before = 0;
+    return read;
   endfunction
 
   function automatic void reset_ports();
@@ -216,8 +257,7 @@ module tb_soft_buffer #(
     for (int s = 0; s < SLOTS; s++) begin
       for (int r = 0; r < REPLICAS; r++) receiving[s][r] = 1'b0;
     end
-    load_reads.delete();
-    cal_reads.delete();
+    forget_read_model();
     close_slot.delete();
     close_replica.delete();
   endfunction
@@ -234,11 +274,14 @@ module tb_soft_buffer #(
   // a read taken in cycle R returns the words whose channel cycle is before R
   function automatic void compare_read(input returned_t item);
     read_t read;
+    string source;
     read = item.read;
-    if (read.sweep) begin
-      if (word_waits(read.slot, 0, read.column)) sweep_waiting++;
-      else if (bank_writes[read.slot][0][read.column] > item.writes_before) sweep_after++;
-      else sweep_before++;
+    source = item.is_load ? "load" : "calibration";
+    if (read.sweep && read.slot == sweep_slot) begin
+      if (word_waits(read.slot, 0, read.column)) sweep_waiting[item.is_load]++;
+      else if (bank_writes[read.slot][0][read.column] > item.writes_before)
+        sweep_after[item.is_load]++;
+      else sweep_before[item.is_load]++;
     end
     for (int r = 0; r < REPLICAS; r++) begin
       logic [WORD_W-1:0] expected;
@@ -251,7 +294,7 @@ module tb_soft_buffer #(
       for (int p = 0; p < PLANES; p++) begin
         if (item.data[r][p] !== expected[p*LANES+:LANES]) begin
           fail($sformatf("%s read of slot %0d column %0d taken in cycle %0d: replica %0d plane %0d differs from the word of the channel before it",
-                         item.source, read.slot, read.column, read.taken, r, p));
+                         source, read.slot, read.column, read.taken, r, p));
           break;
         end
       end
@@ -395,9 +438,8 @@ module tb_soft_buffer #(
         generation[id.slot] == int'(id.gen);
   endfunction
 
-  // a load may wait in the queue, so every load not yet answered counts as a read of its slot
+  // a load waiting in the queue does not read its slot, so only reads taken count
   function automatic bit slot_read_lately(input int slot, input int since);
-    foreach (load_reads[i]) if (load_reads[i].slot == slot) return 1'b1;
     return last_read_at[slot] >= since - 3;
   endfunction
 
@@ -432,6 +474,7 @@ module tb_soft_buffer #(
         end
         if (write_busy !== '0) fail($sformatf("o_write_busy %b after a reset edge", write_busy));
       end
+      forget_read_model();
       in_reset = 1'b1;
     end else begin
       if (in_reset && (load_rd_ready !== 1'b1 || !load_rd_valid))
@@ -476,49 +519,100 @@ module tb_soft_buffer #(
         log.decidable[p] = showing[p] && shown_at[p] <= cycle && decidable_from[p] <= cycle;
       end
 
-      // reads
-      if (cal_rd_ready !== 1'b1) fail("calibration read held back");
-      if (load_rd_valid && load_rd_ready) begin
-        load_reads.push_back('{int'(load_rd_slot), int'(load_rd_column), cycle,
-                               sweep_load_at >= 0 && cycle == sweep_load_at + 1});
-        last_read_at[load_rd_slot] = cycle;
-      end
-      if (cal_rd_valid && cal_rd_ready) begin
-        cal_reads.push_back('{int'(cal_rd_slot), int'(cal_rd_column), cycle,
-                              sweep_cal_at >= 0 && cycle == sweep_cal_at + 1});
-        mark_read(cycle + 1, int'(cal_rd_slot));
-      end
-      if (load_rd_data_valid) begin
-        if (load_reads.size() == 0) fail("load data with no load read outstanding");
-        else begin
-          returned_t item;
-          item.read = load_reads.pop_front();
-          if (cycle - item.read.taken < SOFT_READ_LATENCY)
-            fail($sformatf("load data %0d cycles after its read", cycle - item.read.taken));
-          if (cycle - item.read.taken > SOFT_READ_LATENCY) load_held++;
-          item.read.taken = cycle - SOFT_READ_LATENCY + 1;
-          mark_read(item.read.taken, item.read.slot);
-          item.source = "load";
-          item.data = load_rd_data;
-          item.writes_before = sweep_writes_before;
-          returned.push_back(item);
+      // load queue, whose ready falls only while a second load waits behind the head
+      if (load_rd_ready !== (load_queue.size() < 2))
+        fail($sformatf("o_load_rd_ready %b with %0d loads waiting", load_rd_ready,
+                       load_queue.size()));
+      if (load_rd_ready !== 1'b1) ready_low_cycles++;
+      if (load_queue.size() != 0) begin
+        if (cal_registered) begin
+          load_queue[0].waited++;
+          if (cal_registered_slot != load_queue[0].slot) load_queue[0].held_other = 1'b1;
+          load_wait_cycles++;
+        end else begin
+          read_t read;
+          read = load_queue.pop_front();
+          read.taken = cycle;
+          mark_read(cycle, read.slot);
+          loads_taken++;
+          if (read.waited != 0) loads_held++;
+          if (read.held_other) loads_held_other++;
+          if (read.sweep && read.waited != 0) sweep_load_held++;
+          if (read.sweep && read.waited == 0) sweep_load_free++;
+          load_reads.push_back(read);
         end
       end
-      if (cal_rd_data_valid) begin
-        if (cal_reads.size() == 0 || cycle - cal_reads[0].taken != SOFT_READ_LATENCY) begin
+      if (load_rd_valid && load_rd_ready) begin
+        read_t read;
+        read = make_read(int'(load_rd_slot), int'(load_rd_column));
+        read.accepted = cycle;
+        read.sweep = sweep_load_at >= 0 && cycle == sweep_load_at + 1;
+        load_queue.push_back(read);
+      end
+
+      // calibration reads, taken in the next cycle
+      if (cal_rd_ready !== 1'b1) fail("calibration read held back");
+      cal_registered = cal_rd_valid && cal_rd_ready;
+      cal_registered_slot = int'(cal_rd_slot);
+      if (cal_registered) begin
+        read_t read;
+        read = make_read(int'(cal_rd_slot), int'(cal_rd_column));
+        read.accepted = cycle;
+        read.taken = cycle + 1;
+        read.sweep = sweep_cal_at >= 0 && cycle == sweep_cal_at + 1;
+        cal_reads.push_back(read);
+        mark_read(cycle + 1, int'(cal_rd_slot));
+        if (load_rd_valid && load_rd_ready) reads_together++;
+      end
+
+      // one word on the read bus, each SOFT_READ_LATENCY - 1 cycles after it was taken
+      if (load_rd_data_valid === 1'bx || cal_rd_data_valid === 1'bx) fail("read strobe unknown");
+      if (load_rd_data_valid === 1'b1 && cal_rd_data_valid === 1'b1)
+        fail("load and calibration strobes in the same cycle");
+      if (load_rd_data_valid === 1'b1) begin
+        if (load_reads.size() == 0) begin
+          fail(load_queue.size() != 0 ? "load data of a load held at the request register" :
+                                        "load data with no load read taken");
+        end else begin
+          returned_t item;
+          int due;
+          item.read = load_reads.pop_front();
+          due = item.read.taken + SOFT_READ_LATENCY - 1;
+          if (cycle != due)
+            fail($sformatf("load of slot %0d column %0d handshaken in cycle %0d returned %0d cycles after it, %0d expected",
+                           item.read.slot, item.read.column, item.read.accepted,
+                           cycle - item.read.accepted, due - item.read.accepted));
+          item.is_load = 1'b1;
+          item.data = rd_data;
+          item.writes_before = sweep_writes_before;
+          returned.push_back(item);
+          last_load_return = cycle;
+        end
+      end else if (load_reads.size() != 0 &&
+                   cycle == load_reads[0].taken + SOFT_READ_LATENCY - 1) begin
+        fail($sformatf("load of slot %0d column %0d handshaken in cycle %0d not returned %0d cycles after it",
+                       load_reads[0].slot, load_reads[0].column, load_reads[0].accepted,
+                       cycle - load_reads[0].accepted));
+      end else if (load_reads.size() != 0 && cycle > load_reads[0].taken + 100) begin
+        fail("load read never returned");
+        void'(load_reads.pop_front());
+      end
+      if (cal_rd_data_valid === 1'b1) begin
+        if (cal_reads.size() == 0 || cal_reads[0].accepted + SOFT_READ_LATENCY != cycle) begin
           fail("calibration data not exactly SOFT_READ_LATENCY cycles after its read");
-          cal_reads.delete();
         end else begin
           returned_t item;
           item.read = cal_reads.pop_front();
-          item.read.taken = cycle - SOFT_READ_LATENCY + 1;
-          item.source = "calibration";
-          item.data = cal_rd_data;
+          item.is_load = 1'b0;
+          item.data = rd_data;
           item.writes_before = sweep_writes_before;
           returned.push_back(item);
         end
-      end else if (cal_reads.size() != 0 && cycle - cal_reads[0].taken >= SOFT_READ_LATENCY) begin
-        fail("calibration read not answered");
+      end
+      if (cal_reads.size() != 0 && cycle >= cal_reads[0].accepted + SOFT_READ_LATENCY) begin
+        fail($sformatf("calibration read of slot %0d column %0d handshaken in cycle %0d not answered %0d cycles after it",
+                       cal_reads[0].slot, cal_reads[0].column, cal_reads[0].accepted,
+                       SOFT_READ_LATENCY));
         void'(cal_reads.pop_front());
       end
     end
@@ -589,9 +683,9 @@ module tb_soft_buffer #(
       // a read not taken stays as it is
     end else if (cycle == sweep_load_at) begin
       load_rd_valid <= 1'b1;
-      load_rd_slot <= slot_t'(sweep_slot);
-      load_rd_column <= column_t'(sweep_column);
-    end else if (readback.size() != 0) begin
+      load_rd_slot <= slot_t'(sweep_load_slot);
+      load_rd_column <= '0;
+    end else if (readback.size() != 0 && readback[0].not_before <= cycle + 1) begin
       load_rd_valid <= 1'b1;
       load_rd_slot <= slot_t'(readback[0].slot);
       load_rd_column <= column_t'(readback[0].column);
@@ -601,7 +695,7 @@ module tb_soft_buffer #(
       load_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
     end else if ($urandom_range(0, 99) < load_percent) begin
       load_rd_valid <= 1'b1;
-      load_rd_slot <= slot_t'($urandom_range(0, SLOTS - 1));
+      load_rd_slot <= slot_t'(load_pick_slot >= 0 ? load_pick_slot : $urandom_range(0, SLOTS - 1));
       load_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
     end else begin
       load_rd_valid <= 1'b0;
@@ -612,15 +706,20 @@ module tb_soft_buffer #(
       cal_rd_column <= 2;
     end else if (cycle == sweep_cal_at) begin
       cal_rd_valid <= 1'b1;
-      cal_rd_slot <= slot_t'(sweep_slot);
-      cal_rd_column <= column_t'(sweep_column);
+      cal_rd_slot <= slot_t'(sweep_cal_slot);
+      cal_rd_column <= '0;
+    end else if (cal_script.exists(cycle + 1)) begin
+      cal_rd_valid <= 1'b1;
+      cal_rd_slot <= slot_t'(cal_script[cycle+1].slot);
+      cal_rd_column <= column_t'(cal_script[cycle+1].column);
+      cal_script.delete(cycle + 1);
     end else if (cal_hold_slot >= 0) begin
       cal_rd_valid <= 1'b1;
       cal_rd_slot <= slot_t'(cal_hold_slot);
       cal_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
     end else if ($urandom_range(0, 99) < cal_percent) begin
       cal_rd_valid <= 1'b1;
-      cal_rd_slot <= slot_t'($urandom_range(0, SLOTS - 1));
+      cal_rd_slot <= slot_t'(cal_pick_slot >= 0 ? cal_pick_slot : $urandom_range(0, SLOTS - 1));
       cal_rd_column <= column_t'($urandom_range(0, COLUMNS - 1));
     end else begin
       cal_rd_valid <= 1'b0;
@@ -655,13 +754,21 @@ module tb_soft_buffer #(
     if (busy) fail($sformatf("%s: ports still busy after %0d cycles", what, limit));
   endtask
 
-  task automatic read_back(input int slot, input int columns);
+  function automatic bit reads_pending();
+    return readback.size() != 0 || load_queue.size() != 0 || load_reads.size() != 0 ||
+        cal_reads.size() != 0 || cal_script.size() != 0;
+  endfunction
+
+  task automatic wait_reads(input string what, input int limit);
     int start;
-    for (int c = 0; c < columns; c++) readback.push_back('{slot, c, 0, 1'b0});
     start = cycle;
-    while ((readback.size() != 0 || load_reads.size() != 0) && cycle - start < 4 * columns + 100)
-      @(negedge clk);
-    if (readback.size() != 0 || load_reads.size() != 0) fail("read back not answered");
+    while (reads_pending() && cycle - start < limit) @(negedge clk);
+    if (reads_pending()) fail($sformatf("%s: reads not answered after %0d cycles", what, limit));
+  endtask
+
+  task automatic read_back(input int slot, input int columns);
+    for (int c = 0; c < columns; c++) readback.push_back(make_read(slot, c));
+    wait_reads("read back", 4 * columns + 100);
   endtask
 
   function automatic void check_wait_bound(input string what, input int bound);
@@ -714,48 +821,180 @@ module tb_soft_buffer #(
     cal_hold_slot = -1;
   endtask
 
-  // A load or a calibration read of column 0 of a slot, swept from before the word for that
-  // column is shown to after it is written. With crowd, every other port shows a word in the same
-  // cycle, so the word may wait in its port register for the channel.
-  task automatic read_write_sweep(input bit calibration, input bit crowd, input string what);
+  // A calibration read or a load of column 0 of a slot, or both, swept from before the word for
+  // that column is shown to after it is written. Each client reads the slot given for it (-1 for
+  // none), and a load follows the calibration read by each delay of the range in turn, so that
+  // some loads wait behind it. With crowd, every other port shows a word in the same cycle, so the
+  // word may wait in its port register for the channel.
+  task automatic read_write_sweep(input int cal_slot, input int load_slot, input int delay_low,
+                                  input int delay_high, input bit crowd, input string what);
     int base;
+    int held_before;
+    int free_before;
     sweep_slot = SLOTS - 1;
-    sweep_column = 0;
-    sweep_before = 0;
-    sweep_waiting = 0;
-    sweep_after = 0;
+    sweep_cal_slot = cal_slot;
+    sweep_load_slot = load_slot;
+    for (int client = 0; client < 2; client++) begin
+      sweep_before[client] = 0;
+      sweep_waiting[client] = 0;
+      sweep_after[client] = 0;
+    end
+    held_before = sweep_load_held;
+    free_before = sweep_load_free;
     allocate(sweep_slot);
     send(0, sweep_slot, 0, 1, 1);
     wait_ports({what, ": first word"});
     for (int offset = -4; offset <= 8; offset++) begin
-      repeat (LAG + 8) @(negedge clk);
-      sweep_writes_before = bank_writes[sweep_slot][0][0];
-      allocate(sweep_slot);
-      if (crowd) for (int p = 1; p < PORTS; p++) allocate(p);
-      sweep_crowd = crowd;
-      base = cycle + 5;
-      sweep_packet_at = base;
-      if (calibration) sweep_cal_at = base + offset;
-      else sweep_load_at = base + offset;
-      while (cycle <= base + 12) @(negedge clk);
-      wait_ports({what, ": swept word"});
-      repeat (SOFT_READ_LATENCY + LAG + 8) @(negedge clk);
-      sweep_packet_at = -1;
-      sweep_cal_at = -1;
-      sweep_load_at = -1;
-      sweep_crowd = 1'b0;
+      for (int delay = delay_low; delay <= delay_high; delay++) begin
+        repeat (LAG + 8) @(negedge clk);
+        sweep_writes_before = bank_writes[sweep_slot][0][0];
+        allocate(sweep_slot);
+        if (crowd) for (int p = 1; p < PORTS; p++) allocate(p);
+        sweep_crowd = crowd;
+        base = cycle + 8;
+        sweep_packet_at = base;
+        if (cal_slot >= 0) sweep_cal_at = base + offset;
+        if (load_slot >= 0) sweep_load_at = base + offset + (cal_slot >= 0 ? delay : 0);
+        while (cycle <= base + 12) @(negedge clk);
+        wait_ports({what, ": swept word"});
+        wait_reads(what, 100);
+        repeat (LAG + 8) @(negedge clk);
+        sweep_packet_at = -1;
+        sweep_cal_at = -1;
+        sweep_load_at = -1;
+        sweep_crowd = 1'b0;
+      end
     end
-    $display("%s: %s: reads before the grant %0d, while the word waited %0d, after its write %0d",
-             name, what, sweep_before, sweep_waiting, sweep_after);
-    if (sweep_before == 0 || sweep_waiting == 0 || sweep_after == 0)
-      fail($sformatf("%s: the sweep missed a case of the read and write rule", what));
+    for (int client = 0; client < 2; client++) begin
+      string source;
+      source = client ? "load" : "calibration read";
+      if ((client ? load_slot : cal_slot) != sweep_slot) continue;
+      $display("%s: %s: %s before the grant %0d, while the word waited %0d, after its write %0d",
+               name, what, source, sweep_before[client], sweep_waiting[client],
+               sweep_after[client]);
+      if (sweep_before[client] == 0 || sweep_waiting[client] == 0 || sweep_after[client] == 0)
+        fail($sformatf("%s: the %s sweep missed a case of the read and write rule", what, source));
+    end
+    if (cal_slot >= 0 && load_slot >= 0) begin
+      $display("%s: %s: loads held behind the calibration read %0d, not held %0d", name, what,
+               sweep_load_held - held_before, sweep_load_free - free_before);
+      if (sweep_load_held == held_before || sweep_load_free == free_before)
+        fail($sformatf("%s: the sweep missed a load held or a load not held", what));
+    end
   endtask
 
   task automatic run_read_sweeps();
-    read_write_sweep(1'b1, 1'b0, "calibration read across a grant");
-    read_write_sweep(1'b0, 1'b0, "load read across a grant");
-    read_write_sweep(1'b1, 1'b1, "calibration read across a grant, every port writing");
-    read_write_sweep(1'b0, 1'b1, "load read across a grant, every port writing");
+    int swept;
+    int other;
+    swept = SLOTS - 1;
+    other = 0;
+    read_write_sweep(swept, -1, 0, 0, 1'b0, "calibration read across a grant");
+    read_write_sweep(-1, swept, 0, 0, 1'b0, "load read across a grant");
+    read_write_sweep(swept, -1, 0, 0, 1'b1, "calibration read across a grant, every port writing");
+    read_write_sweep(-1, swept, 0, 0, 1'b1, "load read across a grant, every port writing");
+    read_write_sweep(swept, swept, -2, 2, 1'b0,
+                     "calibration read and load of the slot across a grant and each other");
+    read_write_sweep(other, swept, -2, 2, 1'b0,
+                     "load across a grant and a calibration read of another slot");
+    read_write_sweep(swept, other, -2, 2, 1'b0,
+                     "calibration read across a grant and a load of another slot");
+    read_write_sweep(swept, swept, -2, 2, 1'b1,
+                     "calibration read and load of the slot across a grant, every port writing");
+    read_write_sweep(other, swept, -2, 2, 1'b1,
+                     "load across a grant and a calibration read of another slot, every port writing");
+  endtask
+
+  // Loads of one slot and calibration reads of another, or of the same, at random in the same
+  // cycles. Every column of both slots must have been written before.
+  task automatic reads_meet(input int load_slot, input int cal_slot, input int cycles);
+    string what;
+    int held_before;
+    int other_before;
+    int together_before;
+    int taken_before;
+    what = $sformatf("loads of slot %0d with calibration reads of slot %0d", load_slot, cal_slot);
+    held_before = loads_held;
+    other_before = loads_held_other;
+    together_before = reads_together;
+    taken_before = loads_taken;
+    load_pick_slot = load_slot;
+    cal_pick_slot = cal_slot;
+    load_percent = 70;
+    cal_percent = 40;
+    repeat (cycles) @(negedge clk);
+    load_percent = 0;
+    cal_percent = 0;
+    load_pick_slot = -1;
+    cal_pick_slot = -1;
+    wait_reads(what, 200);
+    $display("%s: %s: %0d loads, %0d held, %0d behind another slot, %0d cycles with both handshaken",
+             name, what, loads_taken - taken_before, loads_held - held_before,
+             loads_held_other - other_before, reads_together - together_before);
+    if (reads_together == together_before) fail($sformatf("%s: no cycle with both reads", what));
+    if (load_slot != cal_slot && loads_held_other == other_before)
+      fail($sformatf("%s: no load held behind a calibration read of another slot", what));
+    if (load_slot == cal_slot && loads_held == held_before)
+      fail($sformatf("%s: no load held behind a calibration read", what));
+  endtask
+
+  // A stream of loads of one slot, one a cycle, and a run of calibration reads starting four
+  // cycles after its first load. Each run cycle holds the whole stream for one cycle, and from
+  // the second held cycle on two loads wait, so ready falls for as many cycles as the run is long.
+  task automatic load_behind_cal_run(input int load_slot, input int cal_slot, input int length);
+    string what;
+    int start;
+    int low_before;
+    int other_before;
+    int expected;
+    what = $sformatf("loads of slot %0d behind %0d calibration reads of slot %0d", load_slot,
+                     length, cal_slot);
+    @(negedge clk);
+    start = cycle;
+    low_before = ready_low_cycles;
+    other_before = loads_held_other;
+    for (int c = 0; c < COLUMNS; c++) readback.push_back(make_read(load_slot, c));
+    for (int k = 0; k < length; k++) cal_script[start+4+k] = make_read(cal_slot, (3 * k) % COLUMNS);
+    wait_reads(what, COLUMNS + length + 100);
+    expected = start + COLUMNS + SOFT_READ_LATENCY + length;
+    $display("%s: %s: last load returned in cycle %0d, ready low in %0d cycles", name, what,
+             last_load_return - start, ready_low_cycles - low_before);
+    if (last_load_return != expected)
+      fail($sformatf("%s: last load returned %0d cycles after the stream began, expected %0d",
+                     what, last_load_return - start, expected - start));
+    if (ready_low_cycles - low_before != length)
+      fail($sformatf("%s: o_load_rd_ready low in %0d cycles, expected %0d", what,
+                     ready_low_cycles - low_before, length));
+    if (load_slot != cal_slot && loads_held_other == other_before)
+      fail($sformatf("%s: no load held behind the run", what));
+  endtask
+
+  // The same runs with a load every other cycle, one of them in the cycle of the first
+  // calibration read, so that loads also arrive during a run and the queue fills only for a
+  // while
+  task automatic loads_across_cal_run(input int load_slot, input int cal_slot, input int length);
+    string what;
+    int start;
+    int held_before;
+    what = $sformatf("loads of slot %0d every other cycle across %0d calibration reads of slot %0d",
+                     load_slot, length, cal_slot);
+    @(negedge clk);
+    start = cycle;
+    held_before = loads_held;
+    for (int k = 0; k < length; k++) cal_script[start+6+k] = make_read(cal_slot, (5 * k) % COLUMNS);
+    for (int k = 0; k < length / 2 + 8; k++) begin
+      read_t read;
+      read = make_read(load_slot, (7 * k) % COLUMNS);
+      read.not_before = start + 2 + 2 * k;
+      readback.push_back(read);
+    end
+    wait_reads(what, length + 100);
+    if (loads_held == held_before) fail($sformatf("%s: no load held", what));
+  endtask
+
+  task automatic run_cal_runs(input int load_slot, input int cal_slot);
+    int lengths[7] = '{1, 2, 3, 5, 8, 13, 20};
+    foreach (lengths[i]) load_behind_cal_run(load_slot, cal_slot, lengths[i]);
+    foreach (lengths[i]) loads_across_cal_run(load_slot, cal_slot, lengths[i]);
   endtask
 
   initial begin
@@ -787,6 +1026,15 @@ module tb_soft_buffer #(
     // every port at once, at Z of 256 and 128
     same_cycle(12);
     same_cycle(6);
+
+    // loads and calibration reads of written slots in the same cycles, in other read groups
+    // where the build has them, and then of one slot
+    reads_meet(1, 2 * PORTS - 2, 400);
+    reads_meet(2 * PORTS - 2, 1, 400);
+    reads_meet(2, 3, 400);
+    reads_meet(3, 3, 400);
+    run_cal_runs(0, 2 * PORTS - 1);
+    run_cal_runs(2 * PORTS - 1, 2 * PORTS - 1);
 
     // words of port 0 held by loads of their slot and then by calibration reads, while the other
     // ports keep writing other slots
@@ -946,10 +1194,13 @@ module tb_soft_buffer #(
   end
 
   task automatic finish_test();
+    wait_reads("end of test", 200);
     repeat (LAG + 20) @(negedge clk);
-    $display("%s: %0d columns compared, %0d reads of unwritten columns, %0d loads held", name,
-             columns_compared, unknown_reads, load_held);
+    $display("%s: %0d columns compared, %0d reads of unwritten columns, %0d of %0d loads held for %0d cycles, %0d behind another slot, ready low in %0d cycles",
+             name, columns_compared, unknown_reads, loads_held, loads_taken, load_wait_cycles,
+             loads_held_other, ready_low_cycles);
     if (columns_compared == 0) fail("no column compared");
+    if (loads_held_other == 0) fail("no load held behind a calibration read of another slot");
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s %0d errors", name, errors);
     $finish;
