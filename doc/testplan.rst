@@ -530,7 +530,7 @@ In the read sweeps a calibration read, and then a load read, of one column of a 
 Results
 ~~~~~~~
 
-Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the test named. Every test of this section passes under the simulator, on the soft buffer with port registers and a SOFT_READ_LATENCY of 7, where the figures of the ingest runs are unchanged. Under Verilator, tb_soft_buffer (all three), tb_soft_buffer_read_sweep, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held, each with its small form, were run on the soft buffer with port registers and pass with the same figures, and tb_ingest_full_rate, tb_ingest_rate_limits, tb_ingest_closed_word and tb_top_backpressure passed on the soft buffer before them. tb_ingest_full_rate_small, tb_ingest_rate_limits_small, tb_ingest_closed_word_small and tb_top_large_backpressure were not run under Verilator.
+Each figure below is printed by ``make test-one TB=NAME SIMULATORS=sim`` for the test named. On the soft buffer with one read port and a SOFT_READ_LATENCY of 8, tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small pass under the simulator and under Verilator, with the wait figures below. The rest of this paragraph and the ingest figures stand on the soft buffer before it, with two read trees. Every test of this section passed under the simulator, on the soft buffer with port registers and a SOFT_READ_LATENCY of 7, where the figures of the ingest runs are unchanged. Under Verilator, tb_soft_buffer (all three), tb_soft_buffer_read_sweep, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held, each with its small form, were run on the soft buffer with port registers and pass with the same figures, and tb_ingest_full_rate, tb_ingest_rate_limits, tb_ingest_closed_word and tb_top_backpressure passed on the soft buffer before them. tb_ingest_full_rate_small, tb_ingest_rate_limits_small, tb_ingest_closed_word_small and tb_top_large_backpressure were not run under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -645,6 +645,51 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ``+ 2'(i_wr_reject)``, the term removed (rejects not counted)
      - tb_ingest_closed_word and its small form by the DROPPED_PACKETS check (1, expected 2)
      - tb_ingest_full_rate, tb_ingest_rate_limits, both forms
+   * - D17
+     - ks_soft_buffer.sv:155
+     - ``assign load_take = load_valid_r && !cal_valid_r;``, ``assign load_take = load_valid_r && !(cal_valid_r && cal_req_r.slot == load_req_r.slot);`` (a load held only behind a calibration read of its own slot, the earlier rule)
+     - the five read-port runs by the load return check (8 cycles after the handshake, 9 expected), the check of one strobe a cycle and read data, assertions a_one_read_a_cycle, a_one_slice_word and a_one_client_on_bus
+     - none
+   * - D18
+     - ks_soft_buffer.sv:155
+     - ``load_valid_r && !cal_valid_r;``, ``load_valid_r && !cal_valid_r && !cal_stage_r[0];`` (a load held one cycle too long after calibration reads)
+     - the five read-port runs by the load return and o_load_rd_ready checks, assertion a_load_wait_for_cal
+     - none
+   * - D19
+     - ks_soft_buffer.sv:451
+     - ``assign o_cal_rd_data_valid  = cal_stage_r[READ_STAGES-2];``, a register of ``cal_stage_r[READ_STAGES-2]`` declared and assigned on the same line and the strobe taken from it (calibration strobe one cycle late)
+     - the five read-port runs by the calibration latency check and the check of one strobe a cycle, assertions a_cal_latency and a_one_client_on_bus
+     - none
+   * - D20
+     - ks_soft_buffer.sv:417
+     - ``group_word_r[side*SIDE_GROUPS+k][r][p]``, ``group_word_r[side*SIDE_GROUPS][r][p]`` (each side takes the word of its first group in place of every group)
+     - tb_soft_buffer, tb_soft_buffer_seed7 and tb_soft_buffer_read_sweep by read data, no assertion
+     - tb_soft_buffer_small, tb_soft_buffer_read_sweep_small
+   * - D21
+     - ks_soft_buffer.sv:187
+     - ``(load_take && int'(load_req_r.slot) == s)``, ``(load_valid_r && int'(load_req_r.slot) == s)`` (a waiting load reads its slot, at the macros and for the write channel)
+     - the five read-port runs by read data of the calibration reads it meets and by the replay (a word not granted while its slot was not read), assertions a_one_read_a_cycle and a_one_slice_word
+     - none
+   * - D22
+     - ks_soft_buffer.sv:153
+     - ``assign o_load_rd_ready = !load_skid_valid_r && i_rst_n;``, ``assign o_load_rd_ready = !load_valid_r && i_rst_n;`` (ready low while only the head waits)
+     - the five read-port runs by the o_load_rd_ready check, the three tb_soft_buffer runs also by the last return and the cycles of ready low of the load streams behind calibration runs
+     - none
+   * - D23
+     - ks_soft_buffer.sv:153
+     - ``assign o_load_rd_ready = !load_skid_valid_r && i_rst_n;``, ``assign o_load_rd_ready = i_rst_n;`` (ready kept high with the skid entry full)
+     - tb_soft_buffer, tb_soft_buffer_seed7 and tb_soft_buffer_small by the o_load_rd_ready check (high with two loads waiting), the load return check and read data, no assertion
+     - tb_soft_buffer_read_sweep, tb_soft_buffer_read_sweep_small
+   * - D24
+     - ks_soft_buffer.sv:218
+     - ``!(i_wr_req[p].data_en && reading[slot_index(i_wr_req[p].xfer.slot)]);``, ``!(i_wr_req[p].data_en && (reading[slot_index(i_wr_req[p].xfer.slot)] || (load_valid_r && load_req_r.slot == i_wr_req[p].xfer.slot)));`` (a word refused its port register while a load of its slot waits)
+     - the five read-port runs by the replay (a word not granted with its port register free and its slot not read), first in the case of the first cycle after reset, no assertion
+     - none
+   * - D25
+     - ks_soft_buffer.sv:258
+     - ``!(held_req_r[p].data_en && reading[slot_index(held_req_r[p].xfer.slot)]);``, the same term for a waiting load of the slot (a word held in its port register while a load of its slot waits)
+     - the five read-port runs by the replay, the o_write_busy check and read data, no assertion
+     - none
 
 The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held were written for them. These four bugs were planted again on copies in the same way, and the runs of the new tests (both forms each) were made on each copy under the simulator, on the soft buffer of the first runs for the first two tests and again on the soft buffer with port registers for all three. The rows D1 to D9 on ks_soft_buffer.sv give the lines of the soft buffer before the port registers and were not planted again on it. Every bug except D12 is now caught by at least one test.
 
@@ -652,6 +697,8 @@ The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/
 * D11 needs a beat that needs the write register right behind a beat that loads it. tb_ingest_rate_limits cuts a packet only on the last beat of a column, which loads the register once, and tb_top_backpressure sends whole packets. tb_ingest_back_to_back cuts packets on the first beat of a column and sends one-beat packets right after a packet end at one beat a cycle, and with the bug planted reports went missing or carried wrong zero counts and delivered columns read back wrong.
 * D12 escapes because, by the ingest rules of the design, every beat that pushes into the hard queue also loads the write register, so the beat behind it is held a cycle (the hold that D11 removes) and never sees a count without the push ahead of it. The queue fills but never overflows, also in tb_ingest_back_to_back on the codes of 8 and 16 circulants a column, whose queue is full, and in the sweeps of tb_ingest_end_reject on the code of 8 circulants. The bug removes a spare entry without changing any result in these runs, which has not been proved.
 * D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and with the bug planted the runs whose close rejected the last word of a whole packet, or the end word of a cut or one-beat packet, counted neither a report nor a drop.
+
+D17 to D25 are deliberate test bugs like the others, planted in the same way on copies of the soft buffer with one read port and a SOFT_READ_LATENCY of 8, and each ran the five read-port runs: tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small. The ingest runs were not made on them. The small build has one read group, the first of its only side, so D20 cannot show there, and the read sweeps never present a load while another waits, so the skid entry never fills in them (D23).
 
 The escapes of caught bugs in other runs have plain causes. With two ports a port cannot request in the cycle of its answer, so the other port wins the next grant under fixed priority as under round robin (D1, D2 on the small build). The ingest runs bound no channel wait and show their words at most once every 6 cycles, which four ports fit under any order. In tb_ingest_closed_word the reads of the slot start before the word arrives and the transfer is closed only while the reads hold the word, so the request is blocked whatever the read rule and the transfer check (D3, D5). The small soft buffer run drew no close at a word that no read held (D5). At full rate the channel answers each word before the next word of its port is complete, so the write register hold acts only while reads hold a word (D10 on the small build, D14).
 
