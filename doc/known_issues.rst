@@ -21,8 +21,6 @@ Weaknesses
 Verification gaps
 -----------------
 
-- tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small and the two read-sweep forms do not build, because the testbench still connects the two read words of the soft buffer's earlier ports and not the one read bus. Their check of the read rule (interface specification, section "Soft-buffer reads") has to follow the single read port. Until then the soft buffer is tested only inside the sense path (tb_sense_path and the tb_ingest tests) and at the top level.
-
 - Under load with every port at one beat a cycle no run holds tready low, because on the default code the ingest keeps up (make test-one TB=tb_top_large_load_snr_full_rate). The block's own backpressure is exercised at the top level only by tb_top_backpressure and tb_top_large_backpressure, on codes whose columns exceed the full-rate limits, and not under load.
 - A port's words held behind loads of their own slot cannot be produced at the top level except by stale packets. That case is tested at unit level (tb_soft_buffer) and at the sense-path level (tb_ingest_closed_word).
 - Every slot stays held in every load run, because the flash back end fills slots faster than the cores empty them. The large parameter set keeps the cores' rate with 8, 6, 4 and even 2 slots (make load, tb_top_large_slots2_load_full_rate_long and the others). Where the rate falls with 1 slot or slower streams is not measured.
