@@ -77,10 +77,8 @@ endif
 # carries the write channel and the read trees of the four groups and holds the cells, about 1% of
 # the core. The die is set from the slices and the channel. The cells are spread at a low density,
 # because at the platform's density they gathered in the middle of the channel, where the port
-# nets and the read words of all four groups meet. Its ports count from a clock with the unit's
-# own insertion delay (syn/ks_soft_buffer.sdc).
+# nets and the read words of all four groups meet.
 ifeq ($(DESIGN_NAME),ks_soft_buffer)
-export SDC_FILE = $(CURDIR)/syn/ks_soft_buffer.sdc
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/soft_buffer_floorplan.tcl
 export IO_CONSTRAINTS = $(CURDIR)/syn/soft_buffer_pins.tcl
 export PDN_TCL = $(CURDIR)/syn/soft_buffer_pdn.tcl
