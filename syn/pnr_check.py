@@ -19,8 +19,10 @@ LIMITS = (
     ("router_drc_violations", "max", 0),
     ("ports", "min", 1),
     ("port_delay_findings", "max", 0),
+    ("port_clock_register", "min", 0),
 )
-SHOWN = ("cells", "macros", "die_um2", "cell_um2")
+SHOWN = ("cells", "macros", "die_um2", "cell_um2", "tree_min_wc", "tree_max_wc", "tree_min_bc",
+         "tree_max_bc", "port_clock_wc", "port_clock_bc")
 
 
 def read_signoff(path):
@@ -52,6 +54,21 @@ def block_failures(figures, blocks):
     return failures
 
 
+def port_clock_failures(figures):
+    """A unit's port clock, the clock at one of its registers, lies within its tree at each corner."""
+    if figures.get("port_clock_register") != 1:
+        return []
+    failures = []
+    for corner in ("wc", "bc"):
+        names = [f"tree_min_{corner}", f"port_clock_{corner}", f"tree_max_{corner}"]
+        missing = [name for name in names if name not in figures]
+        if missing:
+            failures += [f"{name} missing" for name in missing]
+        elif not figures[names[0]] <= figures[names[1]] <= figures[names[2]]:
+            failures.append(f"port clock at {corner} {figures[names[1]]:g} outside the tree")
+    return failures
+
+
 def main():
     if len(sys.argv) < 3:
         raise SystemExit("usage: pnr_check.py REPORTS_DIR UNIT [BLOCK...]")
@@ -75,6 +92,7 @@ def main():
         if (rule == "min" and value < limit) or (rule == "max" and value > limit):
             failures.append(f"{name} {value:g}")
     failures += block_failures(figures, blocks)
+    failures += port_clock_failures(figures)
     for name in [limit[0] for limit in LIMITS] + list(SHOWN):
         if name in figures:
             print(f"{unit} {name} {figures[name]:g}")

@@ -13,6 +13,33 @@ foreach {name corner limit} {setup_wc WC max hold_bc BC min setup_bc BC max hold
 report_checks -path_delay max -corner WC -group_path_count 5 -digits 1 > $reports/signoff_setup.rpt
 report_checks -path_delay min -corner BC -group_path_count 5 -digits 1 > $reports/signoff_hold.rpt
 
+# clock tree and port clock by corner
+set channel [open $::env(RESULTS_DIR)/6_final.sdc]
+set reference [regexp -inline {\-reference_pin \[get_pins \{([^\}]+)\}\]} [read $channel]]
+close $channel
+puts $report "port_clock_register [expr {$reference ne ""}]"
+foreach corner {WC BC} {
+  set name [string tolower $corner]
+  set latency_report $reports/signoff_latency_$name.rpt
+  report_clock_latency -corner $corner -digits 1 > $latency_report
+  if {$reference ne ""} {
+    report_arrival -scene $corner -digits 1 [get_pins [lindex $reference 1]] >> $latency_report
+  }
+  set channel [open $latency_report]
+  set edge ""
+  foreach line [split [read $channel] "\n"] {
+    regexp {^(rise|fall) -> } $line -> edge
+    if {$edge eq "rise" && [regexp {^\s*(\S+)\s+(\S+) latency$} $line -> earliest latest]} {
+      puts $report "tree_min_$name $earliest"
+      puts $report "tree_max_$name $latest"
+    }
+    if {[regexp {^\(\S+ \^\) r \S+:(\S+) } $line -> late]} {
+      puts $report "port_clock_$name $late"
+    }
+  }
+  close $channel
+}
+
 # size
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
