@@ -21,8 +21,9 @@ LIMITS = (
     ("port_delay_findings", "max", 0),
     ("port_clock_register", "min", 0),
 )
-SHOWN = ("cells", "macros", "die_um2", "cell_um2", "tree_min_wc", "tree_max_wc", "tree_min_bc",
-         "tree_max_bc", "port_clock_wc", "port_clock_bc")
+SHOWN = ("cells", "macros", "die_um2", "cell_um2", "clock_flops_wc", "clock_min_wc",
+         "clock_median_wc", "clock_max_wc", "port_clock_wc", "clock_min_bc", "clock_median_bc",
+         "clock_max_bc", "port_clock_bc")
 
 
 def read_signoff(path):
@@ -55,17 +56,19 @@ def block_failures(figures, blocks):
 
 
 def port_clock_failures(figures):
-    """A unit's port clock, the clock at one of its registers, lies within its tree at each corner."""
+    """A unit's port clock, the clock at one of its flip-flops, lies within their arrivals at each
+    corner."""
     if figures.get("port_clock_register") != 1:
         return []
     failures = []
     for corner in ("wc", "bc"):
-        names = [f"tree_min_{corner}", f"port_clock_{corner}", f"tree_max_{corner}"]
+        names = [f"clock_min_{corner}", f"port_clock_{corner}", f"clock_max_{corner}"]
         missing = [name for name in names if name not in figures]
         if missing:
             failures += [f"{name} missing" for name in missing]
         elif not figures[names[0]] <= figures[names[1]] <= figures[names[2]]:
-            failures.append(f"port clock at {corner} {figures[names[1]]:g} outside the tree")
+            failures.append(f"port clock at {corner} {figures[names[1]]:g} outside the "
+                            "flip-flops' clock")
     return failures
 
 

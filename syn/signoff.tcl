@@ -13,31 +13,47 @@ foreach {name corner limit} {setup_wc WC max hold_bc BC min setup_bc BC max hold
 report_checks -path_delay max -corner WC -group_path_count 5 -digits 1 > $reports/signoff_setup.rpt
 report_checks -path_delay min -corner BC -group_path_count 5 -digits 1 > $reports/signoff_hold.rpt
 
-# clock tree and port clock by corner
+# Clock arrival at the flip-flops and at the register that the port delays count from, by corner.
+# Macros and leaf blocks are left out, as in the constraints, since their clock pins are balanced
+# without the tree inside them.
 set channel [open $::env(RESULTS_DIR)/6_final.sdc]
 set reference [regexp -inline {\-reference_pin \[get_pins \{([^\}]+)\}\]} [read $channel]]
 close $channel
 puts $report "port_clock_register [expr {$reference ne ""}]"
+set flops {}
+foreach register [all_registers -cells -edge_triggered] {
+  if {![get_property $register is_macro] && ![get_property $register is_memory]} {
+    lappend flops [get_pins -of_objects $register -filter "is_register_clock"]
+  }
+}
+proc late_arrivals {file} {
+  set channel [open $file]
+  set arrivals [regexp -all -inline -line {^\(\S+ \^\) r \S+:(\S+) } [read $channel]]
+  close $channel
+  return [lmap {line late} $arrivals {set late}]
+}
 foreach corner {WC BC} {
   set name [string tolower $corner]
-  set latency_report $reports/signoff_latency_$name.rpt
-  report_clock_latency -corner $corner -digits 1 > $latency_report
+  set flop_report $reports/signoff_clock_flops_$name.rpt
+  report_clock_latency -corner $corner -digits 1 > $flop_report
+  foreach pin $flops {
+    report_arrival -scene $corner -digits 1 $pin >> $flop_report
+  }
+  set arrivals [lsort -real [late_arrivals $flop_report]]
+  if {[llength $arrivals] > 0 && [llength $arrivals] == [llength $flops]} {
+    puts $report "clock_flops_$name [llength $arrivals]"
+    puts $report "clock_min_$name [lindex $arrivals 0]"
+    puts $report "clock_median_$name [lindex $arrivals [expr {[llength $arrivals] / 2}]]"
+    puts $report "clock_max_$name [lindex $arrivals end]"
+  }
   if {$reference ne ""} {
-    report_arrival -scene $corner -digits 1 [get_pins [lindex $reference 1]] >> $latency_report
-  }
-  set channel [open $latency_report]
-  set edge ""
-  foreach line [split [read $channel] "\n"] {
-    regexp {^(rise|fall) -> } $line -> edge
-    if {$edge eq "rise" && [regexp {^\s*(\S+)\s+(\S+) latency$} $line -> earliest latest]} {
-      puts $report "tree_min_$name $earliest"
-      puts $report "tree_max_$name $latest"
-    }
-    if {[regexp {^\(\S+ \^\) r \S+:(\S+) } $line -> late]} {
-      puts $report "port_clock_$name $late"
+    set port_report $reports/signoff_port_clock_$name.rpt
+    report_arrival -scene $corner -digits 1 [get_pins [lindex $reference 1]] > $port_report
+    set arrivals [late_arrivals $port_report]
+    if {[llength $arrivals] == 1} {
+      puts $report "port_clock_$name [lindex $arrivals 0]"
     }
   }
-  close $channel
 }
 
 # size
