@@ -41,8 +41,8 @@ Verification gaps
 Implementation
 --------------
 
-- ks_soft_buffer does not lay out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. Both attempts of the soft buffer from 16 slices in two rows facing a channel failed in global routing. The first, on a channel of 160 um, missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow. The second, on an earlier form of the RTL with port registers, a copy of the write channel for each read group and a registered reset of the slices (design document, section on the soft buffer's second attempt), on a channel of 280 um and with port delays counted from a virtual clock, met setup at WC (+0.03 ps) and hold at BC (+4.8 ps) after the clock tree. Its global routing came down from 5,316,757 tracks of overflow after the first routes to 170,516 after about 57 passes, its best figure, without converging, and the run was stopped. Most of the congestion lies at the pin edges of the slices in the middle of the die, beside 27,387 hold buffers that the outputs were given because the virtual clock keeps its WC latency at BC (next item). ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
-- The port budgets of ``syn/ks.sdc`` count from the ideal clock edge, so a unit's registered outputs lose its own clock latency from their budget and its input registers must hold for it. The soft buffer counts its budgets from a virtual clock with a source latency of 830 ps instead (``syn/ks_soft_buffer.sdc``), which stands for the balanced insertion delay of the top. That latency is one figure for both corners, while the soft buffer's tree takes 879 to 969 ps at WC and about 560 ps at BC, so every output got about 270 ps of hold buffers at BC that a neighbour on the same tree would not need. A latency that follows the tree at each corner was tried once through the flow's environment and did not take effect, and was not tried further. The other units, the decoder core with 346 to 562 ps of tree among them, still count from the ideal edge, and nothing checks that the top drives each unit's clock pin as early as its constraints assume, because the tops are not assembled.
+- ks_soft_buffer does not lay out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. Both attempts of the soft buffer from 16 slices in two rows facing a channel failed in global routing. The first, on a channel of 160 um, missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow. The second, on an earlier form of the RTL with port registers, a copy of the write channel for each read group and a registered reset of the slices (design document, section on the soft buffer's second attempt), on a channel of 280 um and with port delays counted from a virtual clock, met setup at WC (+0.03 ps) and hold at BC (+4.8 ps) after the clock tree. Its global routing came down from 5,316,757 tracks of overflow after the first routes to 170,516 after about 57 passes, its best figure, without converging, and the run was stopped. Most of the congestion lies at the pin edges of the slices in the middle of the die, beside 27,387 hold buffers that the outputs were given because the virtual clock of that attempt kept its WC latency at BC. The soft buffer now counts its port delays as every unit does (next item). ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
+- Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps). ks_dec_core and ks_soft_buffer have not been laid out under the rule.
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also builds the last OR level of the soft buffer's read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups cross the channel beside its middle.
 - The equivalence checks of ks_dec_spine, ks_dec_core and ks_ingest take an x of the reference as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). These units read flop arrays of 80, 160 and 6 entries past their last entry, where the RTL gives x, and with x taken as free the checker finds no proof that the pointers stay below the depth, so those checks end undecided. A pass of these units claims nothing for the values that the RTL leaves as x. Arrays whose depth is a power of two, or reads that cannot pass the end, would let them be checked with x free. With this setting the routed ks_dec_core and ks_ingest pass (``make equiv``), and so does the synthesized spine. The routed spine was not checked with it.
 - ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). One run of ``make -j2 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). That run was made on the RTL with a soft-buffer read latency of 5. The latency is now 7, which changes ks_calib, so ks_calib and ks_mapper were laid out and proved again by one run of ``make pnr`` and ``make equiv`` over these two units, and both passed. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.

@@ -6,22 +6,47 @@ The block is built for the ASAP7 PDK with one clock, i_clk, at 600 MHz, which is
 Constraints
 -----------
 
-Every port other than i_clk has a minimum and a maximum delay. The budget assumes that the logic outside the block spends at most 30% of the period on its side of each port, and that it launches and captures on the same edge of i_clk.
+Every port other than i_clk has a minimum and a maximum delay. The budget assumes that the logic outside the block spends at most 30% of the period on its side of each port, and that it launches and captures on the clock at the block's registers (section "Port clock").
 
-=============================== ============ ==========================================
-constraint                      value        meaning
-=============================== ============ ==========================================
-clock i_clk                     1666.7 ps    600 MHz
-clock uncertainty, setup        50 ps        jitter and the rest of the layout margin
-input delay, maximum            500.0 ps     30% of the period outside the block
-input delay, minimum            83.3 ps      inputs change no earlier than 5% of the period
-output delay, maximum           500.0 ps     30% of the period outside the block
-output delay, minimum           -83.3 ps     outputs must hold for 5% of the period
-=============================== ============ ==========================================
+=============================== ===================== ==========================================
+constraint                      value                 meaning
+=============================== ===================== ==========================================
+clock i_clk                     1666.7 ps             600 MHz
+clock uncertainty, setup        50 ps                 jitter and the rest of the layout margin
+input delay, maximum            500.0 ps              30% of the period outside the block
+input delay, minimum            83.3 ps               inputs change no earlier than 5% of the period
+output delay, maximum           500.0 ps              30% of the period outside the block
+output delay, minimum           -83.3 ps              outputs must hold for 5% of the period
+port delays counted from        clock at one          the neighbours are clocked as late as the
+                                flip-flop of the unit unit's registers (section "Port clock")
+=============================== ===================== ==========================================
 
 The reset i_rst_n is synchronous and reaches only the data pins of registers. The top's own logic (ks_top_glue) registers it and resets every unit from a register, because i_rst_n as an input keeps only 70% of the period and its fanout of about 330,000 registers in ks_large did not fit into that. There is one reset register for each of the front end, the host master, the sequencer, the sense path and each decoder core, and one for the other units, so that no reset net spans the block and the reset gates of the port handshakes hang on small nets. The internal reset has a whole cycle and ends one cycle after i_rst_n rises. ks_top_glue also gates every ready and valid output, o_irq and every handshake and credit input with i_rst_n itself, so no port takes a transfer in the first cycle of a reset, while the units are not yet in reset. At power-up the reset registers hold arbitrary values until the first clock edge, so the units can run one cycle from their power-up state before they are reset. The ports are gated by i_rst_n in that cycle, and the reset that follows clears every control state. No register has a reset pin, so there is no recovery check to leave out while the reset net is still unbuffered. The constraints have no timing exception.
 
 A unit that is synthesized alone gets the same budget at its own ports. Inside ks_large many of these ports face a register of the neighbouring unit, so the budget of a unit run is tighter than its place in the block for those ports.
+
+Port clock
+~~~~~~~~~~
+
+The top balances its clock tree to the registers of every unit, so the neighbours of a unit launch and capture as late as the unit's own registers, and the block's own ports are specified the same way (interface specification, section "Timing"). Every unit therefore counts its port delays from a clock that is as late as its registers at each corner. ``syn/ks.sdc`` gives every input and output delay the clock pin of one flip-flop of the unit as its reference pin (``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), and the timer counts the delay from the clock's arrival at that pin. The flip-flop is the first by full name among the unit's edge-triggered registers, with macros and leaf blocks passed over, because their clock pins are balanced without the tree inside them. In a unit with leaf blocks (ks_dec_core, ks_soft_buffer) the rule therefore picks a flip-flop of the parent, which its tree reaches as it does the parent's other registers. In the synthesized ks_soft_buffer with its 16 slot slices, the flow's first step took the flip-flop of ``cal_column_stage_r[0]``.
+
+Until the clock tree is built, the clock is ideal, and the arrival at the reference pin is the edge at i_clk, so the floorplan, placement and their repairs see the budgets from the ideal edge at both ends. Once the tree is built the flow propagates the clock, and at each corner the arrival at the reference pin is the unit's tree at that corner. Setup and hold at each corner are then counted from that corner's tree, as on a path between two registers of the unit, and the flow needs neither a latency for each corner nor a step of its own after the tree. The written constraints of every stage keep the reference pin, so the sign-off check reads the same rule. The timer removes the common part of the two clock paths, as it does between registers. Synthesis takes clocks as ideal, and reads the reference pin as the edge at i_clk.
+
+A leaf block counts its port delays from its clock pin instead, because its parent balances its tree to the blocks' clock pins and times each block through its per-corner models (section "Leaf blocks"). The lane slice has its own constraints in ``syn/ks_dec_slice.sdc`` and the slot slice in ``syn/ks_soft_slot.sdc``, with the shares of ``syn/ks.sdc``.
+
+``make pnr-check`` reports, at WC and at BC, the late clock arrival at every flip-flop of the unit (earliest, median and latest) and at the reference pin, and fails a unit whose port clock lies outside the arrivals at its flip-flops at either corner. The run of ks_front_end below shows the port clock against its tree (``make pnr-unit UNIT=ks_front_end``, 4,693 flip-flops, the reference pin on the flip-flop of ``check.bind_code_r[0]``).
+
+=================================== ============ ============
+figure (ps)                         WC           BC
+=================================== ============ ============
+earliest flip-flop                  216.7        122.5
+median flip-flop                    220.8        126.8
+latest flip-flop                    224.3        130.9
+port clock (reference pin)          220.2        128.1
+earliest register clock pin         72.7         45.5
+=================================== ============ ============
+
+The port clock follows the tree at each corner, 0.6 ps below the median flip-flop at WC and 1.3 ps above it at BC, and lies 92 ps earlier at BC than at WC, as the flip-flops do. The earliest register clock pin, which ``report_clock_latency`` gives, is the read clock of a register file of the posting queue, a macro, and has no part in the port clock. The path of ks_host_master from its register ``ar_slice.out_data_r[8]`` to o_m_araddr[0] at WC shows the count of an output. The capturing edge arrives at the reference pin 79.1 ps after i_clk (its early arrival), the output delay of 500 ps is counted back from there, and the 8.0 ps of pessimism on the part of the tree that both clock paths share is given back.
 
 Synthesis
 ---------
@@ -147,14 +172,15 @@ The check of ``make pnr-check UNIT=<module>`` reads the final layout (``6_final.
 =============================== ===========================================================
 figure                          rule
 =============================== ===========================================================
-setup slack at WC               0 ps or more
-hold slack at BC                0 ps or more
+setup slack at WC and at BC     0 ps or more
+hold slack at WC and at BC      0 ps or more
 routed nets                     at least one
 nets without wires              none
 wiring faults (opens)           none
 router DRC violations           none, in the router's own report and in a second check of the final layout
 ports                           at least one
 ports without a delay           none; every port but i_clk needs a minimum and a maximum delay
+port clock                      where the port delays count from a flip-flop, its clock arrival lies within the arrivals at the unit's flip-flops at WC and at BC (section "Port clock")
 =============================== ===========================================================
 
 Macro pins and the power grid
@@ -423,7 +449,7 @@ all four groups in one gate
 
 The first attempt had 4,112 tracks in its channel of 160 um and 8,308 with M6 over the rows, against about 6,900 nets at its worst cuts (83%). Across the rows, the 3,246 nets of the bottom pins take 64% of the 5,088 M7 tracks over their span of 467 um, and the 3,074 read outputs take 64% of the 4,820 over 443 um. Synthesis gives 76,597 cells and 22,781 registers around the 16 slices, with 12,216 um2 of cells, 2.5% of the channel, so the density of 0.20 spreads them over at least an eighth of it. Its setup estimate is +88 ps. The longest register-to-register nets run about 650 um, from the channel register in the middle to the copy of an outer group and from the OR registers of an outer group to the output registers. In the first attempt 1,000 um of buffered wire took 760 ps at WC, so either fits in the cycle. A group's copy drives its four slices over at most about 350 um, and a slice needs its write word 366 ps before its own clock edge.
 
-The soft buffer has constraints of its own (``syn/ks_soft_buffer.sdc``). They keep the port budgets of ``syn/ks.sdc`` but count them from a virtual clock, top_clk, instead of the edge at i_clk. A unit 1.7 mm wide has a clock tree of 700 to 963 ps at WC (first attempt), and the top balances its tree to the registers of every unit, so the registers of the neighbouring units are clocked about as late as those of the soft buffer. Counted from the ideal edge at the port, every output register loses that latency from its budget and every input register must hold for it, which left 960 ps of setup and 864 ps of hold unmet in the first attempt after 35,686 hold buffers. top_clk has a source latency of 830 ps, the middle of that range, so a register of the soft buffer at either end of the range is at most 133 ps apart from its neighbour. It is a source latency, because an ideal latency of a virtual clock is dropped once the clocks are propagated. i_clk has the same figure as its ideal latency until its tree is built, so that placement and the repairs before the clock tree see the budgets that hold after it. The top must therefore drive the clock pin of the soft buffer 830 ps ahead of the registers of its neighbours, within the skew that it allows elsewhere.
+The second attempt of the soft buffer on the write channel had constraints of its own. They kept the port budgets of ``syn/ks.sdc`` but counted them from a virtual clock, top_clk, instead of the edge at i_clk. A unit 1.7 mm wide has a clock tree of 700 to 963 ps at WC (first attempt), and the top balances its tree to the registers of every unit, so the registers of the neighbouring units are clocked about as late as those of the soft buffer. Counted from the ideal edge at the port, every output register loses that latency from its budget and every input register must hold for it, which left 960 ps of setup and 864 ps of hold unmet in the first attempt after 35,686 hold buffers. top_clk had a source latency of 830 ps at both corners, the middle of that range, and i_clk the same figure as its ideal latency until its tree was built. The soft buffer now counts its port delays as every unit does, from the clock at one of its flip-flops at each corner (section "Port clock"), and has no constraints of its own.
 
 The second attempt was laid out on an earlier form of the port registers with these settings. In that form a port word could enter a port register whose word left for the channel in the same cycle, and the four group copies of the channel loaded every word and were kept apart by a keep attribute. In the RTL of this document a word enters only an empty port register and each group's copy loads only the words of its own slots, which keeps the copies apart without the attribute (only the copies of the slices' reset carry it), and the soft buffer has not been laid out on it. The attempt ran on two threads (PNR_CORES=2) of a machine shared with other layout, equivalence and simulation runs, at a load average of 40 to 80 on its eight cores. The slice's RTL is unchanged, so its layout is reused. It was laid out again in the same build folder by ``make pnr-unit UNIT=ks_soft_slot`` and gave the figures of the table above. The first call of ``make pnr-layout UNIT=ks_soft_buffer`` ended in global placement after 26 minutes, when the operating system stopped the placement for want of memory (3.4 GB of the machine's 24 GB). The layout was then resumed from the same netlist and settings by the flow's own make call, which is not a make target of the project. A check of the grid after the floorplan found every supply shape of VDD and VSS connected, so the M7 straps join the margins, the rows and the channel.
 
@@ -456,7 +482,7 @@ flow time                                   2,543 s to the end of the clock tree
                                             routing
 =========================================== ============================================================
 
-A trial outside the flow's make targets placed the same netlist at a density of 0.10 by wire length alone, to see whether spreading the cells further relieves the pin edges. The repair after placement then added 116,602 buffers and the clock tree stage 35,061 hold buffers, and its global routing left 5,657,557 tracks of overflow after the first routes and 3,355,464 after the first extra pass, no better than the attempt, so it was stopped. The same trial was meant to let the virtual clock follow the tree at each corner, which did not take effect. The outputs' hold buffers therefore remain the first thing to remove, by a port latency for each corner that follows the tree, and a last OR level that reduces the two groups on each side before the middle is the second. ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
+A trial outside the flow's make targets placed the same netlist at a density of 0.10 by wire length alone, to see whether spreading the cells further relieves the pin edges. The repair after placement then added 116,602 buffers and the clock tree stage 35,061 hold buffers, and its global routing left 5,657,557 tracks of overflow after the first routes and 3,355,464 after the first extra pass, no better than the attempt, so it was stopped. The same trial was meant to let the virtual clock follow the tree at each corner, which did not take effect. The outputs' hold buffers therefore remain the first thing to remove, by a port clock for each corner that follows the tree, which the rule of section "Port clock" now gives, and a last OR level that reduces the two groups on each side before the middle is the second. ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
 
 ks_mapper contains ks_llr_tables (instance ``tables``), so the tables were laid out inside the mapper as well. There the class inputs come from the load command register and the table outputs go to the selected-table registers, and the path through the tables runs from register to register. Laid out alone, the same path runs from input to output and gets the port budgets of both ends, which leaves 617 ps for the class decode and the 32-way table select. It is the latest path of the unit in synthesis, and the routed unit meets setup with 147.9 ps to spare.
 
