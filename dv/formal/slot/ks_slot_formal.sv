@@ -65,10 +65,9 @@ module ks_slot_formal
   logic        [    LANES-1:0] wr_data            [NUM_PORTS] [PLANES];
   logic                        cal_rd_ready;
   logic                        cal_rd_data_valid;
-  logic        [    LANES-1:0] cal_rd_data        [ REPLICAS] [PLANES];
   logic                        load_rd_ready;
   logic                        load_rd_data_valid;
-  logic        [    LANES-1:0] load_rd_data       [ REPLICAS] [PLANES];
+  logic        [    LANES-1:0] rd_data            [ REPLICAS] [PLANES];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign wr_xfer[p] = i_wr_req[p].xfer;
@@ -127,13 +126,12 @@ module ks_slot_formal
       .i_cal_rd_slot       (i_cal_rd_slot),
       .i_cal_rd_column     (i_cal_rd_column),
       .o_cal_rd_data_valid (cal_rd_data_valid),
-      .o_cal_rd_data       (cal_rd_data),
       .i_load_rd_valid     (i_load_rd_valid),
       .o_load_rd_ready     (load_rd_ready),
       .i_load_rd_slot      (i_load_rd_slot),
       .i_load_rd_column    (i_load_rd_column),
       .o_load_rd_data_valid(load_rd_data_valid),
-      .o_load_rd_data      (load_rd_data)
+      .o_rd_data           (rd_data)
   );
 
   // A port holds its word up to and including the cycle of its answer, as the ingest does.
@@ -238,6 +236,32 @@ module ks_slot_formal
       assert (!buffer.cal_valid_r || props.owned_r[LIST_W'(buffer.cal_req_r.slot)] ||
           (props.released_r[LIST_W'(buffer.cal_req_r.slot)] &&
           props.released_age_r[LIST_W'(buffer.cal_req_r.slot)] == '0));
+    end
+  end
+
+  // The mapper ends a load only after its last read has returned, and a slot is freed only while
+  // no load runs on it, so no slot is released while a load read of it waits in the soft buffer.
+  // Loads wait behind calibration reads of every slot, so without this a queued load could read
+  // its slot long after the release.
+  logic [NUM_SLOTS-1:0] load_waiting;
+
+  always_comb begin
+    load_waiting = '0;
+    if (buffer.load_valid_r) load_waiting[LIST_W'(buffer.load_req_r.slot)] = 1'b1;
+    if (buffer.load_skid_valid_r) load_waiting[LIST_W'(buffer.load_skid_r.slot)] = 1'b1;
+    if (i_load_rd_valid && load_rd_ready) load_waiting[LIST_W'(i_load_rd_slot)] = 1'b1;
+  end
+
+  always_comb begin
+    if (i_rst_n && !first_r) begin
+      m_release_unread :
+      assume (!(i_free_valid && load_waiting[LIST_W'(i_free_slot)]) &&
+          !(i_load_end_valid && load_waiting[LIST_W'(i_load_end_slot)]));
+      h_load_read_owned :
+      assert ((!buffer.load_valid_r || (int'(buffer.load_req_r.slot) < NUM_SLOTS &&
+          props.owned_r[LIST_W'(buffer.load_req_r.slot)])) &&
+          (!buffer.load_skid_valid_r || (int'(buffer.load_skid_r.slot) < NUM_SLOTS &&
+          props.owned_r[LIST_W'(buffer.load_skid_r.slot)])));
     end
   end
 
