@@ -150,3 +150,13 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - medium
      - The port also holds tready low while its accumulator has not finished the previous column, and full rate is stated only for columns of at most 12 circulants at Z of 256 and 6 at Z of 128.
      - tb_ingest_full_rate and tb_ingest_full_rate_small (4 and 2 ports): two packets back to back on every port at one beat a cycle, on a code of Z 128 with 8 circulants in every column (640 circulants, row degree 40), one of Z 256 with 16, and both, also after a reset with words waiting. Every syndrome weight, zero count and bank word matches the model, and every port holds tready low under a valid beat (291 of 1,252 cycles at Z of 128, 255 of 1,216 at Z of 256). tb_top_backpressure and tb_top_large_backpressure: jobs on codes with such information columns at one beat a cycle, every completion and data byte compared with the model, tready low under a valid beat in 528 and 1,968 cycles. tb_ingest_rate_limits and tb_ingest_rate_limits_small: codes of 6 and 12 circulants a column, which must keep full rate, keep tready high on both builds, also for a packet cut after whole columns and followed at once by the next
+   * - 19
+     - The port-budget rule first applied to leaf blocks too. A parent balances its tree to its blocks' clock pins, so its registers are clocked a slice's insertion delay (300 to 570 ps at WC) before the slice's own. Counted from a clock that late, the slice's flip and parity outputs could arrive up to 570 ps after the spine captures them, and every net of the parent into a slice would be held that much longer.
+     - high
+     - A leaf block counts its port delays from its clock pin (its own constraints, the lane slice's and the slot slice's), since its parent times it through its per-corner models. Only units count from the clock at their registers.
+     - ``make pnr-unit UNIT=ks_soft_slot`` under the slot slice's own constraints: the same figures as under the common constraints before (483.9 ps of setup slack at WC, 16.0 ps of hold slack at BC), and no port clock on a register in its sign-off report. The parents ks_dec_core and ks_soft_buffer have not been laid out from their blocks under the rule.
+   * - 20
+     - Units at the block's own ports (front end, host master, flash port, sense ports, the top's logic) launch and capture at the top's insertion delay, while the block's port budgets sat on the edge at the block's clock pin, which leaves an output such as the AXI write valid about 250 ps for its path.
+     - high
+     - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner. The interface specification states that the block's port delays count from the clock at its registers, as for a hard block whose integrator drives its clock pin early, and gives that insertion delay at each corner.
+     - Interface specification, section "Timing"; ``make pnr-unit`` of ks_front_end, ks_host_master, ks_seq, ks_ingest and ks_top_glue under the rule, each with setup and hold met at WC and at BC, no router violation, and its port clock inside the arrivals at its flip-flops at both corners (ks_front_end: 220.2 ps within 216.7 to 224.3 ps at WC, 128.1 ps within 122.5 to 130.9 ps at BC); implementation document, section "Port clock"

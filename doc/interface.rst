@@ -73,6 +73,24 @@ i_s_tuser                       in     16 x NUM_PORTS transfer id of the beat
 
 The AXI4 master issues INCR bursts of 32-byte beats, at most 16 beats long, never across a 4 KiB boundary. It uses ID 0 for descriptor reads, ID 1 for completion writes and ID 2 for data writes. Write data follows the order of the write addresses. A response of OKAY or EXOKAY counts as success, and SLVERR or DECERR as an error. The master accepts read data and write responses at any time (o_m_rready and o_m_bready are high from the second cycle after reset). Port vectors of the streams are indexed by port, port p in bits 64p + 63 down to 64p of i_s_tdata.
 
+Timing
+------
+
+The block is timed as a hard block with one clock, i_clk, at 600 MHz (a period of 1,666.7 ps). Its port delays count from the clock at its registers, not from the edge at i_clk, so the integrator drives i_clk early by the block's insertion delay, and the logic around the block launches and captures on the clock that the block's registers see. Every port but i_clk has the budgets below, counted from that clock.
+
+=============================== ============ ==================================================
+item                            figure       meaning
+=============================== ============ ==================================================
+input, latest                   500.0 ps     an input settles at most this long after the clock edge
+input, earliest                 83.3 ps      an input changes no sooner than this after the clock edge
+output, latest                  500.0 ps     an output settles at least this long before the next clock edge
+output, earliest                83.3 ps      an output holds for at least this long after the clock edge
+insertion delay at WC           969 ps       from i_clk to the latest register
+insertion delay at BC           about 560 ps from i_clk to the latest register
+=============================== ============ ==================================================
+
+The insertion delay is that of the largest clock tree of a unit that the layouts measured, the tree of ks_soft_buffer in its last attempt (``make pnr-layout UNIT=ks_soft_buffer``), 879 to 969 ps at WC and about 560 ps at BC. That attempt did not finish and counted the soft buffer's port delays from one fixed latency, so these figures stand until the soft buffer is laid out. Of the units laid out with their port delays counted from the clock at their registers (``make pnr-unit`` of ks_front_end, ks_host_master, ks_seq, ks_ingest, the top's own logic and every other unit of ``make pnr`` but ks_dec_core), ks_seq has the largest tree, 350.5 ps at WC and 206.8 ps at BC. ks_dec_core took 289 to 538 ps at WC in its last layout. The top balances its tree to the registers of every unit, so the block's insertion delay is that of its largest unit at each corner.
+
 Job flow
 --------
 
