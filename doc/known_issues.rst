@@ -46,7 +46,7 @@ Implementation
 - ks_soft_buffer does not lay out. Its slot slice on the shared write channel passes as a leaf block (``make pnr-unit UNIT=ks_soft_slot``) and is proved equal to its RTL. Both attempts of the soft buffer from 16 slices in two rows facing a channel failed in global routing. The first, on a channel of 160 um, missed setup at WC by 960.4 ps and hold at WC by 863.6 ps after the clock tree, and global routing levelled off near 700,000 tracks of overflow. The second, on an earlier form of the RTL with port registers, a copy of the write channel for each read group and a registered reset of the slices (design document, section on the soft buffer's second attempt), on a channel of 280 um and with port delays counted from a virtual clock, met setup at WC (+0.03 ps) and hold at BC (+4.8 ps) after the clock tree. Its global routing came down from 5,316,757 tracks of overflow after the first routes to 170,516 after about 57 passes, its best figure, without converging, and the run was stopped. Most of the congestion lies at the pin edges of the slices in the middle of the die, beside 27,387 hold buffers that the outputs were given because the virtual clock of that attempt kept its WC latency at BC. The soft buffer now counts its port delays as every unit does (next item). ks_soft_buffer stays out of PNR_UNITS, and ``make equiv-unit UNIT=ks_soft_buffer`` was not run, as no routed netlist exists.
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps). ks_dec_core and ks_soft_buffer have not been laid out under the rule.
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. No synthesis run of the soft buffer has been made on this RTL, so the synthesis estimate of the soft buffer and its slack in the table of measured results are from the earlier RTL with two read trees and a read latency of 7.
-- The slot slice, calibration and the mapper changed with the soft buffer's single read port (the slice's one read strobe, calibration's port register of the read bus, the mapper's port name of the read bus), and SOFT_READ_LATENCY rose to 8. The layouts and equivalence proofs of ks_soft_slot, ks_calib and ks_mapper, and the figures of the README measured before the change (the load runs of ``make load`` among them), stand on the earlier RTL until they are laid out and measured again. A mapper load of the default code now takes 155 cycles (make test-one TB=tb_mapper).
+- The slot slice, calibration and the mapper changed with the soft buffer's single read port (the slice's one read strobe, calibration's port register of the read bus, the mapper's port name of the read bus), and SOFT_READ_LATENCY rose to 8. ks_calib and ks_mapper have been laid out and proved again on the changed RTL (design document, section "Results under the port clock" of the implementation). The layout and equivalence proof of ks_soft_slot, and the figures of the README measured before the change (the load runs of ``make load`` among them), stand on the earlier RTL until they are laid out and measured again. A mapper load of the default code now takes 155 cycles (make test-one TB=tb_mapper).
 - The equivalence checks of ks_dec_spine, ks_dec_core and ks_ingest take an x of the reference as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). These units read flop arrays of 80, 160 and 6 entries past their last entry, where the RTL gives x, and with x taken as free the checker finds no proof that the pointers stay below the depth, so those checks end undecided. A pass of these units claims nothing for the values that the RTL leaves as x. Arrays whose depth is a power of two, or reads that cannot pass the end, would let them be checked with x free. With this setting the routed ks_dec_core and ks_ingest pass (``make equiv``), and so does the synthesized spine. The routed spine was not checked with it.
 - ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). Under the port clock of every unit, each unit of PNR_UNITS but ks_dec_core was laid out again by ``make pnr-unit`` and passed ``make pnr-check``, and ``make equiv-unit`` proved each routed netlist equal to its RTL, but ``make pnr`` and ``make equiv`` have not been run as a whole under it. One run of ``make -j2 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). That run was made on the RTL with a soft-buffer read latency of 5. The latency is now 7, which changes ks_calib, so ks_calib and ks_mapper were laid out and proved again by one run of ``make pnr`` and ``make equiv`` over these two units, and both passed. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
 - ``make pnr-check`` fails a unit on negative setup or hold slack at either corner. The last run of ``make -j2 pnr`` was made while it limited setup at WC and hold at BC only, and under the present check the lane slice ks_dec_slice of that run fails with -8.2 ps of hold slack at WC, on the path from i_aligned[54]. The flow's hold repair ends on the parasitics of the global route, and the routed wires moved that path by 9.6 ps. The slice now has a hold margin of 20 ps. Laid out again with it by ``make pnr-unit UNIT=ks_dec_core``, the slice has 30.6 ps of hold slack at WC and 16.6 ps at BC, and the core from it 50.0 ps and 18.4 ps, and both netlists are proved equal to their RTL. ``make pnr`` has not been run as a whole under the present check. Every unit but the slice and ks_cal_hold repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. In the run of ``make -j2 pnr`` these units had at least 14.4 ps of hold slack at WC and 9.6 ps at BC, and the hold repair of the core's new layout ended 0.1 ps over after global routing.

@@ -250,7 +250,7 @@ ks_mapper       67,031  0      353.8    6.6      473.6    77.9     0, 0       39
 ks_soft_slot    13,063  6      483.9    16.0     620.4    60.9     0, 0       132      ``make pnr-unit UNIT=ks_soft_slot``
 =============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
 
-The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc, ks_ingest and ks_front_end (237.4 to 131.2, 336.0 to 257.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of each of the 14 units above ks_soft_slot equal to its RTL (exit 0), ks_ingest with x of the RTL taken as don't care, one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
+The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc, ks_ingest and ks_front_end (237.4 to 131.2, 336.0 to 257.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of every unit of the table but ks_soft_slot equal to its RTL (exit 0), ks_ingest with x of the RTL taken as don't care, one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
 
 =============== ========== ======================= ======== ======================= ========
 unit            flip-flops flip-flops at WC        port     flip-flops at BC        port
