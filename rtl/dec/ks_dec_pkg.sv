@@ -98,6 +98,16 @@ package ks_dec_pkg;
   localparam logic signed [POST_W:0] POST_HIGH = (POST_W + 1)'(POST_MAX);
   localparam logic signed [POST_W:0] POST_LOW = -(POST_W + 1)'(POST_MAX);
 
+  // A column past the last reads with its top bit cleared, so that a read of a flop array of
+  // NB_MAX entries is defined for every column value, as the equivalence check with x free needs.
+  // Columns of a loaded code stay below NB_MAX, so no reachable read changes.
+  function automatic column_t column_in_range(column_t column);
+    column_t folded;
+    folded = column;
+    folded[COL_W-1] = 1'b0;
+    return (column > column_t'(NB_MAX - 1)) ? folded : column;
+  endfunction
+
   // hard decision
   function automatic logic negative(post_t value);
     return value < 0;

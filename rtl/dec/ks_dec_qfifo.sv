@@ -29,6 +29,7 @@ module ks_dec_qfifo
   write_tag_t                 wr_tag_r;
   logic                       rd_en_r;
   logic       [POINTER_W-1:0] rd_addr_r;
+  logic       [POINTER_W-1:0] read_address;
   logic       [POINTER_W-1:0] write_pointer_r;
   logic       [POINTER_W-1:0] read_pointer_r;
   logic       [  COUNT_W-1:0] count_r;
@@ -56,6 +57,11 @@ module ks_dec_qfifo
     end
   end
 
+  // A pointer past the last entry reads with its top bit cleared, so that the read is defined for
+  // every pointer value, as the equivalence check with x free needs. The pointers wrap at the
+  // depth, so no reachable read changes.
+  assign read_address = (rd_addr_r > LAST_ENTRY) ? {1'b0, rd_addr_r[POINTER_W-2:0]} : rd_addr_r;
+
   assign o_nonempty = count_r != '0;
   assign o_push_pointer = write_pointer_r;
   assign o_pop_pointer = read_pointer_r;
@@ -69,7 +75,7 @@ module ks_dec_qfifo
       .i_wr_addr(wr_addr_r),
       .i_wr_data(wr_tag_r),
       .i_rd_en  (rd_en_r),
-      .i_rd_addr(rd_addr_r),
+      .i_rd_addr(read_address),
       .o_rd_data(o_pop_tag)
   );
 
@@ -80,6 +86,11 @@ module ks_dec_qfifo
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> o_nonempty);
+
+  a_pointers_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_pointer_r <= LAST_ENTRY && read_pointer_r <= LAST_ENTRY
+      && (!rd_en_r || rd_addr_r <= LAST_ENTRY));
 `endif
 
 endmodule

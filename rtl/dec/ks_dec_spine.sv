@@ -288,7 +288,7 @@ module ks_dec_spine
     assign decode_read = ram_read && current_r == (b != 0);
     assign unload_read = unload_read_valid && unload_read_buffer == (b != 0);
     assign rd_en = decode_read || unload_read;
-    assign rd_addr = COLUMN_ADDR_W'(decode_read ? issue_edge.column : unload_read_column);
+    assign rd_addr = column_in_range(decode_read ? issue_edge.column : unload_read_column);
     assign written_rotation[b] = wr_rotation_r;
 
     always_ff @(posedge i_clk) begin
