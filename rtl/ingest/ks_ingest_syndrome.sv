@@ -24,10 +24,12 @@ module ks_ingest_syndrome
     output sweight_t o_result
 );
 
+  // queues of 8 entries, so that no pointer reads past the end, filled to HARD_DEPTH
   localparam int HARD_DEPTH = 6;
+  localparam int HARD_ENTRIES = 8;
   localparam int VIEW_DEPTH = 4;
   localparam int VIEW_COUNT_W = $clog2(VIEW_DEPTH + 1);
-  localparam int HARD_COUNT_W = $clog2(HARD_DEPTH + 1);
+  localparam int HARD_COUNT_W = $clog2(HARD_ENTRIES + 1);
   localparam int PAIRS = MB_MAX / 2;
   localparam int PAIR_W = $clog2(PAIRS);
   localparam int CHUNK = 32;
@@ -36,8 +38,6 @@ module ks_ingest_syndrome
   localparam int PAIR_COUNT_W = $clog2(2 * LANES + 1);
   localparam int HALF = LANES / 2;
   localparam int STEP_W = SHIFT_W / 2;
-
-  localparam int INFO_DEPTH = HARD_DEPTH;
   localparam int PACKET_SEQ_W = 4;
 
   typedef struct packed {
@@ -67,8 +67,8 @@ module ks_ingest_syndrome
   logic                              info_valid;
   logic                              info_take;
   packet_info_t                      info_head;
-  logic          [ HARD_COUNT_W-1:0] info_count_unused;
-  logic                              info_full;
+  logic          [ HARD_COUNT_W-1:0] info_count;
+  logic                              info_full_unused;
   logic                              view_valid;
   logic                              view_pop;
   column_entry_t                     view_head;
@@ -157,7 +157,7 @@ module ks_ingest_syndrome
 
   ks_fifo #(
       .WIDTH($bits(hard_entry_t)),
-      .DEPTH(HARD_DEPTH)
+      .DEPTH(HARD_ENTRIES)
   ) hard_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -183,7 +183,7 @@ module ks_ingest_syndrome
 
   ks_fifo #(
       .WIDTH($bits(packet_info_t)),
-      .DEPTH(INFO_DEPTH)
+      .DEPTH(HARD_ENTRIES)
   ) info_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -193,8 +193,8 @@ module ks_ingest_syndrome
       .o_pop_valid (info_valid),
       .i_pop_ready (info_take),
       .o_pop_data  (info_head),
-      .o_count     (info_count_unused),
-      .o_full      (info_full),
+      .o_count     (info_count),
+      .o_full      (info_full_unused),
       .o_empty     (info_empty_unused)
   );
 
@@ -451,7 +451,8 @@ module ks_ingest_syndrome
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_push_valid |-> hard_count < HARD_COUNT_W'(HARD_DEPTH));
   a_info_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) info_push |-> !info_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      info_push |-> info_count < HARD_COUNT_W'(HARD_DEPTH));
   a_view_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (VIEW_COUNT_W + 1)'(view_count) + (VIEW_COUNT_W + 1)'(inflight_r) <=
