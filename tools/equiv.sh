@@ -51,16 +51,6 @@ if [ -s "$out_dir/in/ref.v.boxes" ]; then
   done
 fi
 
-# Under golden_x: dont_care any x of the reference may take any value. The units that get it read
-# past the end of flop arrays whose depth is no power of two, and the job is refused where the
-# reference also has z, undriven nets or case pragmas, which the same key would let off.
-golden_x=${EQUIV_GOLDEN_X:-free}
-if [ "$golden_x" = dont_care ] \
-    && grep -E '^(z|undriven|full_case|parallel_case) ' "$out_dir/ref_findings.txt"; then
-  echo "golden_x: dont_care refused, the reference has the findings above"
-  exit 1
-fi
-
 libs=$(ls "$platform_dir"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* \
   | sed "s/.*/'&'/" | paste -sd, -)
 
@@ -72,7 +62,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']

@@ -31,13 +31,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 EQUIV_VERSION := eqcheck --version
 # Units named here are compared from i_rst_n held low for two ticks. No unit needs it at present.
 EQUIV_RESET_UNITS ?=
-# These units read flop arrays whose depth is no power of two past their end, where the reference
-# gives x. Under golden_x: free the checker has to show that no pointer passes the depth, which it
-# does not find, so they take golden_x: dont_care.
-EQUIV_DONT_CARE_UNITS ?= ks_dec_spine ks_dec_core ks_ingest
 EQUIV_THREADS ?= 3
 EQUIV_RUN = EQUIV_RESET=$(if $(filter $(1),$(EQUIV_RESET_UNITS)),i_rst_n) \
-	EQUIV_GOLDEN_X=$(if $(filter $(1),$(EQUIV_DONT_CARE_UNITS)),dont_care,free) \
 	EQUIV_THREADS=$(EQUIV_THREADS) \
 	tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) '$(8)' $(7)
 
