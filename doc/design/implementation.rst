@@ -686,7 +686,7 @@ The second attempt (``make pnr-unit UNIT=ks_dec_core PNR_CORES=3``) laid out the
 Equivalence
 ~~~~~~~~~~~
 
-``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. The checker's exit code decides. Only exit 0 passes.
+``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. An x of the reference is free, so the netlist has to agree with the reference whatever the x holds. The checker's exit code decides. Only exit 0 passes.
 
 =============== ====================== ============ =====================================
 unit            result                 checker (s)  measured by
@@ -715,9 +715,11 @@ ks_dec_spine    equal, x don't care    1,071        synthesized netlist, table b
 
 The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as its second in facing columns (section "Decoder lane slice in facing columns"). The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). The rows of ks_dec_slice and ks_dec_core measured by ``make equiv-unit`` are the netlists of the slice's third attempt and the core's second (section "Decoder core in two half rows"), each checked on three threads. The core's netlist has 20,319 registers against 21,133 in the reference, as before. A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
 
-These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine hold 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made, but the reference gives x for it, and synthesis may give any value there. The check must show that the netlist agrees with the reference whatever that x holds, which needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. The checks of these units are therefore run with x in the reference taken as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). A pass then claims, as for the other units, that from every power-up of the netlist the RTL can act the same at every output and block pin, wherever the RTL's value is known. It claims nothing for the values that the RTL leaves as x, which are those reads past the end and the x defaults that the reference writes into some multiplexers. The check refuses this setting where the reference also has z, undriven nets or case pragmas. With the x taken as don't care none of the three units needs the reset, so they are compared from any state, and no unit is now checked from a reset.
+These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine held 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made in operation, but the reference gives x for it and synthesis may give any value there. With x free the check needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. For a time these three units were therefore checked with an x of the reference taken as don't care, which claims nothing for the values that the RTL leaves as x. The rows marked so in the table above are from that setting and from the RTL before the change below.
 
-The runs below led to this setting. Each was run by hand with ``tools/equiv.sh`` on the netlist of ``make synth-unit UNIT=<module>`` (for ks_dec_core and ks_ingest, the synthesis of the ``make pnr`` run on the current RTL that laid them out first), on three threads of a machine at a load average of 40 to 70, so the checker's processor time is given beside the wall time.
+The RTL now keeps these reads inside the arrays. The spine reads an address past the last entry of its tag queue or rotation memories with the address's top bit cleared, and the syndrome engine's two queues have eight entries, of which the port fills six (decoder design, section "Memories", and sense-path design, section "Syndrome accumulator"). Behaviour is unchanged: the logs of tb_dec_core, tb_dec_parity_slices, tb_dec_stop_in_flight, tb_sense_path, tb_sense_path_small, the twelve tb_ingest tests, tb_sense_path_props and tb_sense_path_small_props under the simulator are the same, line for line, as on the RTL before the change, and tb_dec_core still measures 4,662 cycles a codeword. The setting was removed, and every unit is checked with x free and from any state. No unit is checked from a reset.
+
+The runs below were made by hand with ``tools/equiv.sh`` on the netlist of ``make synth-unit UNIT=<module>``. The first twelve rows are from the RTL before the change, for ks_dec_core and ks_ingest on the synthesis of the ``make pnr`` run that laid them out first, on three threads of a machine at a load average of 40 to 70. The last four rows are from the current RTL, for ks_dec_core on the synthesis of the ``make pnr-unit UNIT=ks_dec_core`` run below, on two threads at a load average of 40 to 100. The checker's processor time is given beside its wall time.
 
 =================== ================================ ================ ========= ==========
 netlist             job                              result           wall (s)  checker (s)
@@ -734,9 +736,13 @@ ks_dec_core         no reset, x don't care           equal            1,074     
 ks_ingest           reset, x free                    undecided        2,137     1,688
 ks_ingest           reset, x don't care              equal            667       320
 ks_ingest           no reset, x don't care           equal            686       317
+ks_dec_qfifo        no reset, x free                 equal            11        5
+ks_dec_spine        no reset, x free                 equal            443       71
+ks_dec_core         no reset, x free                 equal            111       48
+ks_ingest           no reset, x free                 equal            303       55
 =================== ================================ ================ ========= ==========
 
-The shifter synthesized alone joins its copies of the shift amount and the Z flag as it does in the spine (180 bits of the amount and 8 flags, and 192 unread bits of the amount removed), and it passes the unchanged job. The spine's other parts synthesized alone (ks_dec_issue, ks_dec_write, ks_dec_sched and ks_dec_unload, which holds the second shifter) pass the job with the reset in 5 to 36 s, and only ks_dec_qfifo stalls. The synthesized ks_dec_core has 70,673 cells and the 5 macros of the spine, with its 8 slices as blocks. The routed netlists of that ``make pnr`` run then passed with the new setting, ks_ingest by ``make equiv-unit UNIT=ks_ingest`` (934 s, 241 s of checker time) and ks_dec_core by ``make equiv-unit UNIT=ks_dec_core`` (179 s, 133 s of checker time), with 20,319 registers in the netlist against 21,133 in the reference, as before. ks_dec_core is therefore proved from any state, with its eight slices compared at their pins. The routed spine, which is laid out only on its own, was not checked again.
+The shifter synthesized alone joins its copies of the shift amount and the Z flag as it does in the spine (180 bits of the amount and 8 flags, and 192 unread bits of the amount removed), and it passes the unchanged job. The spine's other parts synthesized alone (ks_dec_issue, ks_dec_write, ks_dec_sched and ks_dec_unload, which holds the second shifter) pass the job with the reset in 5 to 36 s, and only ks_dec_qfifo stalls. The synthesized ks_dec_core has 70,673 cells and the 5 macros of the spine, with its 8 slices as blocks. The routed netlists of that ``make pnr`` run then passed with the don't-care setting, ks_ingest by ``make equiv-unit UNIT=ks_ingest`` (934 s, 241 s of checker time) and ks_dec_core by ``make equiv-unit UNIT=ks_dec_core`` (179 s, 133 s of checker time), with 20,319 registers in the netlist against 21,133 in the reference, as before. The routed spine, which is laid out only on its own, was not checked again.
 
 Every row measured by ``make -j2 equiv`` is from one run of it over PNR_UNITS, on the routed netlists of the ``make -j2 pnr`` run of section "Results", with the job of the document "Tools" that takes x as don't care for ks_dec_core and ks_ingest. It checked the 15 units and the lane slice, two at a time on three threads each, and ended with exit 0 after 217 s of wall time, when the machine had fallen to a load average of about 10. The times in the table are the checker's own wall time from its report, without writing the reference. An earlier run of ``make -j2 equiv`` over the first seven of these netlists (ks_dec_slice, ks_dec_core, ks_ingest, ks_front_end, ks_code_table, ks_host_master and ks_mapper, with PNR_UNITS given on the command line) gave the same verdicts at a load average of about 60, with 324 s for ks_dec_core and 215 s for ks_ingest. Before the don't-care setting, ``make equiv-unit UNIT=ks_ingest`` on the routed netlist of the same run, with x taken as free, ended undecided (exit 2) after 1,602 s of wall time, as no relation between the registers was found. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
 
@@ -750,7 +756,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine with x taken as don't care (its synthesized netlist passes, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
+- Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
 - Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer, which its second attempt did not reach.
