@@ -228,7 +228,7 @@ Results under the port clock
 
 Every unit below keeps the die, floorplan, macro placement and settings of its layout in section "Results", so its macro pins, tracks and area are as given there, and only the timing of its ports moves. Under the ideal edge a registered output kept 1,116.7 ps (the period less the output delay and the uncertainty) less the latency of its register, and an input path gained the latency of its capturing register in setup and needed as much delay for hold, less the minimum input delay. Counted from the port clock, both ends of a port path stand within the unit's own skew of the reference, so an output gains its register's latency in setup and needs about the minimum output delay (83.3 ps, less its clock-to-output time) for hold, and an input path loses the latency of its capturing register in setup and needs little hold delay. Outputs that leave a register directly therefore get hold buffers, while input paths lose those they had. The trees of these units take up to about 350 ps at WC, so an input path of the earlier runs with less setup slack than its capturing register's latency would now miss.
 
-Each unit was laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=2 SYNTH_THREADS=2``, at most two at a time, on six cores of a machine shared with simulations, equivalence checks and layouts of other branches, at a load average of up to 95. ks_ingest is on the RTL of this document. ks_calib and ks_mapper are on the RTL with the soft buffer's single read port and a SOFT_READ_LATENCY of 8, which changes both, and ks_calib's die, set by the utilization of 40%, grew with its netlist from 19,841 to 21,668 um2. Slacks are in picoseconds on the extracted parasitics of the final layout, and every unit passed ``make pnr-check``, with its port clock inside the arrivals at its flip-flops at both corners. The flow time is the sum of the stages' own times on two threads. Cells are counted after layout, with the macros and without tap and filler cells.
+Each unit was laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=2 SYNTH_THREADS=2``, at most two at a time, on six cores of a machine shared with simulations, equivalence checks and layouts of other branches, at a load average of up to 95. ks_ingest is on the RTL whose syndrome accumulator has hard and packet queues of eight entries. Its first layout under the rule, on queues of six, also passed (257.2, 12.9, 441.6 and 73.0 ps). ks_calib and ks_mapper are on the RTL with the soft buffer's single read port and a SOFT_READ_LATENCY of 8, which changes both, and ks_calib's die, set by the utilization of 40%, grew with its netlist from 19,841 to 21,668 um2. Slacks are in picoseconds on the extracted parasitics of the final layout, and every unit passed ``make pnr-check``, with its port clock inside the arrivals at its flip-flops at both corners. The flow time is the sum of the stages' own times on two threads. Cells are counted after layout, with the macros and without tap and filler cells.
 
 =============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
 unit            cells   macros setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
@@ -236,7 +236,7 @@ unit            cells   macros setup WC hold BC  setup BC hold WC  DRC, opens fl
 ks_front_end    20,751  2      144.4    8.3      416.6    69.5     0, 0       99       ``make pnr-unit UNIT=ks_front_end``
 ks_host_master  8,500   0      324.9    2.8      472.0    78.1     0, 0       42       ``make pnr-unit UNIT=ks_host_master``
 ks_seq          100,859 13     161.7    18.5     381.0    41.4     0, 0       649      ``make pnr-unit UNIT=ks_seq``
-ks_ingest       57,852  0      257.2    12.9     441.6    73.0     0, 0       415      ``make pnr-unit UNIT=ks_ingest``
+ks_ingest       60,260  0      240.3    10.9     432.0    53.8     0, 0       180      ``make pnr-unit UNIT=ks_ingest``
 ks_top_glue     511     0      451.4    7.7      542.2    57.3     0, 0       20       ``make pnr-unit UNIT=ks_top_glue``
 ks_code_table   5,897   9      104.0    13.0     469.6    63.3     0, 0       109      ``make pnr-unit UNIT=ks_code_table``
 ks_dispatcher   14,842  0      401.6    4.7      510.1    78.0     0, 0       105      ``make pnr-unit UNIT=ks_dispatcher``
@@ -250,7 +250,7 @@ ks_mapper       67,031  0      353.8    6.6      473.6    77.9     0, 0       39
 ks_soft_slot    13,063  6      483.9    16.0     620.4    60.9     0, 0       132      ``make pnr-unit UNIT=ks_soft_slot``
 =============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
 
-The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc, ks_ingest and ks_front_end (237.4 to 131.2, 336.0 to 257.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of every unit of the table but ks_soft_slot equal to its RTL (exit 0), ks_ingest with x of the RTL taken as don't care, one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
+The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc and ks_front_end (237.4 to 131.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of every unit of the table but ks_soft_slot equal to its RTL (exit 0), one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). ks_ingest on queues of six was proved with x of the RTL taken as don't care, and on queues of eight with x free, as every other unit, in about 340 s. The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
 
 =============== ========== ======================= ======== ======================= ========
 unit            flip-flops flip-flops at WC        port     flip-flops at BC        port
@@ -260,7 +260,7 @@ unit            flip-flops flip-flops at WC        port     flip-flops at BC    
 ks_front_end    4,693      216.7, 220.8, 224.3     220.2    122.5, 126.8, 130.9     128.1
 ks_host_master  1,253      90.3, 92.1, 94.7        92.8     55.7, 57.2, 59.5        58.0
 ks_seq          24,717     325.0, 335.1, 350.5     338.5    186.7, 197.6, 206.8     196.0
-ks_ingest       12,877     197.3, 201.9, 205.9     201.3    120.7, 124.6, 128.9     125.2
+ks_ingest       13,447     200.6, 206.9, 211.6     205.5    117.6, 123.4, 128.1     124.1
 ks_top_glue     9          28.5, 28.8, 28.9        28.8     14.6, 15.0, 15.0        15.0
 ks_code_table   708        222.8, 240.6, 245.1     240.5    126.4, 145.1, 148.3     146.5
 ks_dispatcher   2,675      118.4, 122.2, 124.5     120.1    72.1, 76.1, 79.5        74.6

@@ -86,7 +86,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | routed ks_front_end, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 144.4 ps, 69.5 ps, 416.6 ps, 8.3 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_front_end` (outside CI) |
 | routed ks_code_table, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 104.0 ps, 63.3 ps, 469.6 ps, 13.0 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_code_table` (outside CI) |
 | routed ks_host_master, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 324.9 ps, 78.1 ps, 472.0 ps, 2.8 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_host_master` (outside CI) |
-| routed ks_ingest, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 257.2 ps, 73.0 ps, 441.6 ps, 12.9 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_ingest` (outside CI) |
+| routed ks_ingest, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 240.3 ps, 53.8 ps, 432.0 ps, 10.9 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_ingest` (outside CI) |
 | routed ks_mapper, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 353.8 ps, 77.9 ps, 473.6 ps, 6.6 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_mapper` on the read latency of 8 (outside CI) |
 | routed ks_seq, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 161.7 ps, 41.4 ps, 381.0 ps, 18.5 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_seq` (outside CI) |
 | routed ks_calib, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 306.4 ps, 53.2 ps, 467.0 ps, 21.9 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_calib` on the read latency of 8 (outside CI) |
@@ -112,7 +112,7 @@ Every figure names the make target that measured it. Targets are the requirement
 
 The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and were not measured again since. The short form of the full-rate run above was run on the current RTL. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
 
-PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. The soft buffer does not lay out: its slot slice on the shared write channel passes and is proved, but neither attempt of the soft buffer from 16 slices in two rows around the channel converged in global routing. The second, on an earlier form of the port registers with a copy of the write channel for each read group and port delays counted from a virtual clock, met setup and hold after the clock tree, and its global routing levelled off near 170,000 tracks of overflow, a quarter of the first attempt's. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. Every unit now counts its port delays from the clock at one of its own flip-flops, which follows the unit's tree at WC and at BC (design document, section "Port clock" of the implementation). Every unit of PNR_UNITS but ks_dec_core has been laid out again under that rule by `make pnr-unit`, one or two at a time, ks_calib and ks_mapper on a soft-buffer read latency of 8, and each passed `make pnr-check` with all four slacks, as the rows above give. `make pnr` has not been run as a whole under the rule, and neither ks_dec_core nor the soft buffer has been laid out under it. `make equiv-unit` then proved each of these 14 routed netlists equal to its RTL (exit 0), ks_ingest with x of the RTL taken as don't care. The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
+PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. The soft buffer does not lay out: its slot slice on the shared write channel passes and is proved, but neither attempt of the soft buffer from 16 slices in two rows around the channel converged in global routing. The second, on an earlier form of the port registers with a copy of the write channel for each read group and port delays counted from a virtual clock, met setup and hold after the clock tree, and its global routing levelled off near 170,000 tracks of overflow, a quarter of the first attempt's. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. Every unit now counts its port delays from the clock at one of its own flip-flops, which follows the unit's tree at WC and at BC (design document, section "Port clock" of the implementation). Every unit of PNR_UNITS but ks_dec_core has been laid out again under that rule by `make pnr-unit`, one or two at a time, ks_calib and ks_mapper on a soft-buffer read latency of 8, and each passed `make pnr-check` with all four slacks, as the rows above give. `make pnr` has not been run as a whole under the rule, and neither ks_dec_core nor the soft buffer has been laid out under it. `make equiv-unit` then proved each of these 14 routed netlists equal to its RTL (exit 0). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
 Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.3% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with another run of it and with layout runs, passed in 49 minutes: 262 test runs passed and 0 failed, no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.3% of branches with every cover point of the test plan reached. Only documents changed after that run.
 
