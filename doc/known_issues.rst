@@ -47,9 +47,9 @@ Implementation
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps). ks_dec_core and ks_soft_buffer have not been laid out under the rule.
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. No synthesis run of the soft buffer has been made on this RTL, so the synthesis estimate of the soft buffer and its slack in the table of measured results are from the earlier RTL with two read trees and a read latency of 7.
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port (the slice's one read strobe, calibration's port register of the read bus, the mapper's port name of the read bus), and SOFT_READ_LATENCY rose to 8. ks_calib and ks_mapper have been laid out and proved again on the changed RTL (design document, section "Results under the port clock" of the implementation). The layout and equivalence proof of ks_soft_slot, and the figures of the README measured before the change (the load runs of ``make load`` among them), stand on the earlier RTL until they are laid out and measured again. A mapper load of the default code now takes 155 cycles (make test-one TB=tb_mapper).
-- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free. The synthesized ks_dec_spine, ks_dec_core and ks_ingest pass so (implementation document, section "Equivalence"). The routed ks_ingest of its layout under the port clock passes so too (``make equiv-unit UNIT=ks_ingest``), and the routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. The flop forms of ``ks_ram_1r1w`` and ``ks_fifo`` still read x at an address past the end, which synthesis reports (SV-276). A unit that gives such an array of a depth that is no power of two an address past its end would again end undecided with x free, so its addresses must stay inside the array, as the spine's do.
+- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free. The synthesized ks_dec_spine, ks_dec_core and ks_ingest pass so (implementation document, section "Equivalence"). The routed ks_ingest and ks_dec_core of their layouts under the port clock pass so too (``make equiv-unit UNIT=ks_ingest`` and ``UNIT=ks_dec_core``), and the routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. The flop forms of ``ks_ram_1r1w`` and ``ks_fifo`` still read x at an address past the end, which synthesis reports (SV-276). A unit that gives such an array of a depth that is no power of two an address past its end would again end undecided with x free, so its addresses must stay inside the array, as the spine's do.
 - The ingest's hard and packet queues hold eight entries, of which the port fills six, only so that no pointer can read past their end. The two spare entries cost 570 registers a port, and the synthesized ks_ingest has 7,714 um2 of cells against 7,427 um2 with six entries (``make synth-unit UNIT=ks_ingest``). A read that clears the pointer's top bit inside ``ks_fifo``, as the spine does for its arrays, would keep six entries. It gave 7,402 um2 by the same target on a copy of the RTL with that change, which was not tested.
-- ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). Under the port clock of every unit, each unit of PNR_UNITS but ks_dec_core was laid out again by ``make pnr-unit`` and passed ``make pnr-check``, and ``make equiv-unit`` proved each routed netlist equal to its RTL, but ``make pnr`` and ``make equiv`` have not been run as a whole under it. One run of ``make -j2 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). That run was made on the RTL with a soft-buffer read latency of 5. The latency is now 7, which changes ks_calib, so ks_calib and ks_mapper were laid out and proved again by one run of ``make pnr`` and ``make equiv`` over these two units, and both passed. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
+- ``make pnr`` covers the 15 units of PNR_UNITS and not the soft buffer, which is not laid out (item above). Under the port clock of every unit, each unit of PNR_UNITS was laid out again by ``make pnr-unit`` (ks_dec_core by ``make pnr-layout`` from the abstract of its slice, whose constraints the rule does not change) and passed ``make pnr-check``, and ``make equiv-unit`` proved each routed netlist equal to its RTL, but ``make pnr`` and ``make equiv`` have not been run as a whole under it. One run of ``make -j2 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). That run was made on the RTL with a soft-buffer read latency of 5. The latency is now 7, which changes ks_calib, so ks_calib and ks_mapper were laid out and proved again by one run of ``make pnr`` and ``make equiv`` over these two units, and both passed. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
 - ``make pnr-check`` fails a unit on negative setup or hold slack at either corner. The last run of ``make -j2 pnr`` was made while it limited setup at WC and hold at BC only, and under the present check the lane slice ks_dec_slice of that run fails with -8.2 ps of hold slack at WC, on the path from i_aligned[54]. The flow's hold repair ends on the parasitics of the global route, and the routed wires moved that path by 9.6 ps. The slice now has a hold margin of 20 ps. Laid out again with it by ``make pnr-unit UNIT=ks_dec_core``, the slice has 30.6 ps of hold slack at WC and 16.6 ps at BC, and the core from it 50.0 ps and 18.4 ps, and both netlists are proved equal to their RTL. ``make pnr`` has not been run as a whole under the present check. Every unit but the slice and ks_cal_hold repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. In the run of ``make -j2 pnr`` these units had at least 14.4 ps of hold slack at WC and 9.6 ps at BC, and the hold repair of the core's new layout ended 0.1 ps over after global routing.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.

@@ -248,6 +248,7 @@ ks_csr_absent   49      0      538.2    27.0     580.6    67.8     0, 0       14
 ks_calib        57,393  12     306.4    21.9     467.0    53.2     0, 0       323      ``make pnr-unit UNIT=ks_calib``
 ks_mapper       67,031  0      353.8    6.6      473.6    77.9     0, 0       397      ``make pnr-unit UNIT=ks_mapper``
 ks_soft_slot    13,063  6      483.9    16.0     620.4    60.9     0, 0       132      ``make pnr-unit UNIT=ks_soft_slot``
+ks_dec_core     106,082 13     16.5     11.9     340.5    45.5     0, 0       979      ``make pnr-layout UNIT=ks_dec_core``
 =============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
 
 The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc and ks_front_end (237.4 to 131.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of every unit of the table but ks_soft_slot equal to its RTL (exit 0), one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). ks_ingest on queues of six was proved with x of the RTL taken as don't care, and on queues of eight with x free, as every other unit, in about 340 s. The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
@@ -271,7 +272,10 @@ ks_cal_hold     16         36.0, 36.5, 36.9        36.4     18.7, 19.2, 19.7    
 ks_csr_absent   1          0.0, 0.0, 0.0           0.0      0.0, 0.0, 0.0           0.0
 ks_calib        8,835      254.0, 259.7, 268.9     258.5    147.0, 153.0, 158.6     151.1
 ks_mapper       8,083      188.0, 196.0, 200.9     198.2    111.5, 118.0, 122.0     119.4
+ks_dec_core     20,319     447.4, 480.3, 499.9     459.6    270.2, 290.1, 302.7     280.9
 =============== ========== ======================= ======== ======================= ========
+
+ks_dec_core is on the RTL whose spine keeps its reads inside its flop arrays (section "Equivalence"). It was laid out by ``make pnr-layout UNIT=ks_dec_core PNR_CORES=2 SYNTH_THREADS=2`` from the abstract of the lane slice that ``make pnr-unit UNIT=ks_dec_core`` had laid out just before on the ideal edge (section "Results"). The slice counts from its clock pin under ``syn/ks_dec_slice.sdc``, which the rule leaves as it was, and its RTL is the same, so that layout and abstract stand for the slice under the rule. The core's 8 slices are counted among its macros and their area among its cells, as in section "Results". Against its layout on the ideal edge from the same RTL and slice, setup at WC fell from 42.7 to 16.5 ps and hold at BC from 25.0 to 11.9 ps, and the core has 106,082 cells against 153,107. ``make equiv-unit UNIT=ks_dec_core EQUIV_THREADS=2`` proved the routed netlist equal to its RTL with x free (exit 0, 93 s of wall time with the reference).
 
 Results
 ~~~~~~~
@@ -301,11 +305,13 @@ ks_dec_slice    36,228  36     49,600    12,272    64.7     7.7      431.6    -8
 ks_dec_core     155,918 13     517,777   416,937   8.8      19.7     354.5    47.9     0, 0       3,865    ``make -j2 pnr``
 ks_dec_slice    37,176  36     49,600    12,364    68.4     16.6     434.0    30.6     0, 0       201      ``make pnr-unit UNIT=ks_dec_core``
 ks_dec_core     133,804 13     517,777   415,318   144.5    18.4     347.3    50.0     0, 0       605      ``make pnr-unit UNIT=ks_dec_core``
+ks_dec_slice    37,176  36     49,600    12,364    68.4     16.6     434.0    30.6     0, 0       515      ``make pnr-unit UNIT=ks_dec_core``
+ks_dec_core     153,107 13     517,777   416,687   42.7     25.0     363.2    60.3     0, 0       1,685    ``make pnr-unit UNIT=ks_dec_core``
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 
 The run above laid out ks_calib from the RTL with a soft-buffer read latency of 5. When the soft buffer took its port words into port registers, SOFT_READ_LATENCY rose to 7, which lengthens the delay line of calibration's count by two stages. ks_calib and ks_mapper were then laid out again from that RTL by one run of ``make -j2 pnr PNR_UNITS="ks_calib ks_mapper" PNR_CORES=3`` and proved by ``make -j2 equiv`` with the same list, and both passed. The row of ks_calib is from that run. ks_mapper, which pairs its data by the data-valid strobe and does not use the constant, gave the same figures as before. The other units do not depend on the constant. The flow time of ks_calib in that run is the sum of the stages' elapsed times in its logs, and the checker time is the wall time of its check.
 
-Every figure of the ``make -j2 pnr`` rows but the flow time is the same as in the earlier layouts of the same RTL, to the tenth of a picosecond, since the flow repeats its layout for the same netlist and settings. The flow time is the sum of the stages' own times, without the sign-off check and the abstract, on two threads of the loaded machine, so it does not compare with runs on three threads or at another load. The core of ks_dec_core took 3,865 s, against 1,781 s on three threads in its first layout (section "Decoder core in two half rows"), and ks_dec_spine's row is on three threads. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). The check now fails a unit on negative setup or hold slack at either corner. Under that rule the ks_dec_slice row of ``make -j2 pnr`` fails on its hold slack at WC, and every other row of that run passes. The two rows measured by ``make pnr-unit UNIT=ks_dec_core`` are the slice laid out again with a hold margin of 20 ps and the core laid out from its abstract, on the same RTL and three threads, and both pass with all four figures (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. ks_cal_hold has kept that margin since.
+Every figure of the ``make -j2 pnr`` rows but the flow time is the same as in the earlier layouts of the same RTL, to the tenth of a picosecond, since the flow repeats its layout for the same netlist and settings. The flow time is the sum of the stages' own times, without the sign-off check and the abstract, on two threads of the loaded machine, so it does not compare with runs on three threads or at another load. The core of ks_dec_core took 3,865 s, against 1,781 s on three threads in its first layout (section "Decoder core in two half rows"), and ks_dec_spine's row is on three threads. The row of ks_dec_core counts its 8 slices among the macros and their area among the cells, and its core was laid out from the abstract of the ks_dec_slice row (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). The check now fails a unit on negative setup or hold slack at either corner. Under that rule the ks_dec_slice row of ``make -j2 pnr`` fails on its hold slack at WC, and every other row of that run passes. The two rows measured by ``make pnr-unit UNIT=ks_dec_core`` are the slice laid out again with a hold margin of 20 ps and the core laid out from its abstract, on the same RTL and three threads, and both pass with all four figures (sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"). The setup slack after routing is far above the synthesis estimate (1 ps for the front end, 104 ps for the host master, and 2 to 13 ps for the dispatcher, the LLR tables, the slot allocator and the writeback), so the estimate is on the safe side for these units. Hold is met at the fast corner by the hold repair of the flow. ks_calib, with its 12 fakeregfile_32x46 macros set by the flow's macro placer, passed with the common settings before its class total became a tree of two-input adders (52,787 cells, 140.7 ps and 12.5 ps). With that change the same settings failed the power grid's connectivity check in the final report (a rail segment of 125 cells between macros cut off from VDD). With its macros set in the grid of ``syn/macro_grid.tcl``, as for the slot allocator, the layout in the table passed. The first layout of ks_cal_hold ended 0.2 ps short of hold at the fast corner, with the flow's default hold margin of 0. With a hold margin of 10 ps for that unit in ``syn/config.mk`` the second layout passed. ks_cal_hold has kept that margin since. The last two rows are a third run of ``make pnr-unit UNIT=ks_dec_core PNR_CORES=2``, on the RTL whose spine keeps its reads inside its flop arrays (section "Equivalence"), with the port delays still counted from the ideal edge. The slice, whose RTL is unchanged, repeated the figures of its earlier layout, and the core passed ``make pnr-check``. The core was then laid out again from this slice under the port clock (section "Results under the port clock").
 
 ks_top_glue holds the top's own logic around its units: the reset registers, the gates of the port handshakes and the OR of the register responses. Its first layout stopped in global placement, since the core of 33 um2 at 40% utilization could not hold the flow's buffers on its 343 ports (25 um2). The second, at 10% utilization, passed.
 
@@ -787,6 +793,10 @@ ks_dec_slice    equal                  18           ``make equiv-unit UNIT=ks_de
 ks_dec_core     equal, x don't care    68           ``make equiv-unit UNIT=ks_dec_core``
 ks_soft_slot    equal                  10           ``make equiv-unit UNIT=ks_soft_slot``
 ks_dec_spine    equal, x don't care    1,071        synthesized netlist, table below
+ks_dec_slice    equal                  23           ``make equiv-unit UNIT=ks_dec_slice``
+ks_dec_core     equal                  79           ``make equiv-unit UNIT=ks_dec_core``
+ks_dec_core     equal                  90           ``make equiv-unit UNIT=ks_dec_core``
+ks_ingest       equal                  43           ``make equiv-unit UNIT=ks_ingest``
 =============== ====================== ============ =====================================
 
 The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as its second in facing columns (section "Decoder lane slice in facing columns"). The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). The rows of ks_dec_slice and ks_dec_core measured by ``make equiv-unit`` are the netlists of the slice's third attempt and the core's second (section "Decoder core in two half rows"), each checked on three threads. The core's netlist has 20,319 registers against 21,133 in the reference, as before. A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
@@ -794,6 +804,8 @@ The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as 
 These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine held 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made in operation, but the reference gives x for it and synthesis may give any value there. With x free the check needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. For a time these three units were therefore checked with an x of the reference taken as don't care, which claims nothing for the values that the RTL leaves as x. The rows marked so in the table above are from that setting and from the RTL before the change below.
 
 The RTL now keeps these reads inside the arrays. The spine reads an address past the last entry of its tag queue or rotation memories with the address's top bit cleared, and the syndrome engine's two queues have eight entries, of which the port fills six (decoder design, section "Memories", and sense-path design, section "Syndrome accumulator"). Behaviour is unchanged: the logs of tb_dec_core, tb_dec_parity_slices, tb_dec_stop_in_flight, tb_sense_path, tb_sense_path_small, the twelve tb_ingest tests, tb_sense_path_props and tb_sense_path_small_props under the simulator are the same, line for line, as on the RTL before the change, and tb_dec_core still measures 4,662 cycles a codeword. The setting was removed, and every unit is checked with x free and from any state. No unit is checked from a reset.
+
+The last four rows of the first table are the routed netlists of the current RTL, each checked with x free on two threads (``EQUIV_THREADS=2``). They are the slice and the core of the third run of ``make pnr-unit UNIT=ks_dec_core``, on the ideal edge (section "Results"), then the core laid out again under the port clock and ks_ingest under the port clock (section "Results under the port clock"). Both netlists of the core have 20,319 registers against 21,133 in the reference, as before.
 
 The runs below were made by hand with ``tools/equiv.sh`` on the netlist of ``make synth-unit UNIT=<module>``. The first twelve rows are from the RTL before the change, for ks_dec_core and ks_ingest on the synthesis of the ``make pnr`` run that laid them out first, on three threads of a machine at a load average of 40 to 70. The last four rows are from the current RTL, for ks_dec_core on the synthesis of the ``make pnr-unit UNIT=ks_dec_core`` run below, on two threads at a load average of 40 to 100. The checker's processor time is given beside its wall time.
 
@@ -836,4 +848,4 @@ Not run
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
 - Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer, which its second attempt did not reach.
-- ``make pnr`` as a whole since the check took limits on setup and hold at both corners. Of its units only the lane slice and the decoder core were laid out again under it, by ``make pnr-unit UNIT=ks_dec_core``.
+- ``make pnr`` and ``make equiv`` as a whole since the check took limits on setup and hold at both corners and the port delays were counted from the clock at each unit's registers. Every unit of PNR_UNITS was laid out and proved alone under both (section "Results under the port clock"), and the lane slice, whose constraints the rule does not change, was laid out again only on the same constraints as before.
