@@ -183,7 +183,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - As large_load, with every B sense answered 6 to 10 packet times after its request, while A senses take 200 to 1,000 cycles.
      - load frame ran the whole budget
    * - large_load_cal
-     - As large_load, with calibration enabled for the whole run, so it claims a frame whenever it is free. The throughput target is the same, and the counts read back at the end must equal the model's.
+     - As large_load, with calibration enabled for the whole run, so it claims a frame whenever it is free, and with one job in four at a budget of 9 iterations. The throughput target is the same, every load is held to the bound of the section "Load tests", and the counts read back at the end must equal the model's. The long form (tb_top_large_load_cal_long) must also have a load that meets calibration reads.
      - load frame ran the whole budget, cal enabled, cal counts read back
    * - large_load_dead_die
      - As large_load, with a TIMEOUT of 40,000 and die 3 of channel 5 never answering a sense. One job in eight has a replica on that die, decoded from the other replica at 5 dB.
@@ -382,6 +382,10 @@ A load test runs the default code with one pass and a budget of 8 iterations. It
      - answered 200 to 1,000 cycles after the request
    * - streams
      - a packet starts 20 to 200 cycles after its transfer request on the port with the fewest packets queued, 10% of beats delayed by a cycle, and none in the full-rate runs
+
+Every load run also times each load in the mapper, from the cycle its command is taken to its load end, through probes bound into ks_mapper and ks_calib (``dv/tb/ks_load_probe.sv``), which also record every calibration read. A load must write one word for each of its code's Nb columns and end within Nb + 10 + Kb cycles, where 10 is the load time beyond its columns when no read is held back (design document of the mapper, section "Load") and Kb is the number of information columns of the one frame that calibration claims, whose reads may be taken ahead of the load's. The number of loads must equal the number of decodes in the model. Each run prints the longest load, the loads that met calibration reads (a calibration read taken between the load's first and last column read), how many of those were held back, and the most calibration reads met by one load.
+
+When every decode runs the same budget, the cores keep fixed phases, and a claimed frame's CRC read, which calibration's reads follow, comes just before its own core's next load and far from the loads of the other cores, so no load meets calibration reads. The test with calibration therefore gives one job in four a budget of 9 iterations, which lets the phases drift while no decode runs fewer than the 8 iterations of the target. About one claimed frame in six then meets a load of another core. The short run claims about nine frames, so only the long run is required to reach a load that meets calibration reads.
 
 In the full-rate runs a port offers a beat in every cycle while it has a packet due, so the block's own tready is the only limit on the streams. Every load run reports for each port the beats carried a cycle and the cycles with tready low under a valid beat in the window. ``make load`` runs the full-rate load at the realistic SNR (tb_top_large_load_snr_full_rate_long) and at the whole budget (tb_top_large_load_full_rate_long). It also runs the latter on ks_top with the large parameter set and 2, 4, 6 or 8 slots instead of 16 (top modules tb_top_large_slots2 to tb_top_large_slots8 of the file list ``dv/tb/files_slots.f``), to show how many slots the full rate needs. These builds are not shipped, so their throughput is reported and not held to the target, while every completion is still compared with the model. They run only in ``make load``.
 

@@ -1,6 +1,7 @@
 +incdir+dv/tb
 dv/tb/ks_tb_if.sv
 dv/tb/ks_tb_pkg.sv
+dv/tb/ks_load_probe.sv
 dv/tb/ks_tb_harness.sv
 dv/tb/tests/tb_top_small.sv
 dv/tb/tests/tb_top_large.sv

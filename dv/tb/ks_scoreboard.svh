@@ -354,6 +354,7 @@ class ks_scoreboard;
       end
     end
     if (wrong > 4) tb_error($sformatf("%s: %0d data bytes differ", job.name(), wrong));
+    hit("data compared with the model");
   endfunction
 
   function void on_reap(int index, bit [255:0] entry);

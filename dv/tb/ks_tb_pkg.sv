@@ -213,6 +213,29 @@ package ks_tb_pkg;
     $error("[%0d] %s", cycle, text);
   endfunction
 
+  // mapper loads and calibration reads, as the probes of ks_load_probe.sv see them
+  typedef struct {
+    longint unsigned start;
+    longint unsigned start_clock;
+    longint unsigned first_read;
+    longint unsigned last_read;
+    longint unsigned last_word;
+    longint unsigned finish;
+    longint unsigned cycles;
+    int slot;
+    int columns;
+    int waits;
+  } load_record_t;
+
+  typedef struct {
+    longint unsigned time_seen;
+    int slot;
+    int column;
+  } cal_read_t;
+
+  load_record_t load_records[$];
+  cal_read_t cal_reads[$];
+
   typedef class ks_scoreboard;
   typedef class ks_flash_backend;
   typedef class ks_job;

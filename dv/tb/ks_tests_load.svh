@@ -3,8 +3,13 @@ class ks_load_tests extends ks_tests;
   localparam int CORE_CYCLES = 5200;
   localparam int DEAD_DIE = 5 * 8 + 3;
 
+  // A load of Nb columns ends Nb + SOFT_READ_LATENCY + 3 cycles after it is taken when no read is
+  // held back (mapper design, section "Load", with the read latency of 7 of the sense-path design).
+  localparam int LOAD_LATENCY = 10;
+
   // settings of one load run
   string mode;
+  bit require_met;
   bit full_rate;
   int warmup;
   int measured;
@@ -35,7 +40,10 @@ class ks_load_tests extends ks_tests;
       "load_snr_long": load("snr", 100 * env.build.cores);
       "load_skew_long": load("skew", 100 * env.build.cores);
       "load_dead_die_long": load("dead", 100 * env.build.cores);
-      "load_cal_long": load("cal", 100 * env.build.cores);
+      "load_cal_long": begin
+        require_met = 1;
+        load("cal", 100 * env.build.cores);
+      end
       "load_snr_full_rate": load("snr", 40, 1);
       "load_snr_full_rate_long": load("snr", 100 * env.build.cores, 1);
       "load_full_rate_long": load("full", 100 * env.build.cores, 1);
@@ -114,6 +122,11 @@ class ks_load_tests extends ks_tests;
     job.recipe = 0;
     job.iterations = 8;
     job.channel_kind = KS_CH_AWGN;
+
+    // Decodes of one length keep the cores in fixed phases, in which a claimed frame's CRC read
+    // never met another core's load. One job in four takes 9 iterations, which lets the phases
+    // drift and keeps every decode at the target's 8 iterations or more.
+    if (mode == "cal" && env.rng.chance(25)) job.iterations = 9;
     if (mode == "dead" && env.rng.chance(12)) begin
       lost = env.rng.below(2);
       job.channel[lost] = DEAD_DIE / 8;
@@ -171,6 +184,72 @@ class ks_load_tests extends ks_tests;
     end
   endtask
 
+  // Every load is held to Nb + LOAD_LATENCY plus the information columns of one claimed frame,
+  // which calibration may read ahead of it. Loads run one after another, so the calibration reads
+  // that meet each load are found by one pass over both lists.
+  function void check_loads(string label, int expected_loads);
+    int code = sb.code_slot[0];
+    int nb = ks_code_param(code, KS_P_NB);
+    int kb = nb - ks_code_param(code, KS_P_MB);
+    int bound = nb + LOAD_LATENCY + kb;
+    int first = 0;
+    int met = 0;
+    int met_own = 0;
+    int waited = 0;
+    int over = 0;
+    int wrong = 0;
+    int most_reads = 0;
+    int longest = -1;
+    longint unsigned longest_met = 0;
+    int longest_reads = 0;
+
+    if (load_records.size() != expected_loads)
+      tb_error($sformatf("the mapper probe saw %0d loads, the model decoded %0d jobs", load_records.size(),
+                         expected_loads));
+    foreach (load_records[i]) begin
+      load_record_t load = load_records[i];
+      int reads = 0;
+      int own = 0;
+      while (first < cal_reads.size() && cal_reads[first].time_seen < load.first_read) first++;
+      for (int r = first; r < cal_reads.size() && cal_reads[r].time_seen <= load.last_read; r++) begin
+        reads++;
+        if (cal_reads[r].slot == load.slot) own++;
+      end
+
+      if (load.cycles > bound || load.columns != nb) begin
+        if (wrong < 8)
+          tb_error($sformatf("load %0d of slot %0d: %0d cycles and %0d column words, the bound is %0d cycles for %0d columns",
+                             i, load.slot, load.cycles, load.columns, bound, nb));
+        wrong++;
+      end
+      if (load.cycles > nb + LOAD_LATENCY) over++;
+      if (reads > 0) begin
+        met++;
+        if (own > 0) met_own++;
+        if (load.waits > 0) waited++;
+        if (load.cycles > longest_met) longest_met = load.cycles;
+      end
+      if (reads > most_reads) most_reads = reads;
+      if (longest < 0 || load.cycles > load_records[longest].cycles) begin
+        longest = i;
+        longest_reads = reads;
+      end
+    end
+    if (wrong > 8) tb_error($sformatf("%0d loads over their bound or with columns missing", wrong));
+    if (longest < 0) begin
+      tb_error("the mapper probe saw no load");
+      return;
+    end
+
+    $display("loads %s %s: %0d loads, longest %0d cycles (%0d calibration reads met, %0d cycles of reads held back), bound %0d = %0d columns + %0d + %0d information columns, %0d loads over %0d",
+             env.build.name, label, load_records.size(), load_records[longest].cycles, longest_reads,
+             load_records[longest].waits, bound, nb, LOAD_LATENCY, kb, over, nb + LOAD_LATENCY);
+    $display("loads %s %s: %0d loads met calibration reads (%0d of their own slot), %0d of them held back, longest of them %0d cycles, at most %0d calibration reads met by one load, %0d calibration reads in all",
+             env.build.name, label, met, met_own, waited, longest_met, most_reads, cal_reads.size());
+    if (met > 0) sb.hit("load met calibration reads");
+    if (waited > 0) sb.hit("load held back by calibration reads");
+  endfunction
+
   // Jobs keep a fixed number in flight, and the throughput is taken between completion number
   // warmup and completion number warmup + measured, while the submission still keeps up.
   task load(string kind, int count, bit streams_at_full_rate = 0);
@@ -188,6 +267,7 @@ class ks_load_tests extends ks_tests;
     int occupancy_sum = 0;
     int occupancy_peak = 0;
     int window_samples = 0;
+    int decoded = 0;
     longint unsigned waits = 0;
     string label;
 
@@ -202,6 +282,8 @@ class ks_load_tests extends ks_tests;
     total = warmup + measured + in_flight;
 
     env.bring_up(1, 0);
+    load_records.delete();
+    cal_reads.delete();
     realistic_timing();
     if (mode == "dead") begin
       // each port streams its packets one after another, so the timeout must cover a queue of them
@@ -243,6 +325,7 @@ class ks_load_tests extends ks_tests;
       ks_job job = submitted[i];
       finish_cycles.push_back(job.complete_cycle);
       if (!job.completed) continue;
+      if (ks_job_field(job.model, KS_JF_ITERATIONS) > 0) decoded++;
       if (ks_job_field(job.model, KS_JF_STATUS) == ST_UNCORRECTABLE && mode != "snr" && !on_dead_die(job))
         sb.hit("load frame ran the whole budget");
       if (on_dead_die(job)) begin
@@ -306,6 +389,11 @@ class ks_load_tests extends ks_tests;
     if (window_samples == 0) tb_error("slot occupancy never sampled in the window");
     if (mode == "dead") require({"sense to the dead die", "dead die blocked"});
     if (mode != "snr") require({"load frame ran the whole budget"});
+    check_loads(label, decoded);
+
+    // About one claimed frame in six meets another core's load, and only the long form claims
+    // enough frames to be held to it.
+    if (require_met) require({"load met calibration reads"});
     if (mode == "cal") cal_tests.check_counts("after the load");
     env.check_counters();
   endtask

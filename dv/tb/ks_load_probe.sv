@@ -1,0 +1,81 @@
+// Loads and calibration reads are matched by $time, so both probes stay in one file and share
+// one time unit. They take plain integers, so that the netlist simulation, which binds neither,
+// compiles them without the design's packages.
+
+module ks_load_probe
+  import ks_tb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_load_valid,
+    input logic i_load_ready,
+    input int   i_load_slot,
+    input logic i_rd_valid,
+    input logic i_rd_ready,
+    input logic i_core_wr_valid,
+    input logic i_load_end_valid
+);
+
+  longint unsigned clocks = 0;
+  bit busy = 0;
+  bit reading;
+  load_record_t record;
+
+  always @(posedge i_clk) begin
+    clocks++;
+    if (!i_rst_n) begin
+      busy = 0;
+    end else begin
+      if (busy && i_rd_valid) begin
+        if (!reading) record.first_read = $time;
+        reading = 1;
+        if (i_rd_ready) record.last_read = $time;
+        else record.waits++;
+      end
+      if (busy && i_core_wr_valid) begin
+        record.columns++;
+        record.last_word = $time;
+      end
+
+      // a load ends one cycle after its last word, and the next can be taken in that cycle
+      if (i_load_end_valid) begin
+        if (!busy) begin
+          tb_error("load probe: load end with no load running");
+        end else begin
+          record.cycles = clocks - record.start_clock;
+          record.finish = $time;
+          load_records.push_back(record);
+        end
+        busy = 0;
+      end
+
+      if (i_load_valid && i_load_ready) begin
+        if (busy) tb_error("load probe: load taken while another runs");
+        busy = 1;
+        reading = 0;
+        record = '{default: 0};
+        record.start = $time;
+        record.start_clock = clocks;
+        record.slot = i_load_slot;
+      end
+    end
+  end
+
+endmodule
+
+module ks_cal_read_probe
+  import ks_tb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_rd_valid,
+    input logic i_rd_ready,
+    input int   i_rd_slot,
+    input int   i_rd_column
+);
+
+  always @(posedge i_clk)
+    if (i_rst_n && i_rd_valid && i_rd_ready)
+      cal_reads.push_back('{time_seen: $time, slot: i_rd_slot, column: i_rd_column});
+
+endmodule
