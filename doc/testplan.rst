@@ -383,7 +383,7 @@ A load test runs the default code with one pass and a budget of 8 iterations. It
    * - streams
      - a packet starts 20 to 200 cycles after its transfer request on the port with the fewest packets queued, 10% of beats delayed by a cycle, and none in the full-rate runs
 
-Every load run also times each load in the mapper, from the cycle its command is taken to its load end, through probes bound into ks_mapper and ks_calib (``dv/tb/ks_load_probe.sv``), which also record every calibration read. A load must write one word for each of its code's Nb columns and end within Nb + 10 + Kb cycles, where 10 is the load time beyond its columns when no read is held back (design document of the mapper, section "Load") and Kb is the number of information columns of the one frame that calibration claims, whose reads may be taken ahead of the load's. The number of loads must equal the number of decodes in the model. Each run prints the longest load, the loads that met calibration reads (a calibration read taken between the load's first and last column read), how many of those were held back, and the most calibration reads met by one load.
+Every load run also times each load in the mapper, from the cycle its command is taken to its load end, through probes bound into ks_mapper and ks_calib (``dv/tb/ks_load_probe.sv``), which also record every calibration read. A load must write one word for each of its code's Nb columns and end within Nb + 11 + Kb cycles, where 11 is the load time beyond its columns when no calibration read meets it (interface specification, section "Soft-buffer reads") and Kb is the number of information columns of the one frame that calibration claims, whose reads may be taken ahead of the load's. The number of loads must equal the number of decodes in the model. Each run prints the longest load, the loads that met calibration reads (a calibration read taken between the load's first and last column read), how many of those were held back, and the most calibration reads met by one load.
 
 When every decode runs the same budget, the cores keep fixed phases, and a claimed frame's CRC read, which calibration's reads follow, comes just before its own core's next load and far from the loads of the other cores, so no load meets calibration reads. The test with calibration therefore gives one job in four a budget of 9 iterations, which lets the phases drift while no decode runs fewer than the 8 iterations of the target. About one claimed frame in six then meets a load of another core. The short run claims about nine frames, so only the long run is required to reach a load that meets calibration reads.
 

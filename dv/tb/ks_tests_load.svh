@@ -3,9 +3,9 @@ class ks_load_tests extends ks_tests;
   localparam int CORE_CYCLES = 5200;
   localparam int DEAD_DIE = 5 * 8 + 3;
 
-  // A load of Nb columns ends Nb + SOFT_READ_LATENCY + 3 cycles after it is taken when no read is
-  // held back (mapper design, section "Load", with the read latency of 7 of the sense-path design).
-  localparam int LOAD_LATENCY = 10;
+  // A load of Nb columns ends Nb + L + 3 cycles after it is taken when no calibration read meets
+  // it, with a read latency L of 8 (interface specification, section "Soft-buffer reads").
+  localparam int LOAD_LATENCY = 11;
 
   // settings of one load run
   string mode;
