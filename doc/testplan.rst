@@ -1,7 +1,7 @@
 Top-level test plan
 ===================
 
-The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. The end-to-end tests are written for the small build (ks_small), because a single core is enough for their paths and keeps the runs short, and most of them also run on the large build (ks_large) with four cores, four ports, 16 slots and 128 tags. The load tests measure the throughput of both builds at the top level.
+The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. Only the load probes (section "Load probes") look inside the block. The end-to-end tests are written for the small build (ks_small), because a single core is enough for their paths and keeps the runs short, and most of them also run on the large build (ks_large) with four cores, four ports, 16 slots and 128 tags. The load tests measure the throughput of both builds at the top level.
 
 Testbench
 ---------
@@ -43,6 +43,11 @@ Assertions
 ~~~~~~~~~~
 
 The harness asserts that every ready and valid output and o_irq are low while i_rst_n is low, that o_m_rready, o_m_bready and o_fresp_ready are high outside reset, that the payload of every valid output is stable until its handshake, and that handshake outputs are never unknown outside reset. The completion interrupt must be seen within 16 cycles of each completion write response while it is enabled.
+
+Load probes
+~~~~~~~~~~~
+
+Two probes are bound into the design by module name (``dv/tb/ks_load_bind.sv``), one into ks_mapper and one into ks_calib, and record every load and every calibration read. A load is recorded from the cycle its command is taken to its o_load_end, with the cycle of each column read that the soft buffer accepts and the number of column words written to the core. At the end of every top-level test, each load must write one word for each accepted read and end where the read rule of the interface specification (section "Soft-buffer reads") puts it. By that rule each read is taken in the first cycle after both its acceptance and the take before it that does not follow a cycle with a calibration read, its word reaches the core L + 1 cycles after the take, and the load ends one cycle after its last word. A load meets calibration reads when one is presented between its first read and the cycle before its last take. The test prints the number of loads, those that met calibration reads and the longest load. A calibration read that the soft buffer refuses outside reset is an error. The netlist simulation binds no probe and checks no load.
 
 Tests
 -----
@@ -183,7 +188,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - As large_load, with every B sense answered 6 to 10 packet times after its request, while A senses take 200 to 1,000 cycles.
      - load frame ran the whole budget
    * - large_load_cal
-     - As large_load, with calibration enabled for the whole run, so it claims a frame whenever it is free, and with one job in four at a budget of 9 iterations. The throughput target is the same, every load is held to the bound of the section "Load tests", and the counts read back at the end must equal the model's. The long form (tb_top_large_load_cal_long) must also have a load that meets calibration reads.
+     - As large_load, with calibration enabled for the whole run, so it claims a frame whenever it is free, and with one job in 16 at a budget of 12 iterations. The throughput target is the same, every load is held to the bound of the section "Load tests", and the counts read back at the end must equal the model's. The long form (tb_top_large_load_cal_long) must also have a load that meets calibration reads.
      - load frame ran the whole budget, cal enabled, cal counts read back
    * - large_load_dead_die
      - As large_load, with a TIMEOUT of 40,000 and die 3 of channel 5 never answering a sense. One job in eight has a replica on that die, decoded from the other replica at 5 dB.
@@ -383,9 +388,9 @@ A load test runs the default code with one pass and a budget of 8 iterations. It
    * - streams
      - a packet starts 20 to 200 cycles after its transfer request on the port with the fewest packets queued, 10% of beats delayed by a cycle, and none in the full-rate runs
 
-Every load run also times each load in the mapper, from the cycle its command is taken to its load end, through probes bound into ks_mapper and ks_calib (``dv/tb/ks_load_probe.sv``), which also record every calibration read. A load must write one word for each of its code's Nb columns and end within Nb + 11 + Kb cycles, where 11 is the load time beyond its columns when no calibration read meets it (interface specification, section "Soft-buffer reads") and Kb is the number of information columns of the one frame that calibration claims, whose reads may be taken ahead of the load's. The number of loads must equal the number of decodes in the model. Each run prints the longest load, the loads that met calibration reads (a calibration read taken between the load's first and last column read), how many of those were held back, and the most calibration reads met by one load.
+Every load run also holds each load to a bound, from the records of the load probes. A load must write one word for each of its code's Nb columns and end within Nb + 11 + Kb cycles of the cycle its command is taken, where 11 is the load time beyond its columns when no calibration read meets it (interface specification, section "Soft-buffer reads") and Kb is the number of information columns of the one frame that calibration claims, whose reads come ahead of the load's. The number of loads must equal the number of decodes in the model. Each run prints the longest load and the calibration reads it met, the loads that met calibration reads and those longer than Nb + 11 cycles.
 
-When every decode runs the same budget, the cores keep fixed phases, and a claimed frame's CRC read, which calibration's reads follow, comes just before its own core's next load and far from the loads of the other cores, so no load meets calibration reads. The test with calibration therefore gives one job in four a budget of 9 iterations, which lets the phases drift while no decode runs fewer than the 8 iterations of the target. About one claimed frame in six then meets a load of another core. The short run claims about nine frames, so only the long run is required to reach a load that meets calibration reads.
+When every decode runs the same budget, the cores keep fixed phases, and a claimed frame's CRC read, which calibration's reads follow, comes just before its own core's next load and far from the loads of the other cores, so no load meets calibration reads. The test with calibration therefore gives one job in 16 a budget of 12 iterations, which moves its core's phase by about half a decode, while no decode runs fewer than the 8 iterations of the target. A claimed frame then meets a load of another core now and then. The short run claims eight frames, so only the long run is required to reach a load that meets calibration reads.
 
 In the full-rate runs a port offers a beat in every cycle while it has a packet due, so the block's own tready is the only limit on the streams. Every load run reports for each port the beats carried a cycle and the cycles with tready low under a valid beat in the window. ``make load`` runs the full-rate load at the realistic SNR (tb_top_large_load_snr_full_rate_long) and at the whole budget (tb_top_large_load_full_rate_long). It also runs the latter on ks_top with the large parameter set and 2, 4, 6 or 8 slots instead of 16 (top modules tb_top_large_slots2 to tb_top_large_slots8 of the file list ``dv/tb/files_slots.f``), to show how many slots the full rate needs. These builds are not shipped, so their throughput is reported and not held to the target, while every completion is still compared with the model. They run only in ``make load``.
 

@@ -210,9 +210,45 @@ class ks_env;
                          flash.dut_credits, flash.credit_due.size()));
   endtask
 
+  // Every load of the run must end where the read rule puts it and write one word for each read.
+  // A load meets the calibration reads presented from its first read to the cycle before its last
+  // take.
+  function void check_load_rule();
+    bit presented[longint unsigned];
+    int wrong = 0;
+    int met = 0;
+    int first = 0;
+    longint unsigned longest = 0;
+    if (load_records.size() == 0) return;
+    if (probe_period == 0) begin
+      tb_error("the mapper probe measured no clock period");
+      return;
+    end
+    foreach (cal_reads[i]) presented[cal_reads[i].time_seen] = 1;
+    foreach (load_records[i]) begin
+      load_record_t load = load_records[i];
+      longint unsigned taken = load_last_take(load, presented);
+      longint unsigned rule_end = taken + (READ_LATENCY + 2) * probe_period;
+      while (first < cal_reads.size() && cal_reads[first].time_seen < load.first_read) first++;
+      if (first < cal_reads.size() && cal_reads[first].time_seen < taken) met++;
+      if (load.cycles > longest) longest = load.cycles;
+      if (load.finish != rule_end || load.columns != load.reads.size()) begin
+        if (wrong < 8)
+          tb_error($sformatf("load %0d of slot %0d: %0d reads, %0d words and %0d cycles, the read rule gives %0d cycles",
+                             i, load.slot, load.reads.size(), load.columns, load.cycles,
+                             (rule_end - load.start) / probe_period));
+        wrong++;
+      end
+    end
+    if (wrong > 8) tb_error($sformatf("%0d loads differ from the read rule", wrong));
+    $display("loads: %0d loads, %0d met calibration reads, longest %0d cycles, %0d calibration reads",
+             load_records.size(), met, longest, cal_reads.size());
+  endfunction
+
   task finish();
     fw.stop_reaper();
     sb.final_check();
+    check_load_rule();
     sb.report();
     $display("jobs %0d accepted, %0d rejected, %0d completions, %0d flash requests, %0d cycles",
              sb.accepted, sb.rejected, sb.completions, flash.requests, cycle);

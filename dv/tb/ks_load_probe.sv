@@ -17,11 +17,15 @@ module ks_load_probe
 );
 
   longint unsigned clocks = 0;
+  longint unsigned last_edge;
   bit busy = 0;
   bit reading;
   load_record_t record;
+  load_record_t empty;
 
   always @(posedge i_clk) begin
+    if (clocks == 1) probe_period = $time - last_edge;
+    last_edge = $time;
     clocks++;
     if (!i_rst_n) begin
       busy = 0;
@@ -29,13 +33,9 @@ module ks_load_probe
       if (busy && i_rd_valid) begin
         if (!reading) record.first_read = $time;
         reading = 1;
-        if (i_rd_ready) record.last_read = $time;
-        else record.waits++;
+        if (i_rd_ready) record.reads.push_back($time);
       end
-      if (busy && i_core_wr_valid) begin
-        record.columns++;
-        record.last_word = $time;
-      end
+      if (busy && i_core_wr_valid) record.columns++;
 
       // a load ends one cycle after its last word, and the next can be taken in that cycle
       if (i_load_end_valid) begin
@@ -53,7 +53,7 @@ module ks_load_probe
         if (busy) tb_error("load probe: load taken while another runs");
         busy = 1;
         reading = 0;
-        record = '{default: 0};
+        record = empty;
         record.start = $time;
         record.start_clock = clocks;
         record.slot = i_load_slot;
@@ -75,7 +75,9 @@ module ks_cal_read_probe
 );
 
   always @(posedge i_clk)
-    if (i_rst_n && i_rd_valid && i_rd_ready)
+    if (i_rst_n && i_rd_valid) begin
+      if (!i_rd_ready) tb_error("calibration read probe: a calibration read refused outside reset");
       cal_reads.push_back('{time_seen: $time, slot: i_rd_slot, column: i_rd_column});
+    end
 
 endmodule

@@ -218,13 +218,11 @@ package ks_tb_pkg;
     longint unsigned start;
     longint unsigned start_clock;
     longint unsigned first_read;
-    longint unsigned last_read;
-    longint unsigned last_word;
     longint unsigned finish;
     longint unsigned cycles;
     int slot;
     int columns;
-    int waits;
+    longint unsigned reads[$];
   } load_record_t;
 
   typedef struct {
@@ -235,6 +233,23 @@ package ks_tb_pkg;
 
   load_record_t load_records[$];
   cal_read_t cal_reads[$];
+  longint unsigned probe_period;
+
+  // soft-buffer read latency L of the interface specification (section "Soft-buffer reads")
+  localparam int READ_LATENCY = 8;
+
+  // Last take of a load's reads by the read rule of that section. Each read is taken in the first
+  // cycle after both its acceptance and the take before it that does not follow a cycle with a
+  // calibration read. The word of a take reaches the core L + 1 cycles later, and the load ends
+  // one cycle after its last word.
+  function automatic longint unsigned load_last_take(load_record_t load, ref bit presented[longint unsigned]);
+    longint unsigned taken = 0;
+    foreach (load.reads[i]) begin
+      taken = (load.reads[i] > taken ? load.reads[i] : taken) + probe_period;
+      while (presented.exists(taken - probe_period)) taken += probe_period;
+    end
+    return taken;
+  endfunction
 
   typedef class ks_scoreboard;
   typedef class ks_flash_backend;

@@ -5,7 +5,7 @@ class ks_load_tests extends ks_tests;
 
   // A load of Nb columns ends Nb + L + 3 cycles after it is taken when no calibration read meets
   // it, with a read latency L of 8 (interface specification, section "Soft-buffer reads").
-  localparam int LOAD_LATENCY = 11;
+  localparam int LOAD_LATENCY = READ_LATENCY + 3;
 
   // settings of one load run
   string mode;
@@ -124,9 +124,9 @@ class ks_load_tests extends ks_tests;
     job.channel_kind = KS_CH_AWGN;
 
     // Decodes of one length keep the cores in fixed phases, in which a claimed frame's CRC read
-    // never met another core's load. One job in four takes 9 iterations, which lets the phases
-    // drift and keeps every decode at the target's 8 iterations or more.
-    if (mode == "cal" && env.rng.chance(25)) job.iterations = 9;
+    // never met another core's load. One job in 16 takes 12 iterations, which moves the phase of
+    // its core by about half a decode, and no decode runs fewer than the target's 8 iterations.
+    if (mode == "cal" && env.rng.below(16) == 0) job.iterations = 12;
     if (mode == "dead" && env.rng.chance(12)) begin
       lost = env.rng.below(2);
       job.channel[lost] = DEAD_DIE / 8;
@@ -185,9 +185,11 @@ class ks_load_tests extends ks_tests;
   endtask
 
   // Every load is held to Nb + LOAD_LATENCY plus the information columns of one claimed frame,
-  // which calibration may read ahead of it. Loads run one after another, so the calibration reads
-  // that meet each load are found by one pass over both lists.
+  // which calibration may read ahead of it. The read rule itself is checked for every top-level
+  // test at its end. Loads run one after another, so one pass over both lists finds the
+  // calibration reads that meet each load.
   function void check_loads(string label, int expected_loads);
+    bit presented[longint unsigned];
     int code = sb.code_slot[0];
     int nb = ks_code_param(code, KS_P_NB);
     int kb = nb - ks_code_param(code, KS_P_MB);
@@ -195,23 +197,24 @@ class ks_load_tests extends ks_tests;
     int first = 0;
     int met = 0;
     int met_own = 0;
-    int waited = 0;
     int over = 0;
     int wrong = 0;
     int most_reads = 0;
     int longest = -1;
-    longint unsigned longest_met = 0;
     int longest_reads = 0;
 
     if (load_records.size() != expected_loads)
       tb_error($sformatf("the mapper probe saw %0d loads, the model decoded %0d jobs", load_records.size(),
                          expected_loads));
+    foreach (cal_reads[i]) presented[cal_reads[i].time_seen] = 1;
+
     foreach (load_records[i]) begin
       load_record_t load = load_records[i];
+      longint unsigned taken = load_last_take(load, presented);
       int reads = 0;
       int own = 0;
       while (first < cal_reads.size() && cal_reads[first].time_seen < load.first_read) first++;
-      for (int r = first; r < cal_reads.size() && cal_reads[r].time_seen <= load.last_read; r++) begin
+      for (int r = first; r < cal_reads.size() && cal_reads[r].time_seen < taken; r++) begin
         reads++;
         if (cal_reads[r].slot == load.slot) own++;
       end
@@ -223,12 +226,8 @@ class ks_load_tests extends ks_tests;
         wrong++;
       end
       if (load.cycles > nb + LOAD_LATENCY) over++;
-      if (reads > 0) begin
-        met++;
-        if (own > 0) met_own++;
-        if (load.waits > 0) waited++;
-        if (load.cycles > longest_met) longest_met = load.cycles;
-      end
+      if (reads > 0) met++;
+      if (own > 0) met_own++;
       if (reads > most_reads) most_reads = reads;
       if (longest < 0 || load.cycles > load_records[longest].cycles) begin
         longest = i;
@@ -241,13 +240,13 @@ class ks_load_tests extends ks_tests;
       return;
     end
 
-    $display("loads %s %s: %0d loads, longest %0d cycles (%0d calibration reads met, %0d cycles of reads held back), bound %0d = %0d columns + %0d + %0d information columns, %0d loads over %0d",
-             env.build.name, label, load_records.size(), load_records[longest].cycles, longest_reads,
-             load_records[longest].waits, bound, nb, LOAD_LATENCY, kb, over, nb + LOAD_LATENCY);
-    $display("loads %s %s: %0d loads met calibration reads (%0d of their own slot), %0d of them held back, longest of them %0d cycles, at most %0d calibration reads met by one load, %0d calibration reads in all",
-             env.build.name, label, met, met_own, waited, longest_met, most_reads, cal_reads.size());
+    $display("loads %s %s: %0d loads, longest %0d cycles with %0d calibration reads met, bound %0d = %0d columns + %0d + %0d information columns",
+             env.build.name, label, load_records.size(), load_records[longest].cycles, longest_reads, bound,
+             nb, LOAD_LATENCY, kb);
+    $display("loads %s %s: %0d loads met calibration reads (%0d of their own slot), %0d took more than %0d cycles, at most %0d calibration reads met by one load, %0d calibration reads in all",
+             env.build.name, label, met, met_own, over, nb + LOAD_LATENCY, most_reads, cal_reads.size());
     if (met > 0) sb.hit("load met calibration reads");
-    if (waited > 0) sb.hit("load held back by calibration reads");
+    if (over > 0) sb.hit("load longer than its columns and latency");
   endfunction
 
   // Jobs keep a fixed number in flight, and the throughput is taken between completion number
@@ -391,8 +390,8 @@ class ks_load_tests extends ks_tests;
     if (mode != "snr") require({"load frame ran the whole budget"});
     check_loads(label, decoded);
 
-    // About one claimed frame in six meets another core's load, and only the long form claims
-    // enough frames to be held to it.
+    // Few claimed frames meet another core's load, and only the long form claims enough of them
+    // to be held to it.
     if (require_met) require({"load met calibration reads"});
     if (mode == "cal") cal_tests.check_counts("after the load");
     env.check_counters();
