@@ -1,6 +1,8 @@
 // Loads and calibration reads are matched by $time, so both probes stay in one file and share
 // one time unit. They take plain integers, so that the netlist simulation, which binds neither,
-// compiles them without the design's packages.
+// compiles them without the design's packages. A unit's reset comes through registers of the top,
+// which hold a random start value until the first reset reaches them, so each probe waits for
+// that reset.
 
 module ks_load_probe
   import ks_tb_pkg::*;
@@ -18,6 +20,7 @@ module ks_load_probe
 
   longint unsigned clocks = 0;
   longint unsigned last_edge;
+  bit armed = 0;
   bit busy = 0;
   bit reading;
   load_record_t record;
@@ -28,8 +31,9 @@ module ks_load_probe
     last_edge = $time;
     clocks++;
     if (!i_rst_n) begin
+      armed = 1;
       busy = 0;
-    end else begin
+    end else if (armed) begin
       if (busy && i_rd_valid) begin
         if (!reading) record.first_read = $time;
         reading = 1;
@@ -74,8 +78,12 @@ module ks_cal_read_probe
     input int   i_rd_column
 );
 
+  bit armed = 0;
+
   always @(posedge i_clk)
-    if (i_rst_n && i_rd_valid) begin
+    if (!i_rst_n) begin
+      armed = 1;
+    end else if (armed && i_rd_valid) begin
       if (!i_rd_ready) tb_error("calibration read probe: a calibration read refused outside reset");
       cal_reads.push_back('{time_seen: $time, slot: i_rd_slot, column: i_rd_column});
     end
