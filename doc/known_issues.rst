@@ -12,7 +12,7 @@ Weaknesses
 - For a packet right after another on its port with 16 circulants in every column, the table of section "Timeouts" gives an end delay of up to 132 cycles on the large build, 14 more than its formula gives where the packet has more than five columns (no packet end among the five columns before the last). The model follows the formula, so the flash back end's clearance for such codes is 14 cycles short of the table. Only the backpressure tests use such codes, and they keep the default TIMEOUT, so no packet of theirs ends near its expiry.
 - The flash back end allows for 16 responses offered near a packet end when it decides whether a packet can still end in time. A test that offers more near an end close to that bound fails by the back end's own check, although the block may be right.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
-- A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,165.5 cycles a codeword (make test-one TB=tb_top_large_load_cal).
+- A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,169.0 cycles a codeword with one job in 16 at a budget of 12 iterations (make test-one TB=tb_top_large_load_cal).
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
 - Mutant M064 (the index width of ks_soft_buffer taken for one slot or more instead of more than one) is waived as equivalent at the shipped slot counts of 4 and 16, where both expressions give the same width. No eqy proof of the soft buffer was run, as its partitions would take hours. It is the only waiver.
 - Deliberate test bugs on copies of the RTL (test plan, section "Deliberate test bugs on copies of the RTL") show what the soft buffer, ingest and allocator tests miss. A syndrome queue held one entry late passes every test, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held included. It probably only loses a spare entry, because the beat behind every push is held a cycle for the write register, which is not proved. A slot returned to the free list while a checked word is still in flight (the allocator ignoring the write-busy mask) is caught only by tb_ingest_release_held, and only since the soft buffer keeps granted words in port registers. A transfer check against the slot table of the cycle before is caught only by an assertion of the allocator, fixed priority among the ports only by tb_soft_buffer with four ports, and a write granted while its slot is read only by the unit test of the soft buffer. Earlier, on copies of the allocator, an allocator that ignores a transfer close and one that returns a slot before its granted writes land both passed tb_top_stall_resume, tb_top_large_stall_resume and tb_sense_path.
@@ -31,7 +31,9 @@ Verification gaps
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - ``make formal`` runs in CI, but each proof task has a wall-clock limit of 600 s, so a machine loaded by other work can fail it by time-out alone. The proof helpers (h\_) have no simulator form.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts, now split over two cycles, is checked by reading only.
-- The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration.
+- The load tests decode every frame at one budget, so the cores keep fixed phases and a claimed frame's CRC read, which calibration's reads follow, never meets a load of another core. tb_top_large_load_cal gives one job in 16 a budget of 12 iterations to move the phases, so its throughput is taken at a mean above 8 iterations and is no longer the run of tb_top_large_load_long with calibration enabled. Even so, few loads meet calibration reads: none in the short form on seed 1 (make test-one TB=tb_top_large_load_cal) and 4 of 448 in the long form (make load, tb_top_large_load_cal_long), one of which met all 128 reads of a claimed frame. Only the long form is required to reach one.
+- Every frame of the load tests fails at its budget, so a load that delivered wrong LLRs would still end in the model's completion. The loads of tb_top_large_load_cal_long that meet calibration reads are therefore checked for their timing only. Loads that met calibration reads and whose frames' data is compared with the model occur only on the test code, in tb_top_large_cal_full_slots (5 loads) and tb_top_large_cal_held_frames (1 load). No test of the small build reached such a load.
+- The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests and the load test tb_top_large_load_cal enable calibration.
 - cal_held_frames runs a stream of frames through three derivations on each build, and each derivation held exactly one frame, because a held frame stays claimed until it is added (make test-one TB="tb_top_cal_held_frames tb_top_large_cal_held_frames"). Its derivations pass no class, because a load of the stream may fall on either side of the swap. More than one frame held by one derivation is not reached.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
