@@ -160,3 +160,8 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - high
      - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner. The interface specification states that the block's port delays count from the clock at its registers, as for a hard block whose integrator drives its clock pin early, and gives that insertion delay at each corner.
      - Interface specification, section "Timing"; ``make pnr-unit`` of ks_front_end, ks_host_master, ks_seq, ks_ingest and ks_top_glue under the rule, each with setup and hold met at WC and at BC, no router violation, and its port clock inside the arrivals at its flip-flops at both corners (ks_front_end: 220.2 ps within 216.7 to 224.3 ps at WC, 128.1 ps within 122.5 to 130.9 ps at BC); implementation document, section "Port clock"
+   * - 21
+     - Calibration reads a claimed frame's 128 information columns one a cycle ahead of loads. A load that meets them takes 154 + 128 = 282 cycles, not the stated figure.
+     - low
+     - The mapper budget is 144 cycles a load plus at most one claimed frame's information columns. With the single read port a load waits in every cycle that takes a calibration read, so a load of the default code takes 155 cycles alone (read latency 8) and at most 155 + 128, and four loads and one such frame take 748 of the 5,200 cycles of a codeword (interface specification, section "Soft-buffer reads").
+     - tb_top_large_load_cal and its long form tb_top_large_load_cal_long: every load timed from the mapper's command to its end and held to Nb + 11 + 128 cycles, and to the exact cycle that the read rule gives from its own reads and the calibration reads presented, in every top-level test; one job in 16 at 12 iterations moves the cores' phases so that loads meet claimed frames. The long form (``make load``) had 448 loads, 4 of them held behind calibration reads, the longest 283 cycles after meeting all 128 reads of a claimed frame, at 502,253 codewords a second (1,194.6 cycles a codeword, at least 461,538 required); the short form (``make test-one TB=tb_top_large_load_cal``) met none and kept 513,237. tb_soft_buffer and tb_soft_buffer_small hold loads behind runs of 1 to 20 calibration reads of other slots, each to its exact cycle
