@@ -1,9 +1,10 @@
-# The slot slices are set in two rows on either side of a channel across the core, the lower row
-# in R0 and the upper row in MX, so that every slice has its ports on the channel. The four slices
-# of a read group stand in two neighbouring columns, slots 4g and 4g+1 below and 4g+2 and 4g+3
-# above, so that the group's copy of the write channel and its OR tree are placed in the channel
-# between them. Neighbours are 4 um apart, two halos, which leaves no cell rows between them. The
-# margins of 30 um above and below the rows take the port and output registers near the pins.
+# The slot slices are set in two rows facing a channel across the core, the lower row in R0 and
+# the upper row in MX, so that every slice has its ports on the channel. A read group takes two
+# neighbouring columns, with slots 4g and 4g+1 above each other in the first and 4g+2 and 4g+3 in
+# the second, because synthesis ORs these pairs first and so only one word crosses the middle of
+# the group. The first half of the slots fills the left half of the rows, so each side's OR is
+# taken on its own side. Neighbours are 4 um apart, two halos, which leaves no cell rows between
+# them.
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -56,9 +57,9 @@ if {$left < $core_x || $channel < 200.0} {
 dict for {slot name} $slices {
   set group [expr {$slot / $group_slots}]
   set member [expr {$slot % $group_slots}]
-  set column [expr {2 * $group + $member % 2}]
+  set column [expr {2 * $group + $member / 2}]
   set x [snap [expr {$left + $column * ($width + $gap)}] $core_x $site_width]
-  if {$member < 2} {
+  if {$member % 2 == 0} {
     place_macro -macro_name $name -orientation R0 -location [list $x $lower]
   } else {
     place_macro -macro_name $name -orientation MX -location [list $x $upper]

@@ -479,6 +479,100 @@ global routing                          885,111 tracks of overflow after 9 of   
 
 The first attempt was stopped during the repair passes of global routing, as its overflow fell by about 1% a pass. The power grid of the second attempt has 187 M2 rail segments beside macros, most of them in the streets, with no via up within two strap pitches, which the router reports as a warning, against 16 in the first. Both attempts were made on the core before it was built of lane slices, and their settings have given way to the floorplan of the core built from its blocks (section "Leaf blocks"). The forward select, the posterior memory and the write stages now lie in the slices, 256 bits in each (decoder design, section "Floorplan").
 
+Soft buffer with one read tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The soft buffer now has one read port, which loads and calibration share, and one read tree. Each group of four slices ORs the word of its addressed slice into a group register, each side ORs its two groups into a side register, and the output register takes the OR of the two sides onto the one read bus (``o_rd_data``, 1,536 bits), with a data-valid strobe for each client. The slice takes one read request and returns one data-valid strobe with its word. The section "Soft buffer from slot slices" above gives the earlier attempts, whose figures are not repeated here.
+
+The slice was laid out again on this RTL by ``make pnr-unit UNIT=ks_soft_slot`` with the settings of ``syn/ks_soft_slot/config.mk`` on three threads, and ``make equiv-unit UNIT=ks_soft_slot`` proved its routed netlist equal to the RTL (exit 0, 2.6 s of checker time).
+
+=============================== ====================================================
+figure of the routed slice      value
+=============================== ====================================================
+cells after synthesis           3,930 with the 6 macros, setup estimate +501 ps
+die, utilization                212.8 x 208.2 um (44,301 um2), 41%
+cells after layout              12,746, with the 6 macros (17,959 um2)
+setup slack at WC               438.3 ps
+hold slack at BC                19.4 ps
+setup slack at BC               603.7 ps
+hold slack at WC                63.2 ps
+router violations, opens        0, 0
+flow time                       67 s from the floorplan to the final report, 10 s of
+                                global routing and 24 s of detailed routing, and
+                                20 s for the abstract
+=============================== ====================================================
+
+The abstract blocks M1 to M5 over the whole slice and has 2,327 signal pins, every one on M5 along the top edge, which faces the channel in the parent. They take 57% of the 4,433 M5 tracks of that edge.
+
+=============================== ======== ===================================================
+pins of the slice abstract      count    place on the top edge (x in the slice's own frame)
+=============================== ======== ===================================================
+o_rd_data                       1,536    20 to 192 um, between and beside the three macro columns
+i_channel_data                  768      31 to 182 um, beside the pin edge of each plane's column
+controls and addresses          23       76 to 133 um (write, replica, read, two addresses of 8
+                                         bits, reset, clock, read strobe, write-busy flag)
+=============================== ======== ===================================================
+
+Floorplan
+^^^^^^^^^
+
+The 16 slices stand in two rows of eight facing the write channel, the lower row in R0 and the upper row in MX, as before, so a slice's pin x is the same in both rows. A group takes two neighbouring columns. Slots 4g and 4g+1 stand above each other in column 2g and slots 4g+2 and 4g+3 in column 2g+1. Synthesis builds the group OR of each bit as one gate over the pair 4g+2 and 4g+3 and a second gate over the pair 4g and 4g+1 and the first gate's output, as a trial synthesis of the same OR showed, so the first OR level of each pair lies across the channel in its own column and one word per group crosses between the columns. Groups 0 and 1 (side 0, slots 0 to 7) fill the left half of the rows and groups 2 and 3 the right half, so each side's OR is taken within its half and one side word crosses the middle of the die. The read bus leaves on the top edge and every other port on the bottom edge, both over the middle two fifths of the die at every third M5 track, as before.
+
+Tracks are counted at the pitches of the platform's tracks (M2 seven tracks to a cell row of 0.27 um, M3 36 nm, M4 and M5 48 nm, M6 and M7 64 nm), less the straps (M5 6%, M6 14%, M7 6%), and less the 25% by which the global router reduces every layer.
+
+=================================== ========= ========= ======== ====================
+region                              layer     direction tracks   after the reduction
+=================================== ========= ========= ======== ====================
+channel, 280 um                     M4        along     5,833    4,375
+channel, 280 um                     M6        along     3,762    2,821
+channel, 340 um                     M4        along     7,083    5,312
+channel, 340 um                     M6        along     4,568    3,426
+over a row of slices, 208.2 um      M6        along     2,797    2,098
+channel, one column of 212.8 um     M3        across    5,911    4,434
+channel, one column of 212.8 um     M5        across    4,177    3,133
+channel, one column of 212.8 um     M7        across    3,118    2,339
+=================================== ========= ========= ======== ====================
+
+M2, which carries the cells' rails and pins, is left out of the sums. M4 and M6 give the channel 7,196 tracks along it at 280 um and 8,738 at 340 um, or 11,392 and 12,934 with M6 over both rows. A group's copy takes 794 nets from the central registers (768 data bits, the replica, the column, the read column, the write and read bits of its four slots and the reset) and drives 790 nets to each column of its slices. A slice returns 1,537 nets (its word and its strobe).
+
+=============================================== ======== ============== ===================
+cut across the channel                          nets     share at 280   share at 340 um
+                                                         um (with M6    (with M6 over
+                                                         over the rows) the rows)
+=============================================== ======== ============== ===================
+middle of an outer group: its copy to one       2,326    32% (20%)      27% (18%)
+column (790) and the word of one pair (1,536)
+outer group to inner group: the outer copy's    2,330    32% (20%)      27% (18%)
+feed (794) and the outer group's word (1,536)
+middle of an inner group: the outer copy's      4,656    65% (41%)      53% (36%)
+feed, the inner copy to one column, the outer
+group's word and the word of one pair
+the same if synthesis did not OR the pairs      6,192    86% (54%)      71% (48%)
+of a column first
+inner group to the middle: the feed of one      2,338    32% (21%)      27% (18%)
+side's copies (802) and one side word (1,536)
+second attempt, middle of an inner group, for   7,692    107% (68%)
+comparison
+=============================================== ======== ============== ===================
+
+Across the channel, the 2,327 nets of one slice take 23% of the 9,906 tracks of its column on M3, M5 and M7. The read bus of 1,538 pins spans 221 um of the top edge and crosses the upper row on M7, where it takes 63% of the 2,434 tracks over that span, and the 3,250 or so inputs on the bottom edge span 468 um and take 63% of the 5,143 M7 tracks over the lower row. The longest nets between registers run from the channel register in the middle to the copies of the outer groups (about 650 um), from an outer group's register to its side register (about 430 um) and from the output register across the upper row to the pins (about 250 um). In the first attempt 1,000 um of buffered wire took 760 ps at WC.
+
+=================================== ============================= ===================================================
+area                                value                         derivation
+=================================== ============================= ===================================================
+core at a channel of 280 um         1,734.5 x 756.3 um            8 slices of 212.8 um, 7 gaps of 4 um and a halo of
+                                    (1,311,776 um2)               2 um at each end across, and 2 rows of 208.2 um,
+                                                                  the channel and margins of 30 um
+die at a channel of 280 um          1,736.6 x 758.4 um            core with margins of 1 um
+                                    (1,317,079 um2)
+core at a channel of 340 um         1,734.5 x 816.3 um            the same with the wider channel
+                                    (1,415,848 um2)
+die at a channel of 340 um          1,736.6 x 818.4 um
+                                    (1,421,274 um2)
+blocks                              708,816 um2, 54% and 50% of   16 x 44,301 um2
+                                    the core
+=================================== ============================= ===================================================
+
 Leaf blocks
 ~~~~~~~~~~~
 
