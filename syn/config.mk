@@ -74,10 +74,10 @@ export CORE_UTILIZATION = 10
 endif
 
 # The soft buffer's 16 slot slices stand in two rows of eight around a channel of 280 um, which
-# carries the write channel and the read trees of the four groups and holds the cells, about 1% of
-# the core. The die is set from the slices and the channel. The cells are spread at a low density,
-# because at the platform's density they gathered in the middle of the channel, where the port
-# nets and the read words of all four groups meet.
+# carries the write channel and the read tree and holds the cells, about 4% of the channel. The
+# die is set from the slices and the channel. The cells are spread at a low density, because at
+# the platform's density they gathered in the middle of the channel, where the port nets and the
+# read words meet.
 ifeq ($(DESIGN_NAME),ks_soft_buffer)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/soft_buffer_floorplan.tcl
 export IO_CONSTRAINTS = $(CURDIR)/syn/soft_buffer_pins.tcl

@@ -489,7 +489,8 @@ The slice was laid out again on this RTL by ``make pnr-unit UNIT=ks_soft_slot`` 
 =============================== ====================================================
 figure of the routed slice      value
 =============================== ====================================================
-cells after synthesis           3,930 with the 6 macros, setup estimate +501 ps
+cells after synthesis           3,923 with the 6 macros, 794 registers, setup estimate
+                                +501 ps
 die, utilization                212.8 x 208.2 um (44,301 um2), 41%
 cells after layout              12,746, with the 6 macros (17,959 um2)
 setup slack at WC               438.3 ps
@@ -516,7 +517,7 @@ controls and addresses          23       76 to 133 um (write, replica, read, two
 Floorplan
 ^^^^^^^^^
 
-The 16 slices stand in two rows of eight facing the write channel, the lower row in R0 and the upper row in MX, as before, so a slice's pin x is the same in both rows. A group takes two neighbouring columns. Slots 4g and 4g+1 stand above each other in column 2g and slots 4g+2 and 4g+3 in column 2g+1. Synthesis builds the group OR of each bit as one gate over the pair 4g+2 and 4g+3 and a second gate over the pair 4g and 4g+1 and the first gate's output, as a trial synthesis of the same OR showed, so the first OR level of each pair lies across the channel in its own column and one word per group crosses between the columns. Groups 0 and 1 (side 0, slots 0 to 7) fill the left half of the rows and groups 2 and 3 the right half, so each side's OR is taken within its half and one side word crosses the middle of the die. The read bus leaves on the top edge and every other port on the bottom edge, both over the middle two fifths of the die at every third M5 track, as before.
+The 16 slices stand in two rows of eight facing the write channel, the lower row in R0 and the upper row in MX, as before, so a slice's pin x is the same in both rows. A group takes two neighbouring columns. Slots 4g and 4g+1 stand above each other in column 2g and slots 4g+2 and 4g+3 in column 2g+1. Synthesis builds the group OR of each bit from two gates, one of which takes one of the pairs 4g and 4g+1 or 4g+2 and 4g+3, while the other takes the other pair and the first gate's output. In the netlist of ``make synth-unit UNIT=ks_soft_buffer`` this holds for 6,143 of the 6,144 group bits, so the first OR level of each pair lies across the channel in its own column and one word per group crosses between the columns. Groups 0 and 1 (side 0, slots 0 to 7) fill the left half of the rows and groups 2 and 3 the right half, so each side's OR is taken within its half and one side word crosses the middle of the die. The read bus leaves on the top edge and every other port on the bottom edge, both over the middle two fifths of the die at every third M5 track, as before.
 
 Tracks are counted at the pitches of the platform's tracks (M2 seven tracks to a cell row of 0.27 um, M3 36 nm, M4 and M5 48 nm, M6 and M7 64 nm), less the straps (M5 6%, M6 14%, M7 6%), and less the 25% by which the global router reduces every layer.
 
@@ -555,7 +556,7 @@ second attempt, middle of an inner group, for   7,692    107% (68%)
 comparison
 =============================================== ======== ============== ===================
 
-Across the channel, the 2,327 nets of one slice take 23% of the 9,906 tracks of its column on M3, M5 and M7. The read bus of 1,538 pins spans 221 um of the top edge and crosses the upper row on M7, where it takes 63% of the 2,434 tracks over that span, and the 3,250 or so inputs on the bottom edge span 468 um and take 63% of the 5,143 M7 tracks over the lower row. The longest nets between registers run from the channel register in the middle to the copies of the outer groups (about 650 um), from an outer group's register to its side register (about 430 um) and from the output register across the upper row to the pins (about 250 um). In the first attempt 1,000 um of buffered wire took 760 ps at WC.
+Across the channel, the 2,327 nets of one slice take 23% of the 9,906 tracks of its column on M3, M5 and M7. The read bus of 1,538 pins spans 221 um of the top edge and crosses the upper row on M7, where it takes 63% of the 2,434 tracks over that span, and the 3,246 other ports on the bottom edge span 467 um and take 63% of the 5,137 M7 tracks over the lower row. The longest nets between registers run from the channel register in the middle to the copies of the outer groups (about 650 um), from an outer group's register to its side register (about 430 um) and from the output register across the upper row to the pins (about 250 um). In the first attempt 1,000 um of buffered wire took 760 ps at WC.
 
 =================================== ============================= ===================================================
 area                                value                         derivation
@@ -572,6 +573,27 @@ die at a channel of 340 um          1,736.6 x 818.4 um
 blocks                              708,816 um2, 54% and 50% of   16 x 44,301 um2
                                     the core
 =================================== ============================= ===================================================
+
+Attempts at the full size
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The soft buffer was synthesized from the slice's abstract by ``make synth-unit UNIT=ks_soft_buffer``. It has 54,312 cells with the 16 slices and 18,038 registers (6,144 in the group registers, 3,072 in the side registers and 1,536 in the output register of the read tree, 3,072 data bits in the port registers and 3,072 in the group copies of the channel), and a setup estimate of +39 ps, on the path from a port register's valid bit to the channel register. It has 3,220 inputs and 1,564 outputs. Its port delays count from the clock pin of its first flip-flop by name at each corner (``syn/ks.sdc``), so the fixed latency of the earlier attempts and its hold buffers at BC are gone.
+
+Two attempts are laid out at the same time, each from a clean worktree of the same commit with a build folder of its own, on three threads each. Both lay out the slice first and then the soft buffer from its abstract. They differ only in the channel. The channel of 280 um gives the worst cut 65% of the channel's own tracks, and the channel of 340 um gives it 53% for 8% more die.
+
+=================================== ============================================ ============================================
+setting                             attempt A                                    attempt B
+=================================== ============================================ ============================================
+channel                             280 um                                       340 um
+die, core                           ``DIE_AREA`` and ``CORE_AREA`` of            ``DIE_AREA = 0 0 1736.586 818.43`` and
+                                    ``syn/config.mk`` (1,736.6 x 758.4 um)       ``CORE_AREA = 1.026 1.08 1735.56 817.35``
+                                                                                 on the command line (1,736.6 x 818.4 um)
+placement density                   0.20                                         0.20
+slice order, pins, grid             as above                                     as above
+command                             ``make pnr-unit UNIT=ks_soft_buffer          ``make pnr-unit UNIT=ks_soft_slot`` and
+                                    PNR_CORES=3``                                ``make pnr-layout UNIT=ks_soft_buffer
+                                                                                 PNR_CORES=3`` with the two areas
+=================================== ============================================ ============================================
 
 Leaf blocks
 ~~~~~~~~~~~
