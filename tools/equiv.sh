@@ -37,7 +37,12 @@ for model in "${models[@]}"; do
     fake*) boxes+=(--blackbox "$name") ;;
   esac
 done
-if ! gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" -o "$out_dir/in/ref.v" \
+# the reference takes the parameters that the netlist was synthesized with
+parameters=()
+for parameter in $EQUIV_PARAMETERS; do
+  parameters+=(-G "$parameter")
+done
+if ! gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" "${parameters[@]}" -o "$out_dir/in/ref.v" \
     --findings "$out_dir/ref_findings.txt" "${sources[@]}" "${models[@]}" > "$out_dir/ref.log" 2>&1; then
   tail -n 20 "$out_dir/ref.log"
   exit 1

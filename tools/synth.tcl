@@ -45,7 +45,14 @@ set box_options {}
 foreach name $block_names {
   lappend box_options -blackbox $name
 }
-read_rtl -top $top -ignore_assertions {*}$box_options {*}$sources
+# a unit laid out below its full size gets the parameters of that size
+set parameter_options {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend parameter_options -parameter $parameter
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$box_options {*}$parameter_options {*}$sources
 
 read_sdc $sdc
 synthesize -stages $out_dir/stages
@@ -75,6 +82,9 @@ foreach cell [get_cells *] {
 
 set summary [open $out_dir/summary.txt w]
 puts $summary "top $top"
+if {$parameter_options ne {}} {
+  puts $summary "parameters [join $::env(SYNTH_PARAMETERS) { }]"
+}
 puts $summary "cells [llength [get_cells *]]"
 puts $summary "macros $macros"
 puts $summary "blocks $blocks"

@@ -13,9 +13,10 @@ SYNTH_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 	$(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(2)
 
 # $(1) top, $(2) flat design file list, $(3) constraints, $(4) output folder, $(5) ASAP7 platform,
-# $(6) LEF and slow Liberty files of the leaf blocks, kept as black boxes
+# $(6) LEF and slow Liberty files of the leaf blocks, kept as black boxes, $(7) parameters of the
+# top as NAME=VALUE
 SYNTH_THREADS ?= 4
-SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) $(6)
+SYNTH_RUN = SYNTH_PARAMETERS='$(7)' tools/synth.sh $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) $(6)
 
 # Layout runs the stock OpenROAD-flow-scripts flow with laypnr as its OpenROAD.
 # $(1) unit, $(2) flow goals and variables
@@ -27,7 +28,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(2)
 
 # $(1) top, $(2) flat design file list, $(3) routed netlist, $(4) stages folder of synthesis,
-# $(5) output folder, $(6) ASAP7 platform, $(7) macro model files, $(8) leaf block modules
+# $(5) output folder, $(6) ASAP7 platform, $(7) macro model files, $(8) leaf block modules,
+# $(9) parameters of the top as NAME=VALUE
 EQUIV_VERSION := eqcheck --version
 # Units named here are compared from i_rst_n held low for two ticks. No unit needs it at present.
 EQUIV_RESET_UNITS ?=
@@ -38,7 +40,7 @@ EQUIV_DONT_CARE_UNITS ?= ks_dec_spine ks_dec_core ks_ingest
 EQUIV_THREADS ?= 3
 EQUIV_RUN = EQUIV_RESET=$(if $(filter $(1),$(EQUIV_RESET_UNITS)),i_rst_n) \
 	EQUIV_GOLDEN_X=$(if $(filter $(1),$(EQUIV_DONT_CARE_UNITS)),dont_care,free) \
-	EQUIV_THREADS=$(EQUIV_THREADS) \
+	EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_PARAMETERS='$(9)' \
 	tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6) '$(8)' $(7)
 
 # A netlist runs with the platform's cell models and without their specify blocks.
