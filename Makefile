@@ -84,7 +84,9 @@ mutants:
 coverage:
 	@$(PYTHON) dv/scripts/coverage.py --out build/coverage --tests-out $(BUILD)/tests --jobs $(JOBS)
 
-# synthesis at the slow corner, outside CI; a unit is built alone with its default parameters
+# synthesis at the slow corner, outside CI; a unit is built alone with its default parameters, or
+# with those of syn/sizes.mk where it is laid out below its full size
+include syn/sizes.mk
 SYNTH_OUT := build/syn
 # a leaf block with port budgets of its own has its constraints beside the common ones
 SYNTH_SDC = $(firstword $(wildcard syn/$(UNIT).sdc) syn/ks.sdc)
@@ -105,7 +107,7 @@ synth-unit:
 	  test -f $$file || { echo "FAIL synth $(UNIT): no $$file, lay out the block first"; exit 1; }; \
 	done
 	@$(call SYNTH_RUN,$(UNIT),$(SYNTH_OUT)/$(UNIT)/design.f,$(SYNTH_SDC),$(SYNTH_OUT)/$(UNIT),$(ASAP7_DIR),$(call \
-	  pnr_abstracts,$(UNIT))) \
+	  pnr_abstracts,$(UNIT)),$(PARAMETERS_$(UNIT))) \
 	  > $(SYNTH_OUT)/$(UNIT)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_OUT)/$(UNIT)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
 	@cat $(SYNTH_OUT)/$(UNIT)/summary.txt
@@ -213,7 +215,7 @@ $(addprefix equiv-run-,$(EQUIV_UNITS)): equiv-run-%:
 
 equiv-unit:
 	@test -n "$(UNIT)" || { echo "usage: make equiv-unit UNIT=<module>"; exit 2; }
-	@$(call EQUIV_RUN,$(UNIT),$(SYNTH_OUT)/$(UNIT)/design.f,$(call PNR_RESULTS,$(UNIT))/6_final.v,$(SYNTH_OUT)/$(UNIT)/stages,$(EQUIV_OUT)/$(UNIT),$(ASAP7_DIR),$(call macro_models,$(FILES_ks_large)),$(BLOCKS_$(UNIT))) \
+	@$(call EQUIV_RUN,$(UNIT),$(SYNTH_OUT)/$(UNIT)/design.f,$(call PNR_RESULTS,$(UNIT))/6_final.v,$(SYNTH_OUT)/$(UNIT)/stages,$(EQUIV_OUT)/$(UNIT),$(ASAP7_DIR),$(call macro_models,$(FILES_ks_large)),$(BLOCKS_$(UNIT)),$(PARAMETERS_$(UNIT))) \
 	  && echo "PASS equiv $(UNIT)" || { echo "FAIL equiv $(UNIT)"; exit 1; }
 
 # the synthesized netlist of ks_small from unknown register values, in one top-level test

@@ -73,6 +73,9 @@ ifeq ($(DESIGN_NAME),ks_top_glue)
 export CORE_UTILIZATION = 10
 endif
 
+# units laid out below their full size
+include $(CURDIR)/syn/sizes.mk
+
 # The soft buffer's 16 slot slices stand in two rows of eight around a channel of 280 um, which
 # carries the write channel and the read tree and holds the cells, about 4% of the channel. The
 # die is set from the slices and the channel. The cells are spread at a low density, because at
@@ -82,8 +85,13 @@ ifeq ($(DESIGN_NAME),ks_soft_buffer)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/soft_buffer_floorplan.tcl
 export IO_CONSTRAINTS = $(CURDIR)/syn/soft_buffer_pins.tcl
 export PDN_TCL = $(CURDIR)/syn/soft_buffer_pdn.tcl
+ifneq ($(filter NUM_SLOTS=4,$(PARAMETERS_ks_soft_buffer)),)
+export DIE_AREA = 0 0 435.68 758.43
+export CORE_AREA = 1.026 1.08 434.654 757.35
+else
 export DIE_AREA = 0 0 1736.586 758.43
 export CORE_AREA = 1.026 1.08 1735.56 757.35
+endif
 export CORE_UTILIZATION =
 export PLACE_DENSITY = 0.20
 endif
