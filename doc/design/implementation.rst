@@ -621,6 +621,15 @@ command                             ``make pnr-unit UNIT=ks_soft_buffer         
                                                                                  PNR_CORES=3`` with the two areas
 =================================== ============================================ ============================================
 
+Small build's size
+^^^^^^^^^^^^^^^^^^
+
+The requirements let a block past 40,000 cells be laid out at a reduced size, and the soft buffer takes the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters of ``syn/sizes.mk`` (NUM_SLOTS=4, NUM_PORTS=2) in synthesis, layout and the equivalence check. Synthesized so, it has 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It has 1,624 inputs and 1,548 outputs.
+
+The four slices stand in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
+
+This layout runs in a worktree of its own with a build folder of its own (``make pnr-unit UNIT=ks_soft_buffer PNR_CORES=3``), while attempt A goes on, after attempt B was stopped.
+
 Leaf blocks
 ~~~~~~~~~~~
 
