@@ -155,7 +155,7 @@ PNR_CONFIG = $(CURDIR)/$(firstword $(wildcard syn/$(1)/config.mk) syn/config.mk)
 pnr_abstracts = $(foreach block,$(BLOCKS_$(1)),$(call PNR_RESULTS,$(block))/$(block).lef \
 	$(call PNR_RESULTS,$(block))/$(block)_slow.lib)
 PNR_UNITS ?= ks_front_end ks_code_table ks_host_master ks_ingest ks_mapper ks_seq ks_calib ks_dispatcher \
-	ks_llr_tables ks_slot_alloc ks_writeback ks_cal_hold ks_csr_absent ks_top_glue ks_dec_core
+	ks_llr_tables ks_slot_alloc ks_writeback ks_cal_hold ks_csr_absent ks_top_glue ks_dec_core ks_soft_buffer
 EQUIV_OUT := build/equiv
 EQUIV_UNITS = $(foreach unit,$(PNR_UNITS),$(BLOCKS_$(unit)) $(unit))
 

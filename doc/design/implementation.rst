@@ -621,6 +621,53 @@ command                             ``make pnr-unit UNIT=ks_soft_buffer         
                                                                                  PNR_CORES=3`` with the two areas
 =================================== ============================================ ============================================
 
+Neither attempt passed. Placement, the clock tree and the first global routing went as the arithmetic foresaw, and the clock rule left few hold repairs. The repair after global routing then buffered about 40,000 nets that run into or over the slices, and the die could not hold the new wires (attempt A). Setup at WC also missed after the clock tree in both, on the write strobe of the far slice.
+
+=========================================== ============================================ ============================================
+figure                                      attempt A, channel of 280 um                 attempt B, channel of 340 um
+=========================================== ============================================ ============================================
+die, core utilization                       1,736.6 x 758.4 um (1,317,079 um2), 54%      1,736.6 x 818.4 um (1,421,274 um2), 50%
+                                            with the slices                              with the slices
+cells after synthesis                       54,312 with the 16 slices                    the same
+global placement                            converged at iteration 356, 11.0e6 um of     converged, 11.9e6 um of wire
+                                            wire, routing estimate of the top 5% at
+                                            1.13 of the target horizontally and 0.70
+                                            vertically
+buffers of the repair after placement       38,344 in 25,432 nets                        38,045 in 26,029 nets
+cell area after the clock tree              19,779 um2 (with tap cells), 3.4% of the     21,156 um2, 3.1% of the core
+                                            core
+clock tree latency and skew at WC           892.8 to 915.2 ps, 22.5 ps                   959.8 to 1,002.7 ps, 43.0 ps
+hold buffers                                139 (25 ends)                                92 (27 ends)
+setup slack at WC after the clock tree      -21.7 ps, 1 end (g_slot[15].slice/           -89.7 ps, TNS -3,285 ps over 138 ends,
+                                            i_channel_write)                             worst at the same pin
+hold slack after the clock tree             +11.4 ps                                     +14.3 ps
+first global routing, overflow in tracks    2,546,758 after the first routes, then       2,539,570 after the first routes, then
+by pass                                     1,191,612, 723,114, 380,842, 171,432,        1,151,760, 655,166, 344,960, 169,630,
+                                            75,830, 49,546, 39,222, 31,254, 25,508,      85,391, 61,239, 48,477, 38,874, 31,710,
+                                            21,400 and down to 6,655 on 6,626 gcell      25,725 and down to 1,384 on 1,359 gcell
+                                            edges after 23 passes, every edge with free  edges after 38 passes, one edge short of
+                                            tracks, tightest 116% of what detailed       free tracks, tightest 115%
+                                            routing can fill at (174.4, 519.8) um
+repair after global routing                 43,142 buffers in 42,724 nets, 31,041 nets   40,202 buffers in 39,804 nets
+                                            into or over the slices with slow edges
+routing after that repair                   647,780 tracks of overflow left by the       672,427 tracks left by the incremental
+                                            incremental routing, then routed anew,       routing, stopped while routing anew
+                                            100,872 tracks of overflow, 1% of the die
+                                            above what detailed routing can fill, up to
+                                            211% at (185.8, 519.8) um, and the flow
+                                            stopped for congestion
+router violations, sign-off, equivalence    not reached                                  not reached
+flow time                                   24 s of floorplan, 867 s of placement        34 s of floorplan, 891 s of placement
+                                            (740 s of global placement), 583 s of the    (727 s of global placement), 473 s of the
+                                            clock tree and 2,232 s of global routing to  clock tree and about 1,900 s of global
+                                            the failure, 4,251 s of ``make pnr-unit``    routing when it was stopped
+                                            with the slice and synthesis
+=========================================== ============================================ ============================================
+
+The overflow of 2.5 million tracks after the first routes is no measure by itself: the slice alone starts at 197,901 and routes clean. Both attempts came down to a few thousand tracks on edges that still had free tracks, which detailed routing fills in the smaller layouts of this document. The tightest spot of both lies on the pin edge of the upper slice in the first column, where the slice has its densest pins (x of 170 to 190 um in the slice's own frame). The repair after global routing is what failed attempt A. It found 1,675 slew violations and 1,804 long wires, and buffered 31,041 nets into or over the slices for sharper edges, which added 43,142 buffers and a third of the wire demand. Attempt B was stopped when it reached the same routing anew, at 16:23, so that the small build's size could be laid out in its place within the time of the run.
+
+The setup miss is in the RTL. slot_write_r[15], the write strobe of slot 15, drives the slice's i_channel_write, for which the slice's slow model asks 627 ps of setup, as it enables the 768 registers of the write word. The same register also feeds the write-busy flags in the middle of the die, so the placer sets it between its loads, and the net to slot 15 at the right end of the upper row runs through about 880 ps of buffers. A central copy of that stage for the busy flags, kept apart in synthesis, would let each strobe register stand beside its slice.
+
 Small build's size
 ^^^^^^^^^^^^^^^^^^
 
@@ -628,7 +675,36 @@ The requirements let a block past 40,000 cells be laid out at a reduced size, an
 
 The four slices stand in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
 
-This layout runs in a worktree of its own with a build folder of its own (``make pnr-unit UNIT=ks_soft_buffer PNR_CORES=3``), while attempt A goes on, after attempt B was stopped.
+This layout was run in a worktree of its own with a build folder of its own, by ``make pnr-unit UNIT=ks_soft_buffer PNR_CORES=3``, which laid out the slice again (the figures of the slice above) and then the soft buffer from its abstract, after attempt B was stopped and while attempt A went on. It passed ``make pnr-check``, with each slice timed by its slow model at WC and its fast model at BC, and ``make equiv-unit UNIT=ks_soft_slot`` and ``make equiv-unit UNIT=ks_soft_buffer`` proved both routed netlists equal to their RTL (exit 0), the soft buffer's with its 4 slices compared at their pins and the parameters of its size in the reference.
+
+=========================================== ============================================================
+figure of the small build's size            value
+=========================================== ============================================================
+die, utilization                            435.7 x 758.4 um (330,433 um2), 54% with the slices
+cells after layout                          58,583 with the 4 slices, 184,179 um2 with the slices
+clock tree latency at WC, BC                544.1 to 608.7 ps, 317.3 to 362.8 ps (7,856 flip-flops)
+port clock at WC, BC                        553.6 ps, 340.8 ps, the flip-flop of cal_req_r[0]
+buffers                                     4,257 after placement, 1,336 for hold after the clock
+                                            tree (342 ends), 5,586 after global routing
+global routing, overflow in tracks by pass  252,965 after the first routes, then 41,652, 17,159, 8,484,
+                                            4,212, 2,943, 2,362, 2,044 and down to 39 after 26 passes,
+                                            all with free tracks, tightest 102% at (174.4, 519.8) um;
+                                            after the repair 10,486, and 844 tracks on edges with free
+                                            tracks at the end
+detailed routing, violations by pass        5,052, 777, 405, 204, 152, then 0
+setup slack at WC                           243.2 ps
+hold slack at BC                            14.6 ps
+setup slack at BC                           497.2 ps
+hold slack at WC                            40.3 ps
+router violations, opens                    0, 0
+flow time                                   7 s of floorplan, 66 s of placement (44 s of global
+                                            placement), 64 s of the clock tree, 89 s of global
+                                            routing, 61 s of detailed routing and 43 s to the final
+                                            report, 330 s in all, and 499 s of ``make pnr-unit``
+                                            with the slice and synthesis
+equivalence                                 ks_soft_buffer equal, 5.9 s of checker time (6.7 s of
+                                            ``make equiv-unit``), ks_soft_slot equal, 1.7 s
+=========================================== ============================================================
 
 Leaf blocks
 ~~~~~~~~~~~
