@@ -223,10 +223,60 @@ flow time (s)                   62             93
 
 The flow time is the sum of the stages' own times on three threads of a loaded machine. The leaf figures were read by ``syn/signoff.tcl`` and ``syn/pnr_check.py`` on the scratch layout, which also gave an abstract with an _WC and a _BC timing model under the flow's own corner names.
 
+Results under the port clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit below keeps the die, floorplan, macro placement and settings of its layout in section "Results", so its macro pins, tracks and area are as given there, and only the timing of its ports moves. Under the ideal edge a registered output kept 1,116.7 ps (the period less the output delay and the uncertainty) less the latency of its register, and an input path gained the latency of its capturing register in setup and needed as much delay for hold, less the minimum input delay. Counted from the port clock, both ends of a port path stand within the unit's own skew of the reference, so an output gains its register's latency in setup and needs about the minimum output delay (83.3 ps, less its clock-to-output time) for hold, and an input path loses the latency of its capturing register in setup and needs little hold delay. Outputs that leave a register directly therefore get hold buffers, while input paths lose those they had. The trees of these units take up to about 350 ps at WC, so an input path of the earlier runs with less setup slack than its capturing register's latency would now miss.
+
+Each unit was laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=2 SYNTH_THREADS=2``, at most two at a time, on six cores of a machine shared with simulations, equivalence checks and layouts of other branches, at a load average of up to 95. ks_ingest is on the RTL whose syndrome accumulator has hard and packet queues of eight entries. Its first layout under the rule, on queues of six, also passed (257.2, 12.9, 441.6 and 73.0 ps). ks_calib and ks_mapper are on the RTL with the soft buffer's single read port and a SOFT_READ_LATENCY of 8, which changes both, and ks_calib's die, set by the utilization of 40%, grew with its netlist from 19,841 to 21,668 um2. Slacks are in picoseconds on the extracted parasitics of the final layout, and every unit passed ``make pnr-check``, with its port clock inside the arrivals at its flip-flops at both corners. The flow time is the sum of the stages' own times on two threads. Cells are counted after layout, with the macros and without tap and filler cells.
+
+=============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
+unit            cells   macros setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
+=============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
+ks_front_end    20,751  2      144.4    8.3      416.6    69.5     0, 0       99       ``make pnr-unit UNIT=ks_front_end``
+ks_host_master  8,500   0      324.9    2.8      472.0    78.1     0, 0       42       ``make pnr-unit UNIT=ks_host_master``
+ks_seq          100,859 13     161.7    18.5     381.0    41.4     0, 0       649      ``make pnr-unit UNIT=ks_seq``
+ks_ingest       60,260  0      240.3    10.9     432.0    53.8     0, 0       180      ``make pnr-unit UNIT=ks_ingest``
+ks_top_glue     511     0      451.4    7.7      542.2    57.3     0, 0       20       ``make pnr-unit UNIT=ks_top_glue``
+ks_code_table   5,897   9      104.0    13.0     469.6    63.3     0, 0       109      ``make pnr-unit UNIT=ks_code_table``
+ks_dispatcher   14,842  0      401.6    4.7      510.1    78.0     0, 0       105      ``make pnr-unit UNIT=ks_dispatcher``
+ks_llr_tables   16,568  0      90.2     5.9      351.1    81.1     0, 0       199      ``make pnr-unit UNIT=ks_llr_tables``
+ks_slot_alloc   21,220  2      131.2    5.8      420.8    86.0     0, 0       344      ``make pnr-unit UNIT=ks_slot_alloc``
+ks_writeback    27,038  0      310.0    14.6     463.0    56.2     0, 0       160      ``make pnr-unit UNIT=ks_writeback``
+ks_cal_hold     98      0      524.9    10.2     573.8    73.4     0, 0       19       ``make pnr-unit UNIT=ks_cal_hold``
+ks_csr_absent   49      0      538.2    27.0     580.6    67.8     0, 0       14       ``make pnr-unit UNIT=ks_csr_absent``
+ks_calib        57,393  12     306.4    21.9     467.0    53.2     0, 0       323      ``make pnr-unit UNIT=ks_calib``
+ks_mapper       67,031  0      353.8    6.6      473.6    77.9     0, 0       397      ``make pnr-unit UNIT=ks_mapper``
+ks_soft_slot    13,063  6      483.9    16.0     620.4    60.9     0, 0       132      ``make pnr-unit UNIT=ks_soft_slot``
+=============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
+
+The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc and ks_front_end (237.4 to 131.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of every unit of the table but ks_soft_slot equal to its RTL (exit 0), one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). ks_ingest on queues of six was proved with x of the RTL taken as don't care, and on queues of eight with x free, as every other unit, in about 340 s. The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
+
+=============== ========== ======================= ======== ======================= ========
+unit            flip-flops flip-flops at WC        port     flip-flops at BC        port
+                           (earliest, median,      clock WC (earliest, median,      clock BC
+                           latest)                          latest)
+=============== ========== ======================= ======== ======================= ========
+ks_front_end    4,693      216.7, 220.8, 224.3     220.2    122.5, 126.8, 130.9     128.1
+ks_host_master  1,253      90.3, 92.1, 94.7        92.8     55.7, 57.2, 59.5        58.0
+ks_seq          24,717     325.0, 335.1, 350.5     338.5    186.7, 197.6, 206.8     196.0
+ks_ingest       13,447     200.6, 206.9, 211.6     205.5    117.6, 123.4, 128.1     124.1
+ks_top_glue     9          28.5, 28.8, 28.9        28.8     14.6, 15.0, 15.0        15.0
+ks_code_table   708        222.8, 240.6, 245.1     240.5    126.4, 145.1, 148.3     146.5
+ks_dispatcher   2,675      118.4, 122.2, 124.5     120.1    72.1, 76.1, 79.5        74.6
+ks_llr_tables   3,679      143.4, 146.8, 150.7     145.3    85.1, 90.3, 94.2        89.8
+ks_slot_alloc   3,328      208.5, 212.0, 221.0     220.2    114.9, 119.3, 125.2     124.3
+ks_writeback    5,305      143.6, 146.9, 149.5     145.9    84.3, 88.2, 91.4        87.0
+ks_cal_hold     16         36.0, 36.5, 36.9        36.4     18.7, 19.2, 19.7        19.2
+ks_csr_absent   1          0.0, 0.0, 0.0           0.0      0.0, 0.0, 0.0           0.0
+ks_calib        8,835      254.0, 259.7, 268.9     258.5    147.0, 153.0, 158.6     151.1
+ks_mapper       8,083      188.0, 196.0, 200.9     198.2    111.5, 118.0, 122.0     119.4
+=============== ========== ======================= ======== ======================= ========
+
 Results
 ~~~~~~~
 
-The units of PNR_UNITS below were synthesized, laid out and checked by one run of ``make -j2 pnr PNR_CORES=2`` on the current RTL, two units at a time on two threads each. PNR_UNITS was given on the command line with the same fifteen units in another order, ks_dec_core and ks_ingest first, so that the longest layout started first. The run ended with exit 0 after 5,942 s (99 minutes) of wall time, and every unit, the lane slice ks_dec_slice included, passed ``make pnr-check`` as it then was, with limits on setup at WC and hold at BC only. The machine's eight cores were shared with other layouts, equivalence checks and simulations, at a load average of 35 to 85 for most of the run. ks_dec_core was laid out within the run by ``make pnr-unit``, which lays out the slice, writes its abstract and then lays out the core from it. ks_seq has its 13 macros set in the grid of ``syn/macro_grid.tcl``, since an earlier run of ``make pnr`` left 34 router violations on M4 at its macro pins as the macro placer had set them. ks_dec_spine is not in PNR_UNITS, and its row is from its own run of ``make pnr-unit UNIT=ks_dec_spine`` (section "Leaf blocks"). Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells.
+The units of PNR_UNITS below were synthesized, laid out and checked by one run of ``make -j2 pnr PNR_CORES=2`` on the RTL of that time, with the port delays counted from the ideal edge at each unit's clock pin, two units at a time on two threads each. PNR_UNITS was given on the command line with the same fifteen units in another order, ks_dec_core and ks_ingest first, so that the longest layout started first. The run ended with exit 0 after 5,942 s (99 minutes) of wall time, and every unit, the lane slice ks_dec_slice included, passed ``make pnr-check`` as it then was, with limits on setup at WC and hold at BC only. The machine's eight cores were shared with other layouts, equivalence checks and simulations, at a load average of 35 to 85 for most of the run. ks_dec_core was laid out within the run by ``make pnr-unit``, which lays out the slice, writes its abstract and then lays out the core from it. ks_seq has its 13 macros set in the grid of ``syn/macro_grid.tcl``, since an earlier run of ``make pnr`` left 34 router violations on M4 at its macro pins as the macro placer had set them. ks_dec_spine is not in PNR_UNITS, and its row is from its own run of ``make pnr-unit UNIT=ks_dec_spine`` (section "Leaf blocks"). Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells.
 
 =============== ======= ====== ========= ========= ======== ======== ======== ======== ========== ======== ========================================
 unit            cells   macros die (um2) cells     setup WC hold BC  setup BC hold WC  DRC, opens flow (s) measured by
@@ -913,7 +963,7 @@ The second attempt (``make pnr-unit UNIT=ks_dec_core PNR_CORES=3``) laid out the
 Equivalence
 ~~~~~~~~~~~
 
-``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. The checker's exit code decides. Only exit 0 passes.
+``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. An x of the reference is free, so the netlist has to agree with the reference whatever the x holds. The checker's exit code decides. Only exit 0 passes.
 
 =============== ====================== ============ =====================================
 unit            result                 checker (s)  measured by
@@ -942,9 +992,11 @@ ks_dec_spine    equal, x don't care    1,071        synthesized netlist, table b
 
 The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as its second in facing columns (section "Decoder lane slice in facing columns"). The netlist of the earlier layout in five columns, which did not pass, was proved equal as well (42 s). The rows of ks_dec_slice and ks_dec_core measured by ``make equiv-unit`` are the netlists of the slice's third attempt and the core's second (section "Decoder core in two half rows"), each checked on three threads. The core's netlist has 20,319 registers against 21,133 in the reference, as before. A parent's leaf blocks are black boxes in its reference, compared at their pins like the macros, and each block is proved alone. This was tried on the routed ks_mapper with ks_llr_tables as a block (section "Leaf blocks"). The first checks of ks_dec_core, ks_dec_spine and the new ks_ingest ended undecided. The check of the routed ks_dec_core (the layout of section "Decoder core in two half rows", its eight slices compared at their pins) started from i_rst_n held low for two ticks and ended undecided (exit 2) when its budget of 3,000 s ran out, with 129,243 compare points undecided and 814 fewer registers in the netlist than in the reference (20,319 against 21,133). The checks of the routed and the synthesized spine ended the same way, from any state and from a reset, with 805 fewer registers and about 115,000 compare points undecided, among them the shifter's output o_aligned.
 
-These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine hold 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made, but the reference gives x for it, and synthesis may give any value there. The check must show that the netlist agrees with the reference whatever that x holds, which needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. The checks of these units are therefore run with x in the reference taken as don't care (``EQUIV_DONT_CARE_UNITS`` in the document "Tools"). A pass then claims, as for the other units, that from every power-up of the netlist the RTL can act the same at every output and block pin, wherever the RTL's value is known. It claims nothing for the values that the RTL leaves as x, which are those reads past the end and the x defaults that the reference writes into some multiplexers. The check refuses this setting where the reference also has z, undriven nets or case pragmas. With the x taken as don't care none of the three units needs the reset, so they are compared from any state, and no unit is now checked from a reset.
+These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine held 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made in operation, but the reference gives x for it and synthesis may give any value there. With x free the check needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. For a time these three units were therefore checked with an x of the reference taken as don't care, which claims nothing for the values that the RTL leaves as x. The rows marked so in the table above are from that setting and from the RTL before the change below.
 
-The runs below led to this setting. Each was run by hand with ``tools/equiv.sh`` on the netlist of ``make synth-unit UNIT=<module>`` (for ks_dec_core and ks_ingest, the synthesis of the ``make pnr`` run on the current RTL that laid them out first), on three threads of a machine at a load average of 40 to 70, so the checker's processor time is given beside the wall time.
+The RTL now keeps these reads inside the arrays. The spine reads an address past the last entry of its tag queue or rotation memories with the address's top bit cleared, and the syndrome engine's two queues have eight entries, of which the port fills six (decoder design, section "Memories", and sense-path design, section "Syndrome accumulator"). Behaviour is unchanged: the logs of tb_dec_core, tb_dec_parity_slices, tb_dec_stop_in_flight, tb_sense_path, tb_sense_path_small, the twelve tb_ingest tests, tb_sense_path_props and tb_sense_path_small_props under the simulator are the same, line for line, as on the RTL before the change, and tb_dec_core still measures 4,662 cycles a codeword. The setting was removed, and every unit is checked with x free and from any state. No unit is checked from a reset.
+
+The runs below were made by hand with ``tools/equiv.sh`` on the netlist of ``make synth-unit UNIT=<module>``. The first twelve rows are from the RTL before the change, for ks_dec_core and ks_ingest on the synthesis of the ``make pnr`` run that laid them out first, on three threads of a machine at a load average of 40 to 70. The last four rows are from the current RTL, for ks_dec_core on the synthesis of the ``make pnr-unit UNIT=ks_dec_core`` run below, on two threads at a load average of 40 to 100. The checker's processor time is given beside its wall time.
 
 =================== ================================ ================ ========= ==========
 netlist             job                              result           wall (s)  checker (s)
@@ -961,9 +1013,13 @@ ks_dec_core         no reset, x don't care           equal            1,074     
 ks_ingest           reset, x free                    undecided        2,137     1,688
 ks_ingest           reset, x don't care              equal            667       320
 ks_ingest           no reset, x don't care           equal            686       317
+ks_dec_qfifo        no reset, x free                 equal            11        5
+ks_dec_spine        no reset, x free                 equal            443       71
+ks_dec_core         no reset, x free                 equal            111       48
+ks_ingest           no reset, x free                 equal            303       55
 =================== ================================ ================ ========= ==========
 
-The shifter synthesized alone joins its copies of the shift amount and the Z flag as it does in the spine (180 bits of the amount and 8 flags, and 192 unread bits of the amount removed), and it passes the unchanged job. The spine's other parts synthesized alone (ks_dec_issue, ks_dec_write, ks_dec_sched and ks_dec_unload, which holds the second shifter) pass the job with the reset in 5 to 36 s, and only ks_dec_qfifo stalls. The synthesized ks_dec_core has 70,673 cells and the 5 macros of the spine, with its 8 slices as blocks. The routed netlists of that ``make pnr`` run then passed with the new setting, ks_ingest by ``make equiv-unit UNIT=ks_ingest`` (934 s, 241 s of checker time) and ks_dec_core by ``make equiv-unit UNIT=ks_dec_core`` (179 s, 133 s of checker time), with 20,319 registers in the netlist against 21,133 in the reference, as before. ks_dec_core is therefore proved from any state, with its eight slices compared at their pins. The routed spine, which is laid out only on its own, was not checked again.
+The shifter synthesized alone joins its copies of the shift amount and the Z flag as it does in the spine (180 bits of the amount and 8 flags, and 192 unread bits of the amount removed), and it passes the unchanged job. The spine's other parts synthesized alone (ks_dec_issue, ks_dec_write, ks_dec_sched and ks_dec_unload, which holds the second shifter) pass the job with the reset in 5 to 36 s, and only ks_dec_qfifo stalls. The synthesized ks_dec_core has 70,673 cells and the 5 macros of the spine, with its 8 slices as blocks. The routed netlists of that ``make pnr`` run then passed with the don't-care setting, ks_ingest by ``make equiv-unit UNIT=ks_ingest`` (934 s, 241 s of checker time) and ks_dec_core by ``make equiv-unit UNIT=ks_dec_core`` (179 s, 133 s of checker time), with 20,319 registers in the netlist against 21,133 in the reference, as before. The routed spine, which is laid out only on its own, was not checked again.
 
 Every row measured by ``make -j2 equiv`` is from one run of it over PNR_UNITS, on the routed netlists of the ``make -j2 pnr`` run of section "Results", with the job of the document "Tools" that takes x as don't care for ks_dec_core and ks_ingest. It checked the 15 units and the lane slice, two at a time on three threads each, and ended with exit 0 after 217 s of wall time, when the machine had fallen to a load average of about 10. The times in the table are the checker's own wall time from its report, without writing the reference. An earlier run of ``make -j2 equiv`` over the first seven of these netlists (ks_dec_slice, ks_dec_core, ks_ingest, ks_front_end, ks_code_table, ks_host_master and ks_mapper, with PNR_UNITS given on the command line) gave the same verdicts at a load average of about 60, with 324 s for ks_dec_core and 215 s for ks_ingest. Before the don't-care setting, ``make equiv-unit UNIT=ks_ingest`` on the routed netlist of the same run, with x taken as free, ended undecided (exit 2) after 1,602 s of wall time, as no relation between the registers was found. The inner stages of the unit's synthesis run are given to the checker as hints, which guide its search and are not taken as proof. The stages instantiate the macros without defining them, so the job appends the port definitions of the macros to each stage. Without them the checker leaves the hints out on every unit with macros. An earlier check of ks_seq in that state (108,228 cells and 13 macros, from an earlier RTL) was still searching after 26 minutes when it was stopped. The same job on the routed ks_seq above, run once by hand without the hints and with a budget of 900 s, ended undecided (exit 2) with 786 registers unpaired, against 90 s to a pass with them.
 
@@ -977,7 +1033,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine with x taken as don't care (its synthesized netlist passes, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
+- Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
 - Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer, which its second attempt did not reach.
