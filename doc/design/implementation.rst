@@ -28,7 +28,7 @@ A unit that is synthesized alone gets the same budget at its own ports. Inside k
 Port clock
 ~~~~~~~~~~
 
-The top balances its clock tree to the registers of every unit, so the neighbours of a unit launch and capture as late as the unit's own registers, and the block's own ports are specified the same way (interface specification, section "Timing"). Every unit therefore counts its port delays from a clock that is as late as its registers at each corner. ``syn/ks.sdc`` gives every input and output delay the clock pin of one flip-flop of the unit as its reference pin (``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), and the timer counts the delay from the clock's arrival at that pin. The flip-flop is the first by full name among the unit's edge-triggered registers, with macros and leaf blocks passed over, because their clock pins are balanced without the tree inside them. In a unit with leaf blocks (ks_dec_core, ks_soft_buffer) the rule therefore picks a flip-flop of the parent, which its tree reaches as it does the parent's other registers. In the synthesized ks_soft_buffer with its 16 slot slices, the flow's first step took the flip-flop of ``cal_column_stage_r[0]``.
+The top balances its clock tree to the registers of every unit, so the neighbours of a unit launch and capture as late as the unit's own registers, and the block's own ports are specified the same way (interface specification, section "Timing"). Every unit therefore counts its port delays from a clock that is as late as its registers at each corner. ``syn/ks.sdc`` gives every input and output delay the clock pin of one flip-flop of the unit as its reference pin (``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), and the timer counts the delay from the clock's arrival at that pin. The flip-flop is the first by full name among the unit's edge-triggered registers, with macros and leaf blocks passed over, because their clock pins are balanced without the tree inside them. In a unit with leaf blocks (ks_dec_core, ks_soft_buffer) the rule therefore picks a flip-flop of the parent, which its tree reaches as it does the parent's other registers. In ks_soft_buffer with its one read port, the rule takes the flip-flop of ``cal_req_r[0]``.
 
 Until the clock tree is built, the clock is ideal, and the arrival at the reference pin is the edge at i_clk, so the floorplan, placement and their repairs see the budgets from the ideal edge at both ends. Once the tree is built the flow propagates the clock, and at each corner the arrival at the reference pin is the unit's tree at that corner. Setup and hold at each corner are then counted from that corner's tree, as on a path between two registers of the unit, and the flow needs neither a latency for each corner nor a step of its own after the tree. The written constraints of every stage keep the reference pin, so the sign-off check reads the same rule. The timer removes the common part of the two clock paths, as it does between registers. Synthesis takes clocks as ideal, and reads the reference pin as the edge at i_clk.
 
@@ -60,7 +60,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the row of ks_soft_slot from the soft buffer built of slot slices, the row of ks_soft_buffer from its RTL with port registers and group copies of the write channel, the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 22,781 registers of its own, most of them the group registers of the two OR trees (12,288), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 796 registers, most of them the write word at its macros. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the rows of ks_soft_slot and ks_soft_buffer from the soft buffer with one read port and one read tree, synthesized before its layout size was set (section "Soft buffer with one read tree"), the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 18,038 registers of its own, most of them the group, side and output registers of the read tree (10,752), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 794 registers, most of them the write word at its macros. ``make synth-unit UNIT=ks_soft_buffer`` now synthesizes the size that ``make pnr`` lays out, 4 slots and 2 ports (24,080 cells, +28 ps). Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -82,8 +82,8 @@ ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_sl
 ks_calib        48,408    12      14                ``make synth-unit UNIT=ks_calib``
 ks_cal_hold     64        0       507               ``make synth-unit UNIT=ks_cal_hold``
 ks_csr_absent   37        0       924               ``make synth-unit UNIT=ks_csr_absent``
-ks_soft_buffer  75,866    16      1                 ``make synth-unit UNIT=ks_soft_buffer``
-ks_soft_slot    3,930     6       490               ``make synth-unit UNIT=ks_soft_slot``
+ks_soft_buffer  54,312    16      39                ``make synth-unit UNIT=ks_soft_buffer``
+ks_soft_slot    3,923     6       501               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
 ks_large        1,537,483 1,306   3                 ``make synth``
 ks_small        641,393   343     8                 ``make synth-unit UNIT=ks_small``
@@ -134,7 +134,7 @@ ks_writeback    half_valid_r to crc.group_r                                   CR
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
 ks_slot_alloc   i_wr_xfer to o_wr_ok                                          transfer check of an ingest write
 ks_calib        claim_class_r to add_r                                        same-class select into the frame counts to add
-ks_soft_buffer  load_req_r to channel_data_r                                  load request through the channel grant to the write word
+ks_soft_buffer  held_valid_r to channel_data_r                                port register through the channel grant to the write word
 ks_soft_slot    i_channel_write to wdata_r                                    write strobe to the enable of the write word
 ks_top_glue     i_rst_n to o_freq_valid                                       port gate
 ks_large        u_calib.count.z256_r to count.group_count_r                   Z select of the frame to a group count
@@ -248,6 +248,8 @@ ks_csr_absent   49      0      538.2    27.0     580.6    67.8     0, 0       14
 ks_calib        57,393  12     306.4    21.9     467.0    53.2     0, 0       323      ``make pnr-unit UNIT=ks_calib``
 ks_mapper       67,031  0      353.8    6.6      473.6    77.9     0, 0       397      ``make pnr-unit UNIT=ks_mapper``
 ks_soft_slot    13,063  6      483.9    16.0     620.4    60.9     0, 0       132      ``make pnr-unit UNIT=ks_soft_slot``
+ks_soft_slot    12,746  6      438.3    19.4     603.7    63.2     0, 0       99       ``make pnr-unit UNIT=ks_soft_slot``
+ks_soft_buffer  58,583  4      243.2    14.6     497.2    40.3     0, 0       330      ``make pnr-unit UNIT=ks_soft_buffer``
 =============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
 
 The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc and ks_front_end (237.4 to 131.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of every unit of the table but ks_soft_slot equal to its RTL (exit 0), one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). ks_ingest on queues of six was proved with x of the RTL taken as don't care, and on queues of eight with x free, as every other unit, in about 340 s. The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
@@ -271,6 +273,7 @@ ks_cal_hold     16         36.0, 36.5, 36.9        36.4     18.7, 19.2, 19.7    
 ks_csr_absent   1          0.0, 0.0, 0.0           0.0      0.0, 0.0, 0.0           0.0
 ks_calib        8,835      254.0, 259.7, 268.9     258.5    147.0, 153.0, 158.6     151.1
 ks_mapper       8,083      188.0, 196.0, 200.9     198.2    111.5, 118.0, 122.0     119.4
+ks_soft_buffer  7,856      544.1, 590.6, 608.7     553.6    317.3, 347.0, 362.8     340.8
 =============== ========== ======================= ======== ======================= ========
 
 Results
@@ -560,7 +563,7 @@ Soft buffer with one read tree
 
 The soft buffer now has one read port, which loads and calibration share, and one read tree. Each group of four slices ORs the word of its addressed slice into a group register, each side ORs its two groups into a side register, and the output register takes the OR of the two sides onto the one read bus (``o_rd_data``, 1,536 bits), with a data-valid strobe for each client. The slice takes one read request and returns one data-valid strobe with its word. The section "Soft buffer from slot slices" above gives the earlier attempts, whose figures are not repeated here.
 
-The slice was laid out again on this RTL by ``make pnr-unit UNIT=ks_soft_slot`` with the settings of ``syn/ks_soft_slot/config.mk`` on three threads, and ``make equiv-unit UNIT=ks_soft_slot`` proved its routed netlist equal to the RTL (exit 0, 2.6 s of checker time).
+The slice was laid out again on this RTL by ``make pnr-unit UNIT=ks_soft_slot`` with the settings of ``syn/ks_soft_slot/config.mk`` on three threads, and ``make equiv-unit UNIT=ks_soft_slot`` proved its routed netlist equal to the RTL (exit 0, 2.6 s of checker time). Laid out again under its own constraints of the port clock rule (``syn/ks_soft_slot.sdc``), and again before the small build's size, it gave the same figures.
 
 =============================== ====================================================
 figure of the routed slice      value
@@ -653,7 +656,7 @@ blocks                              708,816 um2, 54% and 50% of   16 x 44,301 um
 Attempts at the full size
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The soft buffer was synthesized from the slice's abstract by ``make synth-unit UNIT=ks_soft_buffer``. It has 54,312 cells with the 16 slices and 18,038 registers (6,144 in the group registers, 3,072 in the side registers and 1,536 in the output register of the read tree, 3,072 data bits in the port registers and 3,072 in the group copies of the channel), and a setup estimate of +39 ps, on the path from a port register's valid bit to the channel register. It has 3,220 inputs and 1,564 outputs. Its port delays count from the clock pin of its first flip-flop by name at each corner (``syn/ks.sdc``), so the fixed latency of the earlier attempts and its hold buffers at BC are gone.
+The soft buffer was synthesized from the slice's abstract by ``make synth-unit UNIT=ks_soft_buffer``, before ``syn/sizes.mk`` set the size that it is now laid out at. It has 54,312 cells with the 16 slices and 18,038 registers (6,144 in the group registers, 3,072 in the side registers and 1,536 in the output register of the read tree, 3,072 data bits in the port registers and 3,072 in the group copies of the channel), and a setup estimate of +39 ps, on the path from a port register's valid bit to the channel register. It has 3,220 inputs and 1,564 outputs. Its port delays count from the clock pin of its first flip-flop by name at each corner (``syn/ks.sdc``), so the fixed latency of the earlier attempts and its hold buffers at BC are gone.
 
 Two attempts are laid out at the same time, each from a clean worktree of the same commit with a build folder of its own, on three threads each. Both lay out the slice first and then the soft buffer from its abstract. They differ only in the channel. The channel of 280 um gives the worst cut 65% of the channel's own tracks, and the channel of 340 um gives it 53% for 8% more die.
 
@@ -987,6 +990,8 @@ ks_dec_core     equal, x don't care    66           ``make -j2 equiv``
 ks_dec_slice    equal                  18           ``make equiv-unit UNIT=ks_dec_slice``
 ks_dec_core     equal, x don't care    68           ``make equiv-unit UNIT=ks_dec_core``
 ks_soft_slot    equal                  10           ``make equiv-unit UNIT=ks_soft_slot``
+ks_soft_slot    equal                  2            ``make equiv-unit UNIT=ks_soft_slot``, one read strobe
+ks_soft_buffer  equal                  6            ``make equiv-unit UNIT=ks_soft_buffer``, 4 slots and 2 ports
 ks_dec_spine    equal, x don't care    1,071        synthesized netlist, table below
 =============== ====================== ============ =====================================
 
@@ -1033,8 +1038,8 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
+- Layout of ks_soft_buffer at its full size to the end (section "Attempts at the full size"), the equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
-- Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer, which its second attempt did not reach.
+- Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer at its full size, which neither attempt reached. ``make pnr`` lays it out at the small build's size, which passes.
 - ``make pnr`` as a whole since the check took limits on setup and hold at both corners. Of its units only the lane slice and the decoder core were laid out again under it, by ``make pnr-unit UNIT=ks_dec_core``.

@@ -82,7 +82,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | 3 ps (1,537,483 cells and 1,306 macros, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth` (outside CI) |
 | setup slack of ks_small at the slow corner, synthesis estimate | 8 ps (641,393 cells, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 5 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
-| setup slack of ks_soft_buffer built of 16 slot slices with port registers and group copies of the write channel, synthesis estimate (slice) | 1 ps (490 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` (and `UNIT=ks_soft_slot`, outside CI) |
+| setup slack of ks_soft_buffer built of 16 slot slices with one read port and one read tree, synthesis estimate (slice) | 39 ps (501 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` before its layout size was set (and `UNIT=ks_soft_slot`, outside CI) |
 | routed ks_front_end, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 144.4 ps, 69.5 ps, 416.6 ps, 8.3 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_front_end` (outside CI) |
 | routed ks_code_table, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 104.0 ps, 63.3 ps, 469.6 ps, 13.0 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_code_table` (outside CI) |
 | routed ks_host_master, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 324.9 ps, 78.1 ps, 472.0 ps, 2.8 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_host_master` (outside CI) |
@@ -104,19 +104,21 @@ Every figure names the make target that measured it. Targets are the requirement
 | equivalence of the routed ks_dec_slice and ks_dec_core of the two rows above with their RTL | both proved equal (exit 0), ks_dec_core with x of the RTL taken as don't care | every netlist proved, exit 0 | `make equiv-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_core` (outside CI) |
 | `make pnr` over the 15 units of PNR_UNITS (ks_dec_core with its lane slice), one run | 15 of 15 units passed `make pnr-check` as it then was (setup at WC and hold at BC), 5,942 s of wall time at two units at a time. Under the present check, which also limits setup at BC and hold at WC, its lane slice fails with -8.2 ps of hold slack at WC | every unit passes | `make -j2 pnr PNR_CORES=2` (outside CI) |
 | `make equiv` over the routed netlists of that run (the 15 units and the lane slice), one run | 16 of 16 proved equal (exit 0), ks_dec_core and ks_ingest with x of the RTL taken as don't care, 217 s of wall time | every netlist proved, exit 0 | `make -j2 equiv` (outside CI) |
-| routed ks_soft_slot, the slot slice of the shared write channel as a leaf block on M2 to M5: setup slack at WC, hold slack at BC, router violations | 483.9 ps, 16.0 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_soft_slot` (outside CI) |
+| routed ks_soft_slot, the slot slice with one read strobe as a leaf block on M2 to M5: setup and hold slack at WC, setup and hold slack at BC, router violations | 438.3 ps, 63.2 ps, 603.7 ps, 19.4 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_soft_slot` (outside CI) |
+| routed ks_soft_buffer at the small build's size (4 slots, 2 ports) from its slot slice: setup and hold slack at WC, setup and hold slack at BC, router violations | 243.2 ps, 40.3 ps, 497.2 ps, 14.6 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_soft_buffer` (outside CI) |
+| equivalence of the routed ks_soft_slot and ks_soft_buffer of the two rows above with their RTL | both proved equal (exit 0), 2 s and 6 s of checker time | every netlist proved, exit 0 | `make equiv-unit UNIT=ks_soft_slot` and `UNIT=ks_soft_buffer` (outside CI) |
 | routed ks_dec_spine laid out alone, before its schedule copies were packed: setup slack at WC, hold slack at BC, router violations | 289.9 ps, 16.8 ps, 0 | 0 or more, 0 or more, 0 | `make pnr-unit UNIT=ks_dec_spine` (outside CI) |
-| ks_soft_buffer from 16 slot slices, second layout attempt: setup slack at WC and hold slack at BC after the clock tree, global routing overflow | 0.03 ps, 4.8 ps, 170,516 tracks, not converged | 0 or more, 0 or more, converged with no router violation | `make pnr-layout UNIT=ks_soft_buffer`, resumed after global placement (outside CI) |
+| ks_soft_buffer at its full size of 16 slots and 4 ports, best of two attempts on one read tree: setup slack at WC after the clock tree, global routing overflow | -21.7 ps, 6,655 tracks after the first routing, then 100,872 tracks after the repair of global routing added 43,142 buffers, where the flow stopped | 0 or more, converged with no router violation | `make pnr-unit UNIT=ks_soft_buffer` at 16 slots, before its layout size was set (outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
 The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and were not measured again since. The short form of the full-rate run above was run on the current RTL. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
 
-PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. The soft buffer does not lay out: its slot slice on the shared write channel passes and is proved, but neither attempt of the soft buffer from 16 slices in two rows around the channel converged in global routing. The second, on an earlier form of the port registers with a copy of the write channel for each read group and port delays counted from a virtual clock, met setup and hold after the clock tree, and its global routing levelled off near 170,000 tracks of overflow, a quarter of the first attempt's. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. Every unit now counts its port delays from the clock at one of its own flip-flops, which follows the unit's tree at WC and at BC (design document, section "Port clock" of the implementation). Every unit of PNR_UNITS but ks_dec_core has been laid out again under that rule by `make pnr-unit`, one or two at a time, ks_calib and ks_mapper on a soft-buffer read latency of 8, and each passed `make pnr-check` with all four slacks, as the rows above give. `make pnr` has not been run as a whole under the rule, and neither ks_dec_core nor the soft buffer has been laid out under it. `make equiv-unit` then proved each of these 14 routed netlists equal to its RTL (exit 0). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
+PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units), ks_dec_core and ks_soft_buffer, each of the last two laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. `make pnr` lays out the soft buffer at the small build's size of 4 slots and 2 ports (`syn/sizes.mk`), from the same RTL, constraints and config as the full size, as the requirements allow for a block past 40,000 cells. Two attempts at the full size of 16 slots and 4 ports, on one read tree and the port clock of every unit, placed the slices and built the clock tree with few hold buffers, but neither passed: setup at WC missed by 21.7 ps on the write strobe of the far slice, and after its first global routing had come down to 6,655 tracks of overflow, the repair after global routing added 43,142 buffers and the routing that followed stopped with 100,872 tracks of overflow. The small size passes `make pnr-check` with all four slacks and is proved equal to its RTL, with its slot slice. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. Every unit now counts its port delays from the clock at one of its own flip-flops, which follows the unit's tree at WC and at BC (design document, section "Port clock" of the implementation). Every unit of PNR_UNITS but ks_dec_core has been laid out again under that rule by `make pnr-unit`, one or two at a time, ks_calib and ks_mapper on a soft-buffer read latency of 8, and each passed `make pnr-check` with all four slacks, as the rows above give. `make pnr` has not been run as a whole under the rule, and ks_dec_core has not been laid out under it. `make equiv-unit` then proved each of these 14 routed netlists equal to its RTL (exit 0). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
 Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.3% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with another run of it and with layout runs, passed in 49 minutes: 262 test runs passed and 0 failed, no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.3% of branches with every cover point of the test plan reached. Only documents changed after that run.
 
-The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is not laid out, so `make pnr` and `make equiv` do not yet cover the whole design, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
+The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is laid out only at the small build's size, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
 
 ## Layout
 
