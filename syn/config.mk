@@ -76,11 +76,11 @@ endif
 # units laid out below their full size
 include $(CURDIR)/syn/sizes.mk
 
-# The soft buffer's 16 slot slices stand in two rows of eight around a channel of 280 um, which
-# carries the write channel and the read tree and holds the cells, about 4% of the channel. The
-# die is set from the slices and the channel. The cells are spread at a low density, because at
-# the platform's density they gathered in the middle of the channel, where the port nets and the
-# read words meet.
+# The soft buffer's slot slices stand in two rows around a channel of 280 um, which carries the
+# write channel and the read tree and holds the cells, about 4% of the channel. The die is set
+# from the slices and the channel, for the 4 slots of syn/sizes.mk or the full 16. The cells are
+# spread at a low density, because at the platform's density they gathered in the middle of the
+# channel, where the port nets and the read words meet.
 ifeq ($(DESIGN_NAME),ks_soft_buffer)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/soft_buffer_floorplan.tcl
 export IO_CONSTRAINTS = $(CURDIR)/syn/soft_buffer_pins.tcl
