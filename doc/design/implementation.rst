@@ -728,7 +728,7 @@ The requirements let a block past 40,000 cells be laid out at a reduced size, an
 
 The four slices stand in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
 
-This layout was run in a worktree of its own with a build folder of its own, by ``make pnr-unit UNIT=ks_soft_buffer PNR_CORES=3``, which laid out the slice again (the figures of the slice above) and then the soft buffer from its abstract, after attempt B was stopped and while attempt A went on. It passed ``make pnr-check``, with each slice timed by its slow model at WC and its fast model at BC, and ``make equiv-unit UNIT=ks_soft_slot`` and ``make equiv-unit UNIT=ks_soft_buffer`` proved both routed netlists equal to their RTL (exit 0), the soft buffer's with its 4 slices compared at their pins and the parameters of its size in the reference.
+This layout was run in a worktree of its own with a build folder of its own, by ``make pnr-unit UNIT=ks_soft_buffer PNR_CORES=3``, which laid out the slice again (the figures of the slice above) and then the soft buffer from its abstract, after attempt B was stopped and while attempt A went on. It passed ``make pnr-check``, with each slice timed by its slow model at WC and its fast model at BC, and ``make equiv-unit UNIT=ks_soft_slot`` and ``make equiv-unit UNIT=ks_soft_buffer`` proved both routed netlists equal to their RTL (exit 0), the soft buffer's with its 4 slices compared at their pins and the parameters of its size in the reference. Laid out once more from the branch that adds it to PNR_UNITS, after the merge of the equivalence job that checks every unit with x free, it gave the same figures in 587 s of ``make pnr-unit`` on a less loaded machine, and both checks passed again.
 
 =========================================== ============================================================
 figure of the small build's size            value
