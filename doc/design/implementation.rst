@@ -717,9 +717,33 @@ flow time                                   24 s of floorplan, 867 s of placemen
                                             with the slice and synthesis
 =========================================== ============================================ ============================================
 
-The overflow of 2.5 million tracks after the first routes is no measure by itself: the slice alone starts at 197,901 and routes clean. Both attempts came down to a few thousand tracks on edges that still had free tracks, which detailed routing fills in the smaller layouts of this document. The tightest spot of both lies on the pin edge of the upper slice in the first column, where the slice has its densest pins (x of 170 to 190 um in the slice's own frame). The repair after global routing is what failed attempt A. It found 1,675 slew violations and 1,804 long wires, and buffered 31,041 nets into or over the slices for sharper edges, which added 43,142 buffers and a third of the wire demand. Attempt B was stopped when it reached the same routing anew, at 16:23, so that the small build's size could be laid out in its place within the time of the run.
+The overflow of 2.5 million tracks after the first routes is no measure by itself: the slice alone starts at 197,901 and routes clean. Both attempts came down to a few thousand tracks on edges that still had free tracks, which detailed routing fills in the smaller layouts of this document. The tightest spot of both lies on the pin edge of the upper slice in the first column, where the slice has its densest pins (x of 170 to 190 um in the slice's own frame). The repair after global routing is what failed attempt A. It found 1,675 slew violations and 1,804 long wires, and buffered 31,041 nets into or over the slices for sharper edges, which added 43,142 buffers and a third of the wire demand. Attempt B was stopped when it reached the same routing anew, so that the small build's size could be laid out in its place within the time set for this work.
 
 The setup miss is in the RTL. slot_write_r[15], the write strobe of slot 15, drives the slice's i_channel_write, for which the slice's slow model asks 627 ps of setup, as it enables the 768 registers of the write word. The same register also feeds the write-busy flags in the middle of the die, so the placer sets it between its loads, and the net to slot 15 at the right end of the upper row runs through about 880 ps of buffers. A central copy of that stage for the busy flags, kept apart in synthesis, would let each strobe register stand beside its slice.
+
+To learn whether the full size routes at all, attempt A was resumed after its failure from its clock tree, by the flow's own make call with ``SKIP_INCREMENTAL_REPAIR=1`` of the stock flow, which leaves out the repair after global routing. This trial is not a make target of the project and does not count as an attempt. Its global routing repeated the first routing of attempt A (6,655 tracks on edges with free tracks), and detailed routing then ended with no violation. The layout misses only setup at WC, on the read word of slot 0 into its group register, where the skipped repair would have sized the gates. Its routed netlist was not kept, so it was not checked for equivalence.
+
+=========================================== ============================================================
+figure of the trial without the repair      value
+after global routing
+=========================================== ============================================================
+cells after layout                          167,402 with the 16 slices (18,475 um2 of cells)
+nets routed, unrouted                       195,186, 0
+detailed routing, violations by pass        15,851, 3,037, 1,587, 1,030, 737, 1, 1, then 0
+setup slack at WC                           -18.3 ps, g_slot[0].slice/o_rd_data[152] to
+                                            group_word_r[0][1][2][152], and -3.8 ps at a second
+                                            bit, every other end met
+hold slack at BC                            11.7 ps
+setup slack at BC                           453.3 ps
+hold slack at WC                            7.3 ps
+router violations, opens                    0, 0
+port clock at WC, BC                        773.2 ps within the tree's 694.3 to 819.3 ps, 441.1 ps
+                                            within 406.2 to 522.4 ps
+flow time                                   442 s of global routing, 538 s of detailed routing and
+                                            106 s to the final report, 1,107 s of the resumed call
+=========================================== ============================================================
+
+The failing path leaves slot 0 602 ps after the slice's clock pin, by its slow model, and reaches the group register through the two OR gates and six small buffers, 947 ps in all. The write strobe of slot 15, which missed after the clock tree, meets setup in this layout.
 
 Small build's size
 ^^^^^^^^^^^^^^^^^^
