@@ -658,7 +658,7 @@ Attempts at the full size
 
 The soft buffer was synthesized from the slice's abstract by ``make synth-unit UNIT=ks_soft_buffer``, before ``syn/sizes.mk`` set the size that it is now laid out at. It has 54,312 cells with the 16 slices and 18,038 registers (6,144 in the group registers, 3,072 in the side registers and 1,536 in the output register of the read tree, 3,072 data bits in the port registers and 3,072 in the group copies of the channel), and a setup estimate of +39 ps, on the path from a port register's valid bit to the channel register. It has 3,220 inputs and 1,564 outputs. Its port delays count from the clock pin of its first flip-flop by name at each corner (``syn/ks.sdc``), so the fixed latency of the earlier attempts and its hold buffers at BC are gone.
 
-Two attempts are laid out at the same time, each from a clean worktree of the same commit with a build folder of its own, on three threads each. Both lay out the slice first and then the soft buffer from its abstract. They differ only in the channel. The channel of 280 um gives the worst cut 65% of the channel's own tracks, and the channel of 340 um gives it 53% for 8% more die.
+Two attempts were laid out at the same time, each from a clean worktree of the same commit, before ``syn/sizes.mk`` set the small size, with a build folder of its own, on three threads each. Both lay out the slice first and then the soft buffer from its abstract. They differ only in the channel. The channel of 280 um gives the worst cut 65% of the channel's own tracks, and the channel of 340 um gives it 53% for 8% more die.
 
 =================================== ============================================ ============================================
 setting                             attempt A                                    attempt B
@@ -748,7 +748,7 @@ The failing path leaves slot 0 602 ps after the slice's clock pin, by its slow m
 Small build's size
 ^^^^^^^^^^^^^^^^^^
 
-The requirements let a block past 40,000 cells be laid out at a reduced size, and the soft buffer takes the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters of ``syn/sizes.mk`` (NUM_SLOTS=4, NUM_PORTS=2) in synthesis, layout and the equivalence check. Synthesized so, it has 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It has 1,624 inputs and 1,548 outputs.
+The requirements let a block past 40,000 cells be laid out at a reduced size, and since both attempts at the full size missed, the soft buffer takes the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters of ``syn/sizes.mk`` (NUM_SLOTS=4, NUM_PORTS=2) in synthesis, layout and the equivalence check. Synthesized so, it has 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It has 1,624 inputs and 1,548 outputs.
 
 The four slices stand in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
 
