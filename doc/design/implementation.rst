@@ -721,29 +721,34 @@ The overflow of 2.5 million tracks after the first routes is no measure by itsel
 
 The setup miss is in the RTL. slot_write_r[15], the write strobe of slot 15, drives the slice's i_channel_write, for which the slice's slow model asks 627 ps of setup, as it enables the 768 registers of the write word. The same register also feeds the write-busy flags in the middle of the die, so the placer sets it between its loads, and the net to slot 15 at the right end of the upper row runs through about 880 ps of buffers. A central copy of that stage for the busy flags, kept apart in synthesis, would let each strobe register stand beside its slice.
 
-To learn whether the full size routes at all, attempt A was resumed after its failure from its clock tree, by the flow's own make call with ``SKIP_INCREMENTAL_REPAIR=1`` of the stock flow, which leaves out the repair after global routing. This trial is not a make target of the project and does not count as an attempt. Its global routing repeated the first routing of attempt A (6,655 tracks on edges with free tracks), and detailed routing then ended with no violation. The layout misses only setup at WC, on the read word of slot 0 into its group register, where the skipped repair would have sized the gates. Its routed netlist was not kept, so it was not checked for equivalence.
+To learn whether the full size routes at all, attempt A was resumed after its failure by the flow's own make call with ``SKIP_INCREMENTAL_REPAIR=1`` of the stock flow, which leaves out the repair after global routing. These trials are not make targets of the project and do not count as attempts. The first was resumed from the clock tree of attempt A, and the second from its placement with ``SETUP_SLACK_MARGIN=100`` as well, so that the repair of the clock tree stage aims 100 ps over. In both, global routing converged to a few hundred or thousand tracks on edges with free tracks, and detailed routing ended with no violation. Both miss only setup at WC, on the read word of slot 0 into its group register, where the skipped repair would have sized the gates. The routed netlist of the second was proved equal to its RTL by ``make equiv-unit UNIT=ks_soft_buffer`` in the same worktree, with its 16 slices compared at their pins. That of the first was not kept.
 
-=========================================== ============================================================
-figure of the trial without the repair      value
-after global routing
-=========================================== ============================================================
-cells after layout                          167,402 with the 16 slices (18,475 um2 of cells)
-nets routed, unrouted                       195,186, 0
-detailed routing, violations by pass        15,851, 3,037, 1,587, 1,030, 737, 1, 1, then 0
-setup slack at WC                           -18.3 ps, g_slot[0].slice/o_rd_data[152] to
-                                            group_word_r[0][1][2][152], and -3.8 ps at a second
-                                            bit, every other end met
-hold slack at BC                            11.7 ps
-setup slack at BC                           453.3 ps
-hold slack at WC                            7.3 ps
-router violations, opens                    0, 0
-port clock at WC, BC                        773.2 ps within the tree's 694.3 to 819.3 ps, 441.1 ps
-                                            within 406.2 to 522.4 ps
-flow time                                   442 s of global routing, 538 s of detailed routing and
-                                            106 s to the final report, 1,107 s of the resumed call
-=========================================== ============================================================
+=========================================== ============================================ ============================================
+figure                                      first trial, from the clock tree             second trial, from placement, repair of
+                                                                                         the clock tree stage 100 ps over
+=========================================== ============================================ ============================================
+cells after layout                          167,402 with the 16 slices                   167,829 with the 16 slices
+global routing, overflow in tracks          that of attempt A, 6,655 after 23 passes     2,535,604 after the first routes, then
+                                                                                         1,185,999, 715,955, 367,813, 164,191 and
+                                                                                         down to 298 after 38 passes, tightest 108%
+detailed routing, violations by pass        15,851, 3,037, 1,587, 1,030, 737, 1, 1,      17,656, 3,528, 1,821, 1,213, 962, 63, 3,
+                                            then 0                                       3, then 0
+setup slack at WC                           -18.3 ps, g_slot[0].slice/o_rd_data[152]     -7.0 ps, g_slot[0].slice/o_rd_data[238]
+                                            to group_word_r[0][1][2][152], and -3.8 ps   to group_word_r[0][1][2][238], every other
+                                            at a second bit                              end met (the next at +13.2 ps)
+hold slack at BC                            11.7 ps                                      10.4 ps
+setup slack at BC                           453.3 ps                                     428.0 ps
+hold slack at WC                            7.3 ps                                       23.8 ps
+router violations, opens                    0, 0                                         0, 0
+port clock at WC within the tree            773.2 ps within 694.3 to 819.3 ps            765.8 ps within 697.0 to 809.8 ps
+equivalence                                 not run                                      equal (exit 0), 19.8 s of checker time
+flow time                                   442 s of global routing, 538 s of detailed   85 s of the clock tree, 152 s of global
+                                            routing, 106 s to the final report           routing, 413 s of detailed routing and
+                                                                                         149 s to the final report, on a quieter
+                                                                                         machine
+=========================================== ============================================ ============================================
 
-The failing path leaves slot 0 602 ps after the slice's clock pin, by its slow model, and reaches the group register through the two OR gates and six small buffers, 947 ps in all. The write strobe of slot 15, which missed after the clock tree, meets setup in this layout.
+The failing path of the first trial leaves slot 0 602 ps after the slice's clock pin, by its slow model, and reaches the group register through the two OR gates and six small buffers, 947 ps in all. The write strobe of slot 15, which missed after the clock tree in attempt A, meets setup in both trials.
 
 Small build's size
 ^^^^^^^^^^^^^^^^^^
