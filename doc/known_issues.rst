@@ -43,7 +43,7 @@ Verification gaps
 Implementation
 --------------
 
-- ks_soft_buffer misses at its full size of 16 slots and 4 ports, so ``make pnr`` lays it out at the small build's size of 4 slots and 2 ports (``syn/sizes.mk``), which passes ``make pnr-check`` and ``make equiv-unit``. Two attempts at the full size, on one read tree and the port clock, differed in the channel (280 and 340 um). The channel of 280 um came closest: setup at WC missed by 21.7 ps after the clock tree, and global routing came down from 2,546,758 tracks of overflow after the first routes to 6,655 after 23 passes, every edge with free tracks (at 340 um, to 1,384 after 38 passes). The repair after global routing then buffered 42,724 nets, most of them running into or over the slices, with 43,142 buffers, and the routing that followed stopped with 100,872 tracks of overflow, 1% of the die above what detailed routing can fill. The attempt at 340 um missed setup at WC by 89.7 ps and was stopped at the same step (design document, section "Attempts at the full size" of the implementation). The setup miss is in the RTL: slot_write_r of each slot drives both its slice's write strobe, which the slice's model needs 627 ps before the edge, and the write-busy flags in the middle of the die, so the register of slot 15 lies far from its slice. Two trials that resumed the attempt at 280 um without the repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``, outside the make targets) routed every net with no violation and met hold at both corners and setup at BC. They missed setup at WC on the read word of slot 0 into its group register, which that repair would have sized, by 18.3 ps, and by 7.0 ps with the repair of the clock tree stage aiming 100 ps over (``SETUP_SLACK_MARGIN=100``), whose routed netlist is proved equal to its RTL. The full size has not been laid out by the make targets with the strobe path changed or without that repair.
+- ks_soft_buffer misses at its full size of 16 slots and 4 ports, so ``make pnr`` lays it out at the small build's size of 4 slots and 2 ports (``syn/sizes.mk``), which passes ``make pnr-check`` and ``make equiv-unit``. Two attempts at the full size, on one read tree and the port clock, differed in the channel (280 and 340 um). The channel of 280 um came closest: setup at WC missed by 21.7 ps after the clock tree, and global routing came down from 2,546,758 tracks of overflow after the first routes to 6,655 after 23 passes, every edge with free tracks (at 340 um, to 1,384 after 38 passes). The repair after global routing then buffered 42,724 nets, most of them running into or over the slices, with 43,142 buffers, and the routing that followed stopped with 100,872 tracks of overflow, 1% of the die above what detailed routing can fill. The attempt at 340 um missed setup at WC by 89.7 ps and was stopped at the same step (design document, section "Attempts at the full size" of the implementation). The setup miss is in the RTL: slot_write_r of each slot drives both its slice's write strobe, which the slice's model needs 627 ps before the edge, and the write-busy flags in the middle of the die, so the register of slot 15 lies far from its slice. Two trials that resumed the attempt at 280 um without the repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``, outside the make targets) routed every net with no violation and met hold at both corners and setup at BC. They missed setup at WC on the read word of slot 0 into its group register, which that repair would have sized, by 18.3 ps, and by 7.0 ps with the repair of the clock tree stage aiming 100 ps over (``SETUP_SLACK_MARGIN=100``), whose routed netlist is proved equal to its RTL. A third trial, which kept the clock tree of the second and ran a timing repair alone after global routing through a hook of the stock flow, passed every check of ``make pnr-check`` at the full size (117.8 ps of setup slack at WC, 21.1 ps of hold slack at BC, no router violation) and its routed netlist is proved equal to its RTL. That hook and these settings are not in ``syn/``, and the full size has not been laid out with them by ``make pnr-unit``, so ``make pnr`` still takes the small size.
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps). ks_dec_core has not been laid out under the rule.
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized on this RTL at 16 slots, the soft buffer meets the clock with 39 ps to spare (``make synth-unit UNIT=ks_soft_buffer`` before its layout size was set), and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port (the slice's one read strobe, calibration's port register of the read bus, the mapper's port name of the read bus), and SOFT_READ_LATENCY rose to 8. ks_calib and ks_mapper have been laid out and proved again on the changed RTL (design document, section "Results under the port clock" of the implementation). ks_soft_slot has been laid out and proved again with its one read strobe. The figures of the README measured before the change (the load runs of ``make load`` among them), stand on the earlier RTL until they are laid out and measured again. A mapper load of the default code now takes 155 cycles (make test-one TB=tb_mapper).

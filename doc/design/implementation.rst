@@ -750,6 +750,30 @@ flow time                                   442 s of global routing, 538 s of de
 
 The failing path of the first trial leaves slot 0 602 ps after the slice's clock pin, by its slow model, and reaches the group register through the two OR gates and six small buffers, 947 ps in all. The write strobe of slot 15, which missed after the clock tree in attempt A, meets setup in both trials.
 
+A third trial kept the clock tree of the second and, after global routing, ran a timing repair alone, without the design repair that had buffered the nets over the slices. It used a hook of the stock flow (``POST_GLOBAL_ROUTE_TCL``) in the build folder, which is not part of the project, with these OpenROAD commands: ``estimate_parasitics -global_routing``, ``repair_timing -setup_margin 20 -hold_margin 0 -repair_tns 100``, ``global_route -start_incremental``, ``detailed_placement``, ``global_route -end_incremental``, ``estimate_parasitics -global_routing`` and ``write_guides`` of the route guide. The repair resized 27,571 cells and added 2,518 hold buffers, and the routing after it left 1,362 tracks on edges with free tracks. This layout of the full size passed ``make pnr-check`` in its worktree, and ``make equiv-unit UNIT=ks_soft_buffer`` proved its routed netlist equal to its RTL (exit 0, 85.8 s of checker time), with its 16 slices compared at their pins. It was made by the flow's own make call from attempt A's placement and not by ``make pnr-unit``, so it is not yet the layout that ``make pnr`` takes.
+
+=========================================== ============================================================
+figure of the third trial                   value
+=========================================== ============================================================
+cells after layout                          170,347 with the 16 slices, 729,688 um2 with the slices
+nets routed, unrouted                       198,131, 0
+detailed routing, violations by pass        18,338, 3,341, 1,768, 1,188, 938, 49, 5, 3, then 0
+setup slack at WC                           117.8 ps
+hold slack at BC                            21.1 ps
+setup slack at BC                           407.9 ps
+hold slack at WC                            19.3 ps
+router violations, opens                    0, 0
+port clock at WC, BC                        765.1 ps within 697.6 to 814.3 ps, 434.8 ps within
+                                            395.8 to 527.1 ps
+equivalence                                 equal (exit 0), 85.8 s of checker time
+flow time                                   85 s of the clock tree (the second trial's), 566 s of
+                                            global routing with the repair, 1,664 s of detailed
+                                            routing and 318 s to the final report, on a loaded
+                                            machine
+=========================================== ============================================================
+
+The full size therefore lays out with settings of the stock flow and a hook of OpenROAD commands: ``SKIP_INCREMENTAL_REPAIR=1``, ``SETUP_SLACK_MARGIN=100`` and the timing repair after global routing above, on the floorplan of attempt A. Taking them into ``syn/`` and running ``make pnr-unit UNIT=ks_soft_buffer`` at the full size was not done within the time of this work.
+
 Small build's size
 ^^^^^^^^^^^^^^^^^^
 

@@ -114,7 +114,7 @@ Every figure names the make target that measured it. Targets are the requirement
 
 The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and were not measured again since. The short form of the full-rate run above was run on the current RTL. No load run holds tready low under a valid beat, because on the default code the ingest keeps up with every port at one beat a cycle. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing, and `make fer` takes about 35 minutes on 3 processes, so it runs outside CI.
 
-PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units), ks_dec_core and ks_soft_buffer, each of the last two laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. `make pnr` lays out the soft buffer at the small build's size of 4 slots and 2 ports (`syn/sizes.mk`), from the same RTL, constraints and config as the full size, as the requirements allow for a block past 40,000 cells. Two attempts at the full size of 16 slots and 4 ports, on one read tree and the port clock of every unit, placed the slices and built the clock tree with few hold buffers, but neither passed: setup at WC missed by 21.7 ps on the write strobe of the far slice, and after its first global routing had come down to 6,655 tracks of overflow, the repair after global routing added 43,142 buffers and the routing that followed stopped with 100,872 tracks of overflow. Trials without that repair, outside the make targets, routed the full size with no violation and missed only setup at WC, by 7.0 ps at best. The small size passes `make pnr-check` with all four slacks and is proved equal to its RTL, with its slot slice. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. Every unit now counts its port delays from the clock at one of its own flip-flops, which follows the unit's tree at WC and at BC (design document, section "Port clock" of the implementation). Every unit of PNR_UNITS but ks_dec_core has been laid out again under that rule by `make pnr-unit`, one or two at a time, ks_calib and ks_mapper on a soft-buffer read latency of 8, and each passed `make pnr-check` with all four slacks, as the rows above give. `make pnr` has not been run as a whole under the rule, and ks_dec_core has not been laid out under it. `make equiv-unit` then proved each of these 14 routed netlists equal to its RTL (exit 0). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
+PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units), ks_dec_core and ks_soft_buffer, each of the last two laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. `make pnr` lays out the soft buffer at the small build's size of 4 slots and 2 ports (`syn/sizes.mk`), from the same RTL, constraints and config as the full size, as the requirements allow for a block past 40,000 cells. Two attempts at the full size of 16 slots and 4 ports, on one read tree and the port clock of every unit, placed the slices and built the clock tree with few hold buffers, but neither passed: setup at WC missed by 21.7 ps on the write strobe of the far slice, and after its first global routing had come down to 6,655 tracks of overflow, the repair after global routing added 43,142 buffers and the routing that followed stopped with 100,872 tracks of overflow. Trials outside the make targets routed the full size with no violation, and one with a timing repair alone after global routing passed every check of `make pnr-check` and was proved equal to its RTL, but these settings are not yet in `syn/` and the full size has not been laid out with them by `make pnr-unit`. The small size passes `make pnr-check` with all four slacks and is proved equal to its RTL, with its slot slice. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. Every unit now counts its port delays from the clock at one of its own flip-flops, which follows the unit's tree at WC and at BC (design document, section "Port clock" of the implementation). Every unit of PNR_UNITS but ks_dec_core has been laid out again under that rule by `make pnr-unit`, one or two at a time, ks_calib and ks_mapper on a soft-buffer read latency of 8, and each passed `make pnr-check` with all four slacks, as the rows above give. `make pnr` has not been run as a whole under the rule, and ks_dec_core has not been laid out under it. `make equiv-unit` then proved each of these 14 routed netlists equal to its RTL (exit 0). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
 Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.3% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with another run of it and with layout runs, passed in 49 minutes: 262 test runs passed and 0 failed, no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.3% of branches with every cover point of the test plan reached. Only documents changed after that run.
 
