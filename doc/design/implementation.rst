@@ -28,7 +28,7 @@ A unit that is synthesized alone gets the same budget at its own ports. Inside k
 Port clock
 ~~~~~~~~~~
 
-The top balances its clock tree to the registers of every unit, so the neighbours of a unit launch and capture as late as the unit's own registers, and the block's own ports are specified the same way (interface specification, section "Timing"). Every unit therefore counts its port delays from a clock that is as late as its registers at each corner. ``syn/ks.sdc`` gives every input and output delay the clock pin of one flip-flop of the unit as its reference pin (``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), and the timer counts the delay from the clock's arrival at that pin. The flip-flop is the first by full name among the unit's edge-triggered registers, with macros and leaf blocks passed over, because their clock pins are balanced without the tree inside them. In a unit with leaf blocks (ks_dec_core, ks_soft_buffer) the rule therefore picks a flip-flop of the parent, which its tree reaches as it does the parent's other registers. In the synthesized ks_soft_buffer with its 16 slot slices, the flow's first step took the flip-flop of ``cal_column_stage_r[0]``.
+The top balances its clock tree to the registers of every unit, so the neighbours of a unit launch and capture as late as the unit's own registers, and the block's own ports are specified the same way (interface specification, section "Timing"). Every unit therefore counts its port delays from a clock that is as late as its registers at each corner. ``syn/ks.sdc`` gives every input and output delay the clock pin of one flip-flop of the unit as its reference pin (``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), and the timer counts the delay from the clock's arrival at that pin. The flip-flop is the first by full name among the unit's edge-triggered registers, with macros and leaf blocks passed over, because their clock pins are balanced without the tree inside them. In a unit with leaf blocks (ks_dec_core, ks_soft_buffer) the rule therefore picks a flip-flop of the parent, which its tree reaches as it does the parent's other registers. In ks_soft_buffer with its one read port, the rule takes the flip-flop of ``cal_req_r[0]``.
 
 Until the clock tree is built, the clock is ideal, and the arrival at the reference pin is the edge at i_clk, so the floorplan, placement and their repairs see the budgets from the ideal edge at both ends. Once the tree is built the flow propagates the clock, and at each corner the arrival at the reference pin is the unit's tree at that corner. Setup and hold at each corner are then counted from that corner's tree, as on a path between two registers of the unit, and the flow needs neither a latency for each corner nor a step of its own after the tree. The written constraints of every stage keep the reference pin, so the sign-off check reads the same rule. The timer removes the common part of the two clock paths, as it does between registers. Synthesis takes clocks as ideal, and reads the reference pin as the edge at i_clk.
 
@@ -60,7 +60,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the row of ks_soft_slot from the soft buffer built of slot slices, the row of ks_soft_buffer from its RTL with port registers and group copies of the write channel, the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 22,781 registers of its own, most of them the group registers of the two OR trees (12,288), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 796 registers, most of them the write word at its macros. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the rows of ks_soft_slot and ks_soft_buffer from the soft buffer with one read port and one read tree, synthesized before its layout size was set (section "Soft buffer with one read tree"), the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 18,038 registers of its own, most of them the group, side and output registers of the read tree (10,752), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 794 registers, most of them the write word at its macros. ``make synth-unit UNIT=ks_soft_buffer`` now synthesizes the size that ``make pnr`` lays out, 4 slots and 2 ports (24,080 cells, +28 ps). Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -82,8 +82,8 @@ ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_sl
 ks_calib        48,408    12      14                ``make synth-unit UNIT=ks_calib``
 ks_cal_hold     64        0       507               ``make synth-unit UNIT=ks_cal_hold``
 ks_csr_absent   37        0       924               ``make synth-unit UNIT=ks_csr_absent``
-ks_soft_buffer  75,866    16      1                 ``make synth-unit UNIT=ks_soft_buffer``
-ks_soft_slot    3,930     6       490               ``make synth-unit UNIT=ks_soft_slot``
+ks_soft_buffer  54,312    16      39                ``make synth-unit UNIT=ks_soft_buffer``
+ks_soft_slot    3,923     6       501               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
 ks_large        1,537,483 1,306   3                 ``make synth``
 ks_small        641,393   343     8                 ``make synth-unit UNIT=ks_small``
@@ -134,7 +134,7 @@ ks_writeback    half_valid_r to crc.group_r                                   CR
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
 ks_slot_alloc   i_wr_xfer to o_wr_ok                                          transfer check of an ingest write
 ks_calib        claim_class_r to add_r                                        same-class select into the frame counts to add
-ks_soft_buffer  load_req_r to channel_data_r                                  load request through the channel grant to the write word
+ks_soft_buffer  held_valid_r to channel_data_r                                port register through the channel grant to the write word
 ks_soft_slot    i_channel_write to wdata_r                                    write strobe to the enable of the write word
 ks_top_glue     i_rst_n to o_freq_valid                                       port gate
 ks_large        u_calib.count.z256_r to count.group_count_r                   Z select of the frame to a group count
@@ -247,8 +247,9 @@ ks_cal_hold     98      0      524.9    10.2     573.8    73.4     0, 0       19
 ks_csr_absent   49      0      538.2    27.0     580.6    67.8     0, 0       14       ``make pnr-unit UNIT=ks_csr_absent``
 ks_calib        57,393  12     306.4    21.9     467.0    53.2     0, 0       323      ``make pnr-unit UNIT=ks_calib``
 ks_mapper       67,031  0      353.8    6.6      473.6    77.9     0, 0       397      ``make pnr-unit UNIT=ks_mapper``
-ks_soft_slot    13,063  6      483.9    16.0     620.4    60.9     0, 0       132      ``make pnr-unit UNIT=ks_soft_slot``
 ks_dec_core     106,082 13     16.5     11.9     340.5    45.5     0, 0       979      ``make pnr-layout UNIT=ks_dec_core``
+ks_soft_slot    12,746  6      438.3    19.4     603.7    63.2     0, 0       99       ``make pnr-unit UNIT=ks_soft_slot``
+ks_soft_buffer  58,583  4      243.2    14.6     497.2    40.3     0, 0       330      ``make pnr-unit UNIT=ks_soft_buffer``
 =============== ======= ====== ======== ======== ======== ======== ========== ======== =====================================
 
 The first five rows are the units that face the block's own ports. In every unit but ks_seq and ks_calib the latest path at WC now starts at an input, and in every unit but these two and ks_code_table the path nearest to hold at BC ends at an output, most often at one driven straight from a register. Against the earlier run, setup at WC fell most in ks_slot_alloc and ks_front_end (237.4 to 131.2 and 221.0 to 144.4 ps), whose latest paths now start at an input, and rose most in ks_code_table, ks_seq and ks_dispatcher (41.7 to 104.0, 112.3 to 161.7 and 363.1 to 401.6 ps), and hold at BC stayed between 2.8 and 27.0 ps, where the hold repair of the flow leaves it. ks_soft_slot is a leaf block and counts from its clock pin under ``syn/ks_soft_slot.sdc``, which gives it the budgets it had under ``syn/ks.sdc`` before, and it repeated the figures of its earlier layout to the tenth of a picosecond. Its RTL has since changed with the single read port of the soft buffer, so the row stands for the slice before that change. ``make equiv-unit UNIT=<unit> EQUIV_THREADS=2`` then proved the routed netlist of every unit of the table but ks_soft_slot equal to its RTL (exit 0), one unit at a time, in 3 to 210 s of wall time each with the reference (ks_calib the longest, ks_seq 83 s). ks_ingest on queues of six was proved with x of the RTL taken as don't care, and on queues of eight with x free, as every other unit, in about 340 s. The late clock arrival at the flip-flops of each unit and at its reference pin are given below, from the same runs.
@@ -273,6 +274,7 @@ ks_csr_absent   1          0.0, 0.0, 0.0           0.0      0.0, 0.0, 0.0       
 ks_calib        8,835      254.0, 259.7, 268.9     258.5    147.0, 153.0, 158.6     151.1
 ks_mapper       8,083      188.0, 196.0, 200.9     198.2    111.5, 118.0, 122.0     119.4
 ks_dec_core     20,319     447.4, 480.3, 499.9     459.6    270.2, 290.1, 302.7     280.9
+ks_soft_buffer  7,856      544.1, 590.6, 608.7     553.6    317.3, 347.0, 362.8     340.8
 =============== ========== ======================= ======== ======================= ========
 
 ks_dec_core is on the RTL whose spine keeps its reads inside its flop arrays (section "Equivalence"). It was laid out by ``make pnr-layout UNIT=ks_dec_core PNR_CORES=2 SYNTH_THREADS=2`` from the abstract of the lane slice that ``make pnr-unit UNIT=ks_dec_core`` had laid out just before on the ideal edge (section "Results"). The slice counts from its clock pin under ``syn/ks_dec_slice.sdc``, which the rule leaves as it was, and its RTL is the same, so that layout and abstract stand for the slice under the rule. The core's 8 slices are counted among its macros and their area among its cells, as in section "Results". Against its layout on the ideal edge from the same RTL and slice, setup at WC fell from 42.7 to 16.5 ps and hold at BC from 25.0 to 11.9 ps, and the core has 106,082 cells against 153,107. ``make equiv-unit UNIT=ks_dec_core EQUIV_THREADS=2`` proved the routed netlist equal to its RTL with x free (exit 0, 93 s of wall time with the reference).
@@ -561,6 +563,260 @@ global routing                          885,111 tracks of overflow after 9 of   
 
 The first attempt was stopped during the repair passes of global routing, as its overflow fell by about 1% a pass. The power grid of the second attempt has 187 M2 rail segments beside macros, most of them in the streets, with no via up within two strap pitches, which the router reports as a warning, against 16 in the first. Both attempts were made on the core before it was built of lane slices, and their settings have given way to the floorplan of the core built from its blocks (section "Leaf blocks"). The forward select, the posterior memory and the write stages now lie in the slices, 256 bits in each (decoder design, section "Floorplan").
 
+Soft buffer with one read tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The soft buffer now has one read port, which loads and calibration share, and one read tree. Each group of four slices ORs the word of its addressed slice into a group register, each side ORs its two groups into a side register, and the output register takes the OR of the two sides onto the one read bus (``o_rd_data``, 1,536 bits), with a data-valid strobe for each client. The slice takes one read request and returns one data-valid strobe with its word. The section "Soft buffer from slot slices" above gives the earlier attempts, whose figures are not repeated here.
+
+The slice was laid out again on this RTL by ``make pnr-unit UNIT=ks_soft_slot`` with the settings of ``syn/ks_soft_slot/config.mk`` on three threads, and ``make equiv-unit UNIT=ks_soft_slot`` proved its routed netlist equal to the RTL (exit 0, 2.6 s of checker time). Laid out again under its own constraints of the port clock rule (``syn/ks_soft_slot.sdc``), and again before the small build's size, it gave the same figures.
+
+=============================== ====================================================
+figure of the routed slice      value
+=============================== ====================================================
+cells after synthesis           3,923 with the 6 macros, 794 registers, setup estimate
+                                +501 ps
+die, utilization                212.8 x 208.2 um (44,301 um2), 41%
+cells after layout              12,746, with the 6 macros (17,959 um2)
+setup slack at WC               438.3 ps
+hold slack at BC                19.4 ps
+setup slack at BC               603.7 ps
+hold slack at WC                63.2 ps
+router violations, opens        0, 0
+flow time                       67 s from the floorplan to the final report, 10 s of
+                                global routing and 24 s of detailed routing, and
+                                20 s for the abstract
+=============================== ====================================================
+
+The abstract blocks M1 to M5 over the whole slice and has 2,327 signal pins, every one on M5 along the top edge, which faces the channel in the parent. They take 57% of the 4,433 M5 tracks of that edge.
+
+=============================== ======== ===================================================
+pins of the slice abstract      count    place on the top edge (x in the slice's own frame)
+=============================== ======== ===================================================
+o_rd_data                       1,536    20 to 192 um, between and beside the three macro columns
+i_channel_data                  768      31 to 182 um, beside the pin edge of each plane's column
+controls and addresses          23       76 to 133 um (write, replica, read, two addresses of 8
+                                         bits, reset, clock, read strobe, write-busy flag)
+=============================== ======== ===================================================
+
+Floorplan
+^^^^^^^^^
+
+The 16 slices stand in two rows of eight facing the write channel, the lower row in R0 and the upper row in MX, as before, so a slice's pin x is the same in both rows. A group takes two neighbouring columns. Slots 4g and 4g+1 stand above each other in column 2g and slots 4g+2 and 4g+3 in column 2g+1. Synthesis builds the group OR of each bit from two gates, one of which takes one of the pairs 4g and 4g+1 or 4g+2 and 4g+3, while the other takes the other pair and the first gate's output. In the netlist of ``make synth-unit UNIT=ks_soft_buffer`` this holds for 6,143 of the 6,144 group bits, so the first OR level of each pair lies across the channel in its own column and one word per group crosses between the columns. Groups 0 and 1 (side 0, slots 0 to 7) fill the left half of the rows and groups 2 and 3 the right half, so each side's OR is taken within its half and one side word crosses the middle of the die. The read bus leaves on the top edge and every other port on the bottom edge, both over the middle two fifths of the die at every third M5 track, as before.
+
+Tracks are counted at the pitches of the platform's tracks (M2 seven tracks to a cell row of 0.27 um, M3 36 nm, M4 and M5 48 nm, M6 and M7 64 nm), less the straps (M5 6%, M6 14%, M7 6%), and less the 25% by which the global router reduces every layer.
+
+=================================== ========= ========= ======== ====================
+region                              layer     direction tracks   after the reduction
+=================================== ========= ========= ======== ====================
+channel, 280 um                     M4        along     5,833    4,375
+channel, 280 um                     M6        along     3,762    2,821
+channel, 340 um                     M4        along     7,083    5,312
+channel, 340 um                     M6        along     4,568    3,426
+over a row of slices, 208.2 um      M6        along     2,797    2,098
+channel, one column of 212.8 um     M3        across    5,911    4,434
+channel, one column of 212.8 um     M5        across    4,177    3,133
+channel, one column of 212.8 um     M7        across    3,118    2,339
+=================================== ========= ========= ======== ====================
+
+M2, which carries the cells' rails and pins, is left out of the sums. M4 and M6 give the channel 7,196 tracks along it at 280 um and 8,738 at 340 um, or 11,392 and 12,934 with M6 over both rows. A group's copy takes 794 nets from the central registers (768 data bits, the replica, the column, the read column, the write and read bits of its four slots and the reset) and drives 790 nets to each column of its slices. A slice returns 1,537 nets (its word and its strobe).
+
+=============================================== ======== ============== ===================
+cut across the channel                          nets     share at 280   share at 340 um
+                                                         um (with M6    (with M6 over
+                                                         over the rows) the rows)
+=============================================== ======== ============== ===================
+middle of an outer group: its copy to one       2,326    32% (20%)      27% (18%)
+column (790) and the word of one pair (1,536)
+outer group to inner group: the outer copy's    2,330    32% (20%)      27% (18%)
+feed (794) and the outer group's word (1,536)
+middle of an inner group: the outer copy's      4,656    65% (41%)      53% (36%)
+feed, the inner copy to one column, the outer
+group's word and the word of one pair
+the same if synthesis did not OR the pairs      6,192    86% (54%)      71% (48%)
+of a column first
+inner group to the middle: the feed of one      2,338    32% (21%)      27% (18%)
+side's copies (802) and one side word (1,536)
+second attempt, middle of an inner group, for   7,692    107% (68%)
+comparison
+=============================================== ======== ============== ===================
+
+Across the channel, the 2,327 nets of one slice take 23% of the 9,906 tracks of its column on M3, M5 and M7. The read bus of 1,538 pins spans 221 um of the top edge and crosses the upper row on M7, where it takes 63% of the 2,434 tracks over that span, and the 3,246 other ports on the bottom edge span 467 um and take 63% of the 5,137 M7 tracks over the lower row. The longest nets between registers run from the channel register in the middle to the copies of the outer groups (about 650 um), from an outer group's register to its side register (about 430 um) and from the output register across the upper row to the pins (about 250 um). In the first attempt 1,000 um of buffered wire took 760 ps at WC.
+
+=================================== ============================= ===================================================
+area                                value                         derivation
+=================================== ============================= ===================================================
+core at a channel of 280 um         1,734.5 x 756.3 um            8 slices of 212.8 um, 7 gaps of 4 um and a halo of
+                                    (1,311,776 um2)               2 um at each end across, and 2 rows of 208.2 um,
+                                                                  the channel and margins of 30 um
+die at a channel of 280 um          1,736.6 x 758.4 um            core with margins of 1 um
+                                    (1,317,079 um2)
+core at a channel of 340 um         1,734.5 x 816.3 um            the same with the wider channel
+                                    (1,415,848 um2)
+die at a channel of 340 um          1,736.6 x 818.4 um
+                                    (1,421,274 um2)
+blocks                              708,816 um2, 54% and 50% of   16 x 44,301 um2
+                                    the core
+=================================== ============================= ===================================================
+
+Attempts at the full size
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The soft buffer was synthesized from the slice's abstract by ``make synth-unit UNIT=ks_soft_buffer``, before ``syn/sizes.mk`` set the size that it is now laid out at. It has 54,312 cells with the 16 slices and 18,038 registers (6,144 in the group registers, 3,072 in the side registers and 1,536 in the output register of the read tree, 3,072 data bits in the port registers and 3,072 in the group copies of the channel), and a setup estimate of +39 ps, on the path from a port register's valid bit to the channel register. It has 3,220 inputs and 1,564 outputs. Its port delays count from the clock pin of its first flip-flop by name at each corner (``syn/ks.sdc``), so the fixed latency of the earlier attempts and its hold buffers at BC are gone.
+
+Two attempts were laid out at the same time, each from a clean worktree of the same commit, before ``syn/sizes.mk`` set the small size, with a build folder of its own, on three threads each. Both lay out the slice first and then the soft buffer from its abstract. They differ only in the channel. The channel of 280 um gives the worst cut 65% of the channel's own tracks, and the channel of 340 um gives it 53% for 8% more die.
+
+=================================== ============================================ ============================================
+setting                             attempt A                                    attempt B
+=================================== ============================================ ============================================
+channel                             280 um                                       340 um
+die, core                           ``DIE_AREA`` and ``CORE_AREA`` of            ``DIE_AREA = 0 0 1736.586 818.43`` and
+                                    ``syn/config.mk`` (1,736.6 x 758.4 um)       ``CORE_AREA = 1.026 1.08 1735.56 817.35``
+                                                                                 on the command line (1,736.6 x 818.4 um)
+placement density                   0.20                                         0.20
+slice order, pins, grid             as above                                     as above
+command                             ``make pnr-unit UNIT=ks_soft_buffer          ``make pnr-unit UNIT=ks_soft_slot`` and
+                                    PNR_CORES=3``                                ``make pnr-layout UNIT=ks_soft_buffer
+                                                                                 PNR_CORES=3`` with the two areas
+=================================== ============================================ ============================================
+
+Neither attempt passed. Placement, the clock tree and the first global routing went as the arithmetic foresaw, and the clock rule left few hold repairs. The repair after global routing then buffered about 40,000 nets that run into or over the slices, and the die could not hold the new wires (attempt A). Setup at WC also missed after the clock tree in both, on the write strobe of the far slice.
+
+=========================================== ============================================ ============================================
+figure                                      attempt A, channel of 280 um                 attempt B, channel of 340 um
+=========================================== ============================================ ============================================
+die, core utilization                       1,736.6 x 758.4 um (1,317,079 um2), 54%      1,736.6 x 818.4 um (1,421,274 um2), 50%
+                                            with the slices                              with the slices
+cells after synthesis                       54,312 with the 16 slices                    the same
+global placement                            converged at iteration 356, 11.0e6 um of     converged, 11.9e6 um of wire
+                                            wire, routing estimate of the top 5% at
+                                            1.13 of the target horizontally and 0.70
+                                            vertically
+buffers of the repair after placement       38,344 in 25,432 nets                        38,045 in 26,029 nets
+cell area after the clock tree              19,779 um2 (with tap cells), 3.4% of the     21,156 um2, 3.1% of the core
+                                            core
+clock tree latency and skew at WC           892.8 to 915.2 ps, 22.5 ps                   959.8 to 1,002.7 ps, 43.0 ps
+hold buffers                                139 (25 ends)                                92 (27 ends)
+setup slack at WC after the clock tree      -21.7 ps, 1 end (g_slot[15].slice/           -89.7 ps, TNS -3,285 ps over 138 ends,
+                                            i_channel_write)                             worst at the same pin
+hold slack after the clock tree             +11.4 ps                                     +14.3 ps
+first global routing, overflow in tracks    2,546,758 after the first routes, then       2,539,570 after the first routes, then
+by pass                                     1,191,612, 723,114, 380,842, 171,432,        1,151,760, 655,166, 344,960, 169,630,
+                                            75,830, 49,546, 39,222, 31,254, 25,508,      85,391, 61,239, 48,477, 38,874, 31,710,
+                                            21,400 and down to 6,655 on 6,626 gcell      25,725 and down to 1,384 on 1,359 gcell
+                                            edges after 23 passes, every edge with free  edges after 38 passes, one edge short of
+                                            tracks, tightest 116% of what detailed       free tracks, tightest 115%
+                                            routing can fill at (174.4, 519.8) um
+repair after global routing                 43,142 buffers in 42,724 nets, 31,041 nets   40,202 buffers in 39,804 nets
+                                            into or over the slices with slow edges
+routing after that repair                   647,780 tracks of overflow left by the       672,427 tracks left by the incremental
+                                            incremental routing, then routed anew,       routing, stopped while routing anew
+                                            100,872 tracks of overflow, 1% of the die
+                                            above what detailed routing can fill, up to
+                                            211% at (185.8, 519.8) um, and the flow
+                                            stopped for congestion
+router violations, sign-off, equivalence    not reached                                  not reached
+flow time                                   24 s of floorplan, 867 s of placement        34 s of floorplan, 891 s of placement
+                                            (740 s of global placement), 583 s of the    (727 s of global placement), 473 s of the
+                                            clock tree and 2,232 s of global routing to  clock tree and about 1,900 s of global
+                                            the failure, 4,251 s of ``make pnr-unit``    routing when it was stopped
+                                            with the slice and synthesis
+=========================================== ============================================ ============================================
+
+The overflow of 2.5 million tracks after the first routes is no measure by itself: the slice alone starts at 197,901 and routes clean. Both attempts came down to a few thousand tracks on edges that still had free tracks, which detailed routing fills in the smaller layouts of this document. The tightest spot of both lies on the pin edge of the upper slice in the first column, where the slice has its densest pins (x of 170 to 190 um in the slice's own frame). The repair after global routing is what failed attempt A. It found 1,675 slew violations and 1,804 long wires, and buffered 31,041 nets into or over the slices for sharper edges, which added 43,142 buffers and a third of the wire demand. Attempt B was stopped when it reached the same routing anew, so that the small build's size could be laid out in its place within the time set for this work.
+
+The setup miss is in the RTL. slot_write_r[15], the write strobe of slot 15, drives the slice's i_channel_write, for which the slice's slow model asks 627 ps of setup, as it enables the 768 registers of the write word. The same register also feeds the write-busy flags in the middle of the die, so the placer sets it between its loads, and the net to slot 15 at the right end of the upper row runs through about 880 ps of buffers. A central copy of that stage for the busy flags, kept apart in synthesis, would let each strobe register stand beside its slice.
+
+To learn whether the full size routes at all, attempt A was resumed after its failure by the flow's own make call with ``SKIP_INCREMENTAL_REPAIR=1`` of the stock flow, which leaves out the repair after global routing. These trials are not make targets of the project and do not count as attempts. The first was resumed from the clock tree of attempt A, and the second from its placement with ``SETUP_SLACK_MARGIN=100`` as well, so that the repair of the clock tree stage aims 100 ps over. In both, global routing converged to a few hundred or thousand tracks on edges with free tracks, and detailed routing ended with no violation. Both miss only setup at WC, on the read word of slot 0 into its group register, where the skipped repair would have sized the gates. The routed netlist of the second was proved equal to its RTL by ``make equiv-unit UNIT=ks_soft_buffer`` in the same worktree, with its 16 slices compared at their pins. That of the first was not kept.
+
+=========================================== ============================================ ============================================
+figure                                      first trial, from the clock tree             second trial, from placement, repair of
+                                                                                         the clock tree stage 100 ps over
+=========================================== ============================================ ============================================
+cells after layout                          167,402 with the 16 slices                   167,829 with the 16 slices
+global routing, overflow in tracks          that of attempt A, 6,655 after 23 passes     2,535,604 after the first routes, then
+                                                                                         1,185,999, 715,955, 367,813, 164,191 and
+                                                                                         down to 298 after 38 passes, tightest 108%
+detailed routing, violations by pass        15,851, 3,037, 1,587, 1,030, 737, 1, 1,      17,656, 3,528, 1,821, 1,213, 962, 63, 3,
+                                            then 0                                       3, then 0
+setup slack at WC                           -18.3 ps, g_slot[0].slice/o_rd_data[152]     -7.0 ps, g_slot[0].slice/o_rd_data[238]
+                                            to group_word_r[0][1][2][152], and -3.8 ps   to group_word_r[0][1][2][238], every other
+                                            at a second bit                              end met (the next at +13.2 ps)
+hold slack at BC                            11.7 ps                                      10.4 ps
+setup slack at BC                           453.3 ps                                     428.0 ps
+hold slack at WC                            7.3 ps                                       23.8 ps
+router violations, opens                    0, 0                                         0, 0
+port clock at WC within the tree            773.2 ps within 694.3 to 819.3 ps            765.8 ps within 697.0 to 809.8 ps
+equivalence                                 not run                                      equal (exit 0), 19.8 s of checker time
+flow time                                   442 s of global routing, 538 s of detailed   85 s of the clock tree, 152 s of global
+                                            routing, 106 s to the final report           routing, 413 s of detailed routing and
+                                                                                         149 s to the final report, on a quieter
+                                                                                         machine
+=========================================== ============================================ ============================================
+
+The failing path of the first trial leaves slot 0 602 ps after the slice's clock pin, by its slow model, and reaches the group register through the two OR gates and six small buffers, 947 ps in all. The write strobe of slot 15, which missed after the clock tree in attempt A, meets setup in both trials.
+
+A third trial kept the clock tree of the second and, after global routing, ran a timing repair alone, without the design repair that had buffered the nets over the slices. It used a hook of the stock flow (``POST_GLOBAL_ROUTE_TCL``) in the build folder, which is not part of the project, with these OpenROAD commands: ``estimate_parasitics -global_routing``, ``repair_timing -setup_margin 20 -hold_margin 0 -repair_tns 100``, ``global_route -start_incremental``, ``detailed_placement``, ``global_route -end_incremental``, ``estimate_parasitics -global_routing`` and ``write_guides`` of the route guide. The repair resized 27,571 cells and added 2,518 hold buffers, and the routing after it left 1,362 tracks on edges with free tracks. This layout of the full size passed ``make pnr-check`` in its worktree, and ``make equiv-unit UNIT=ks_soft_buffer`` proved its routed netlist equal to its RTL (exit 0, 85.8 s of checker time), with its 16 slices compared at their pins. It was made by the flow's own make call from attempt A's placement and not by ``make pnr-unit``, so it is not yet the layout that ``make pnr`` takes.
+
+=========================================== ============================================================
+figure of the third trial                   value
+=========================================== ============================================================
+cells after layout                          170,347 with the 16 slices, 729,688 um2 with the slices
+nets routed, unrouted                       198,131, 0
+detailed routing, violations by pass        18,338, 3,341, 1,768, 1,188, 938, 49, 5, 3, then 0
+setup slack at WC                           117.8 ps
+hold slack at BC                            21.1 ps
+setup slack at BC                           407.9 ps
+hold slack at WC                            19.3 ps
+router violations, opens                    0, 0
+port clock at WC, BC                        765.1 ps within 697.6 to 814.3 ps, 434.8 ps within
+                                            395.8 to 527.1 ps
+equivalence                                 equal (exit 0), 85.8 s of checker time
+flow time                                   85 s of the clock tree (the second trial's), 566 s of
+                                            global routing with the repair, 1,664 s of detailed
+                                            routing and 318 s to the final report, on a loaded
+                                            machine
+=========================================== ============================================================
+
+The full size therefore lays out with settings of the stock flow and a hook of OpenROAD commands: ``SKIP_INCREMENTAL_REPAIR=1``, ``SETUP_SLACK_MARGIN=100`` and the timing repair after global routing above, on the floorplan of attempt A. Taking them into ``syn/`` and running ``make pnr-unit UNIT=ks_soft_buffer`` at the full size was not done within the time of this work.
+
+Small build's size
+^^^^^^^^^^^^^^^^^^
+
+The requirements let a block past 40,000 cells be laid out at a reduced size, and since both attempts at the full size missed, the soft buffer takes the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters of ``syn/sizes.mk`` (NUM_SLOTS=4, NUM_PORTS=2) in synthesis, layout and the equivalence check. Synthesized so, it has 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It has 1,624 inputs and 1,548 outputs.
+
+The four slices stand in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
+
+This layout was run in a worktree of its own with a build folder of its own, by ``make pnr-unit UNIT=ks_soft_buffer PNR_CORES=3``, which laid out the slice again (the figures of the slice above) and then the soft buffer from its abstract, after attempt B was stopped and while attempt A went on. It passed ``make pnr-check``, with each slice timed by its slow model at WC and its fast model at BC, and ``make equiv-unit UNIT=ks_soft_slot`` and ``make equiv-unit UNIT=ks_soft_buffer`` proved both routed netlists equal to their RTL (exit 0), the soft buffer's with its 4 slices compared at their pins and the parameters of its size in the reference. Laid out once more from the branch that adds it to PNR_UNITS, after the merge of the equivalence job that checks every unit with x free, it gave the same figures in 587 s of ``make pnr-unit`` on a less loaded machine, and both checks passed again.
+
+=========================================== ============================================================
+figure of the small build's size            value
+=========================================== ============================================================
+die, utilization                            435.7 x 758.4 um (330,433 um2), 54% with the slices
+cells after layout                          58,583 with the 4 slices, 184,179 um2 with the slices
+clock tree latency at WC, BC                544.1 to 608.7 ps, 317.3 to 362.8 ps (7,856 flip-flops)
+port clock at WC, BC                        553.6 ps, 340.8 ps, the flip-flop of cal_req_r[0]
+buffers                                     4,257 after placement, 1,336 for hold after the clock
+                                            tree (342 ends), 5,586 after global routing
+global routing, overflow in tracks by pass  252,965 after the first routes, then 41,652, 17,159, 8,484,
+                                            4,212, 2,943, 2,362, 2,044 and down to 39 after 26 passes,
+                                            all with free tracks, tightest 102% at (174.4, 519.8) um;
+                                            after the repair 10,486, and 844 tracks on edges with free
+                                            tracks at the end
+detailed routing, violations by pass        5,052, 777, 405, 204, 152, then 0
+setup slack at WC                           243.2 ps
+hold slack at BC                            14.6 ps
+setup slack at BC                           497.2 ps
+hold slack at WC                            40.3 ps
+router violations, opens                    0, 0
+flow time                                   7 s of floorplan, 66 s of placement (44 s of global
+                                            placement), 64 s of the clock tree, 89 s of global
+                                            routing, 61 s of detailed routing and 43 s to the final
+                                            report, 330 s in all, and 499 s of ``make pnr-unit``
+                                            with the slice and synthesis
+equivalence                                 ks_soft_buffer equal, 5.9 s of checker time (6.7 s of
+                                            ``make equiv-unit``), ks_soft_slot equal, 1.7 s
+=========================================== ============================================================
+
 Leaf blocks
 ~~~~~~~~~~~
 
@@ -792,6 +1048,8 @@ ks_dec_core     equal, x don't care    66           ``make -j2 equiv``
 ks_dec_slice    equal                  18           ``make equiv-unit UNIT=ks_dec_slice``
 ks_dec_core     equal, x don't care    68           ``make equiv-unit UNIT=ks_dec_core``
 ks_soft_slot    equal                  10           ``make equiv-unit UNIT=ks_soft_slot``
+ks_soft_slot    equal                  2            ``make equiv-unit UNIT=ks_soft_slot``, one read strobe
+ks_soft_buffer  equal                  6            ``make equiv-unit UNIT=ks_soft_buffer``, 4 slots and 2 ports
 ks_dec_spine    equal, x don't care    1,071        synthesized netlist, table below
 ks_dec_slice    equal                  23           ``make equiv-unit UNIT=ks_dec_slice``
 ks_dec_core     equal                  79           ``make equiv-unit UNIT=ks_dec_core``
@@ -844,8 +1102,8 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer to the end (see above), the equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
+- Layout of ks_soft_buffer at its full size to the end (section "Attempts at the full size"), the equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
-- Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer, which its second attempt did not reach.
+- Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer at its full size by ``make pnr-unit``, which neither attempt reached. ``make pnr`` lays it out at the small build's size, which passes.
 - ``make pnr`` and ``make equiv`` as a whole since the check took limits on setup and hold at both corners and the port delays were counted from the clock at each unit's registers. Every unit of PNR_UNITS was laid out and proved alone under both (section "Results under the port clock"), and the lane slice, whose constraints the rule does not change, was laid out again only on the same constraints as before.
