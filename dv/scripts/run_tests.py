@@ -7,6 +7,7 @@ import hashlib
 import json
 import os
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -54,19 +55,47 @@ def parse_known(path):
     return known
 
 
+running = set()
+running_lock = threading.Lock()
+
+
 def execute(command, log, cwd, timeout):
     with open(log, "a") as out:
         out.write("$ " + shlex.join(command) + "\n")
         out.flush()
         try:
-            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"timed out after {timeout} s\n")
-            return "timeout"
+            process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
         except FileNotFoundError as error:
             out.write(f"{error}\n")
             return "missing tool"
+        with running_lock:
+            running.add(process)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            out.write(f"timed out after {timeout} s\n")
+            return "timeout"
+        finally:
+            # A command past its limit is ended with its whole process group, so that the make
+            # and compilers that Verilator starts do not go on running. The group is signalled
+            # before the command is reaped, while its id cannot yet be reused.
+            if process.returncode is None:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            with running_lock:
+                running.discard(process)
+
+
+def stop_running(number, _):
+    """End the process group of every command still running, as their own sessions keep them
+    from the signals that end the runner."""
+    with running_lock:
+        for process in running:
+            if process.poll() is None:
+                os.killpg(process.pid, signal.SIGKILL)
+    print(f"stopped by signal {number}", flush=True)
+    os._exit(1)
 
 
 def sim_commands(test, args, work):
@@ -184,6 +213,8 @@ def run_one(test, simulator, args):
 
 
 def main():
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop_running)
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_failures.txt")
