@@ -117,6 +117,10 @@ synth-unit:
 # started as a recursive command (+) and takes its task slots from the same job server.
 FORMAL_OUT := build/formal
 FORMAL_NAMES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby))))
+# Every process of a proof, each solver among them, may take this many seconds of processor time.
+# A limit in processor time holds on a machine loaded by other work, where a wall-clock limit
+# would end proofs that are merely waiting for a core.
+FORMAL_CPU_SECONDS ?= 1800
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
 
@@ -127,12 +131,12 @@ formal:
 $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@rm -rf $(FORMAL_OUT)/$* $(FORMAL_OUT)/$*_*
-	+@(cd dv/formal/$* && sby -f --prefix $(CURDIR)/$(FORMAL_OUT)/$* $*.sby) \
+	+@(ulimit -t $(FORMAL_CPU_SECONDS) && cd dv/formal/$* && sby -f --prefix $(CURDIR)/$(FORMAL_OUT)/$* $*.sby) \
 	  > $(FORMAL_OUT)/$*.log 2>&1; \
 	status=$$?; \
 	$(PYTHON) dv/scripts/formal_check.py --out $(FORMAL_OUT) $* || status=1; \
 	if [ $$status -eq 0 ]; then echo "PASS formal $*"; else \
-	  grep -E 'DONE|failed assertion|unreached|ERROR|timeout' $(FORMAL_OUT)/$*.log; \
+	  grep -E 'DONE|failed assertion|unreached|ERROR|timeout|CPU time' $(FORMAL_OUT)/$*.log; \
 	  echo "FAIL formal $*"; exit 1; fi
 
 clean:

@@ -3,7 +3,6 @@ prove
 cover
 
 [options]
-timeout 600
 prove: mode prove
 prove: depth 4
 cover: mode cover

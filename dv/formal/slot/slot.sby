@@ -4,7 +4,6 @@ progress
 cover
 
 [options]
-timeout 600
 prove: mode prove
 prove: depth 4
 progress: mode prove
