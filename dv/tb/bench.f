@@ -13,4 +13,3 @@ dv/model/ks_job.c
 dv/model/ks_test_code.c
 dv/model/ks_util.c
 dv/model/ks_expiry.c
--CFLAGS -O2
