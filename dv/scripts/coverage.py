@@ -35,7 +35,7 @@ def build(key, tests, args, root):
     if not (root / test["files"]).is_file():
         return key, f"missing file list {test['files']}", binary, 0.0
     status, binary = run_tests.verilator_build(test, Namespace(out=args.tests_out), root, log,
-                                               args.build_timeout)
+                                               args.build_cpu_seconds)
     verdict = None if status == 0 else f"build exit {status}, log {log}"
     return key, verdict, binary, time.monotonic() - start
 
@@ -332,7 +332,7 @@ def main():
     parser.add_argument("--tests-out", default="build/shared/tests",
                         help="output folder of the test run, whose builds and runs are reused")
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--build-cpu-seconds", type=int, default=3600)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--testplan", default="doc/testplan.rst")
     parser.add_argument("--min-lines", type=float, default=90.0)

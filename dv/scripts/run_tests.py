@@ -7,6 +7,7 @@ import hashlib
 import json
 import os
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -59,9 +60,15 @@ running = set()
 running_lock = threading.Lock()
 
 
-def execute(command, log, cwd, timeout):
+def execute(command, log, cwd, timeout, cpu_seconds=None):
     with open(log, "a") as out:
         out.write("$ " + shlex.join(command) + "\n")
+        if cpu_seconds and not shutil.which(command[0]):
+            out.write(f"{command[0]}: not found\n")
+            return "missing tool"
+        if cpu_seconds:
+            out.write(f"limited to {cpu_seconds} s of processor time in each process\n")
+            command = ["sh", "-c", 'ulimit -t "$0" && exec "$@"', str(cpu_seconds)] + command
         out.flush()
         try:
             process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
@@ -121,7 +128,7 @@ def verilator_work(out, test):
     return work, f"{work}/V{test['top']}"
 
 
-def verilator_build(test, args, root, log, timeout):
+def verilator_build(test, args, root, log, cpu_seconds):
     key = (test["files"], test["top"])
     with shared_builds_lock:
         entry = shared_builds.setdefault(key, {"lock": threading.Lock(), "status": None})
@@ -135,7 +142,7 @@ def verilator_build(test, args, root, log, timeout):
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                      "--x-initial", "unique", "-j", threads, "--top-module", test["top"],
                      "-f", test["files"], "-Mdir", str(work), "-o", binary]
-            entry["status"] = execute(build, log, root, timeout)
+            entry["status"] = execute(build, log, root, None, cpu_seconds)
             entry["log"] = log
         elif entry["log"] != log:
             with open(log, "a") as out:
@@ -196,7 +203,7 @@ def run_one(test, simulator, args):
             commands = sim_commands(test, args, str(work))
         else:
             (work / "coverage.dat").unlink(missing_ok=True)
-            status, binary = verilator_build(test, args, root, log, args.build_timeout)
+            status, binary = verilator_build(test, args, root, log, args.build_cpu_seconds)
             commands = verilator_commands(test, binary, work / "coverage.dat") if status == 0 else []
             if status != 0:
                 verdict = f"build exit {status}"
@@ -224,8 +231,9 @@ def main():
     parser.add_argument("--only", action="append", help="run only this test")
     parser.add_argument("--simulators", default=",".join(SIMULATORS))
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--build-timeout", type=int, default=3600,
-                        help="limit of a Verilator build, which the timeout of a test does not cover")
+    parser.add_argument("--build-cpu-seconds", type=int, default=3600,
+                        help="processor time that each process of a Verilator build may take; a "
+                        "limit in processor time holds on a loaded machine, where wall time does not")
     parser.add_argument("--sim-cmd", required=True)
     parser.add_argument("--sim-random-init", default="")
     args = parser.parse_args()
