@@ -60,7 +60,7 @@ running = set()
 running_lock = threading.Lock()
 
 
-def execute(command, log, cwd, timeout, cpu_seconds=None):
+def execute(command, log, cwd, timeout, cpu_seconds=None, env=None):
     with open(log, "a") as out:
         out.write("$ " + shlex.join(command) + "\n")
         if cpu_seconds and not shutil.which(command[0]):
@@ -72,7 +72,7 @@ def execute(command, log, cwd, timeout, cpu_seconds=None):
         out.flush()
         try:
             process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
+                                       start_new_session=True, env=env)
         except FileNotFoundError as error:
             out.write(f"{error}\n")
             return "missing tool"
@@ -128,6 +128,16 @@ def verilator_work(out, test):
     return work, f"{work}/V{test['top']}"
 
 
+def build_env(out, root):
+    """Every build compiles the same Verilator runtime and model sources, so a compiler cache,
+    where one is installed, lets the builds after the first take those objects from it."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(Path(out).resolve() / "ccache"),
+                   CCACHE_BASEDIR=str(root))
+    return env
+
+
 def verilator_build(test, args, root, log, cpu_seconds):
     key = (test["files"], test["top"])
     with shared_builds_lock:
@@ -142,7 +152,7 @@ def verilator_build(test, args, root, log, cpu_seconds):
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                      "--x-initial", "unique", "-j", threads, "--top-module", test["top"],
                      "-f", test["files"], "-Mdir", str(work), "-o", binary]
-            entry["status"] = execute(build, log, root, None, cpu_seconds)
+            entry["status"] = execute(build, log, root, None, cpu_seconds, build_env(args.out, root))
             entry["log"] = log
         elif entry["log"] != log:
             with open(log, "a") as out:
