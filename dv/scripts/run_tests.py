@@ -240,6 +240,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", action="append", help="run only this test")
     parser.add_argument("--simulators", default=",".join(SIMULATORS))
+    parser.add_argument("--verilator-only", help="file of tests that run under Verilator alone")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--build-cpu-seconds", type=int, default=3600,
                         help="processor time that each process of a Verilator build may take; a "
@@ -257,6 +258,15 @@ def main():
         tests = [t for t in tests if t["name"] in args.only]
     simulators = [s for s in args.simulators.split(",") if s]
     jobs = [(t, s) for t in tests for s in simulators]
+    if args.verilator_only:
+        if not (Path(args.root) / args.verilator_only).is_file():
+            raise SystemExit(f"missing {args.verilator_only}")
+        alone = parse_known(Path(args.root) / args.verilator_only)
+        missing = set(alone) - {t["name"] for t in parse_tests(Path(args.root) / args.list)}
+        if missing:
+            raise SystemExit(f"{args.verilator_only} names tests not in {args.list}: "
+                             f"{' '.join(sorted(missing))}")
+        jobs = [(t, s) for t, s in jobs if s != "sim" or t["name"] not in alone]
 
     # Each Verilator build starts before the runs, the top-level ones first, because they take
     # longest. Other tests of a build wait for it in their worker.
