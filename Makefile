@@ -19,7 +19,7 @@ SIMULATORS ?= sim,verilator
 RUN_TESTS := $(PYTHON) dv/scripts/run_tests.py --out $(BUILD)/tests --jobs $(JOBS) \
 	--simulators $(SIMULATORS) --sim-cmd='$(SIM_CMD)' --sim-random-init='$(SIM_RANDOM_INIT)'
 
-.PHONY: all lint test test-one elab mutants mutant-proofs clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all lint test test-full test-one elab mutants mutant-proofs clean $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -56,7 +56,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  && echo "PASS elab $*" \
 	  || { cat $(BUILD)/elab/$*.log; echo "FAIL elab $*"; exit 1; }
 
+# make test runs the tests of dv/tests_verilator_only.list under Verilator alone, make test-full
+# runs every test under both
 test:
+	@$(RUN_TESTS) --verilator-only dv/tests_verilator_only.list
+
+test-full:
 	@$(RUN_TESTS)
 
 test-one:
