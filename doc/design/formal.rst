@@ -82,7 +82,7 @@ a_return_bound      a released slot is back on the free list within NUM_SLOTS + 
                     NUM_PORTS + 6 (14) cycles, however long or short other slots are held
 =================== =========================================================================
 
-The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or once its granted data words have been written. A word granted in the release cycle can wait in its port register behind the reads of its slot that were handshaken before the release (a calibration read and two queued loads) and behind the other port, and then takes four more cycles to its macros. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once. The reference counts the granted data words of each slot that have not yet been written, from o_wr_grant and the write enables of the slices. Writes in the first cycle after a reset are not counted, because the slices leave reset a cycle after i_rst_n and can still write a word granted before the reset.
+The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or once its granted data words have been written. A word granted in the release cycle can wait in its port register behind a calibration read of its slot handshaken before the release and behind the other port, and then takes four more cycles to its macros. No load read of the slot can still wait then, because a slot is released only while none waits (m_release_unread). The soft buffer holds a load behind calibration reads of any slot, so without that assumption a queued load could read its slot any time after the release, and the mapper, which ends a load only after its last read has returned, never releases a slot that way. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once. The reference counts the granted data words of each slot that have not yet been written, from o_wr_grant and the write enables of the slices. Writes in the first cycle after a reset are not counted, because the slices leave reset a cycle after i_rst_n and can still write a word granted before the reset.
 
 ================= ============================================================================
 assumption        statement
@@ -93,7 +93,11 @@ m_one_release     a free and a load end never name the same slot in one cycle
 m_close_owned     a close names an owned slot
 m_cal_read_owned  a calibration read handshake names an owned slot
 m_load_read_owned a load read handshake names an owned slot
+m_release_unread  a free or a load end never names a slot whose load read waits in the soft
+                  buffer's queue or is handshaken in that cycle
 ================= ============================================================================
+
+m_release_unread names the soft buffer's load queue, so like the helpers it is stated in the proof top only and has no simulator form. A helper states that every load in the queue names an owned slot.
 
 Sequencer
 ---------
@@ -170,6 +174,8 @@ ks_cal_hold now registers the load ends and calibration's release on their way t
 The soft buffer's shared write channel changed what the slot proof top wires together: the allocator registers its write check against the table of the next cycle, and the soft buffer answers from registers. The helpers now tie the channel register and the slices' write registers to the granted words, and a_grant_checked was added. ``make formal-slot JOBS=2`` passed all three tasks on that RTL, with the soft buffer's busy output from a register (prove 101 s, progress 283 s, cover 221 s after the start, on a machine shared with other work).
 
 The soft buffer's port registers and group copies changed the slot proof again. The reference now counts the granted data words of each slot not yet written instead of assuming a fixed delay from grant to bank, a_landed_granted and the two read assumptions were added, and a_return_bound was raised to the bound above. The helpers tie that count and o_write_busy to the port registers, the channel register, the group copies and the slices, keep the slot of a port register within NUM_SLOTS, let a calibration read register hold a released slot only in the cycle after its release, and let a port register hold a data word of a released slot for at most 2 x NUM_PORTS cycles. ``make formal-slot JOBS=3`` passed all three tasks on that RTL at a load average of about 45 (prove 201 s, progress 218 s, cover 207 s after the start). An earlier run without the last three helpers proved the properties and failed the progress task by an induction counterexample that started from a calibration read of a released slot, and a run at a load average of about 80 ran all three tasks past their limit.
+
+The soft buffer's single read port changed the slot proof once more. A load now waits behind calibration reads of any slot, and the prove task failed by an induction counterexample that started from two queued loads of a released slot and held a word of that slot in its port register past the helper's bound. The proof top then gained m_release_unread and the helper on the slots of queued loads. ``make formal-slot JOBS=3`` passed all three tasks on that RTL at a load average of about 50 (prove 321 s, progress 476 s, cover 389 s). A run before it at a load average of about 90 passed the prove task and ran the progress and cover tasks past their limit.
 
 Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
 
