@@ -27,7 +27,7 @@ Verification gaps
 - The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue. The back end starts a random one of the packets due on a port, so a packet can starve in a busy queue, and one such packet per run was held past its expiry and timed out as predicted.
 - tb_dec_stop_in_flight stops frames in mid-iteration with the next codeword started, but its data checks do not find a commit of the slices squashed one cycle late, or one more register on the flip bits, both tried as deliberate test bugs on copies of the RTL. tb_dec_core finds both by data, and the assertion that the slices' copies of the commit agree finds the first. A dropped Z mask in the spine's OR of the slices' parity bits, with the OR kept, is not visible at the ports, because at Z of 128 the upper lanes repeat the lower ones.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
-- ``make formal`` runs in CI, but each proof task has a wall-clock limit of 600 s, so a machine loaded by other work can fail it by time-out alone. The proof helpers (h\_) have no simulator form.
+- The proof helpers (h\_) have no simulator form.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts, now split over two cycles, is checked by reading only.
 - The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests enable calibration.
 - cal_held_frames runs a stream of frames through three derivations on each build, and each derivation held exactly one frame, because a held frame stays claimed until it is added (make test-one TB="tb_top_cal_held_frames tb_top_large_cal_held_frames"). Its derivations pass no class, because a load of the stream may fall on either side of the swap. More than one frame held by one derivation is not reached.
@@ -35,8 +35,9 @@ Verification gaps
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
 - The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them. M018, M020 and M021 were proved again on the changed front end, allocator and syndrome accumulator. The proof of M047 was not repeated to its end after the register-file wrapper began packing two entries to a word (stopped after 25 minutes with 76 of 1,470 partitions proved and none failed), so its verdict stands on the wrapper before that change.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
-- The Verilator builds of the top-level testbenches dominate CI. The last run of ``.ci/run`` took 49 minutes on 8 cores shared with another run of it and with layout runs, and the one before it 62 minutes, above the half hour that CI aims at. A machine with 2 cores will take several times as long.
-- The top-level Verilator builds have a limit of 3,600 s, which a machine loaded by other work can exceed, and every top-level test then fails under Verilator. A build that hits the limit leaves its compiler processes running, because the test runner ends only the Verilator process.
+- ``make test`` runs the 21 tests of ``dv/tests_verilator_only.list``, the large build's calibration and expiry-window tests, under Verilator alone, so CI runs them in two states only. Their small-build forms run under both simulators in CI, and ``make test-full`` runs them under both (test plan, section "Regression run time").
+- ``.ci/run`` took 59 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 120 minutes that a CI run may take but above the half hour that CI aims at. The test target takes 54 of them. The large top-level Verilator build takes its first 8 minutes, and the large build's tests more than half of its job slots' time. The largest share of that goes to the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).
+- The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
 
 Implementation
 --------------

@@ -702,6 +702,46 @@ D17 to D25 are deliberate test bugs like the others, planted in the same way on 
 
 The escapes of caught bugs in other runs have plain causes. With two ports a port cannot request in the cycle of its answer, so the other port wins the next grant under fixed priority as under round robin (D1, D2 on the small build). The ingest runs bound no channel wait and show their words at most once every 6 cycles, which four ports fit under any order. In tb_ingest_closed_word the reads of the slot start before the word arrives and the transfer is closed only while the reads hold the word, so the request is blocked whatever the read rule and the transfer check (D3, D5). The small soft buffer run drew no close at a word that no read held (D5). At full rate the channel answers each word before the next word of its port is complete, so the write register hold acts only while reads hold a word (D10 on the small build, D14).
 
+Regression run time
+-------------------
+
+CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` on a clean clone, with an empty HOME. The times below were measured on one such run of commit f847352, held to two cores by ``taskset -c 0,1`` (so ``JOBS`` was 2), while the machine's other six cores ran other work. The load average of the machine lay between 14 and 33 for most of the run and fell to between 2 and 8 for two spells of about five minutes, and in the last 20 minutes a ``make test-full`` ran on the other six cores. Each time runs from the end of the target before it, or from the start for lint, to the target's last line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - target
+     - minutes
+     - what ran
+   * - lint
+     - 0.6
+     - Verilator with -Wall and slang on ks_large, ks_small and the lint wrapper of the shared blocks, one after another
+   * - test
+     - 53.8
+     - 31 Verilator builds and 241 runs: all 131 tests under Verilator and 110 under the simulator, 241 passed. The small and the large top-level builds, with the first run of each, ended after 3.9 and 8.0 minutes. The large build's tests took 56% of the time of the two job slots, the unit builds and tests 24% and the small build's tests 20%
+   * - elab
+     - 0.1
+     - synthesis lint of the three builds
+   * - mutants
+     - 2.0
+     - 46 mutants under the simulator: 5 equivalent, 40 killed, 1 waived
+   * - coverage
+     - 0.2
+     - no build and no run, as all 131 Verilator runs were taken from the test target. 99.8% of lines and 99.2% of branches, every cover point of the test plan reached
+   * - formal
+     - 1.8
+     - the 8 proof tasks of the sequencer, slot and tag folders, all passed
+   * - all
+     - 58.4
+     - ``.ci/run`` from its start to its last line, which reported 59 minutes
+
+The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target.
+
+``make test`` runs the tests of ``dv/tests_verilator_only.list`` under Verilator alone, and every other test under both simulators. These are the large build's calibration tests and its expiry-window test: tb_top_large_cal_swap, tb_top_large_cal_lock, tb_top_large_cal_crc_fail, tb_top_large_cal_excluded, tb_top_large_cal_code_swap, tb_top_large_cal_reset_count, tb_top_large_cal_reset_derive, tb_top_large_cal_full_slots, tb_top_large_cal_threshold, tb_top_large_cal_during_derive, tb_top_large_cal_clear, tb_top_large_cal_busy_settings, tb_top_large_cal_wait_threshold, tb_top_large_cal_held_frames, tb_top_large_cal_clear_count_edge, tb_top_large_cal_take_edge, tb_top_large_cal_enable_edge, tb_top_large_cal_derive_end_edge, tb_top_large_cal_derive_start_edge, tb_top_large_cal_threshold_edge, tb_top_large_expiry_window. Each repeats, on four cores, ports and 16 slots, a test of the small build of the same name without ``large_`` that runs under both simulators on the same calibration and timeout RTL, while under the simulator the large build's runs took 3.4 times as long as the small build's (15 pairs, measured in an earlier two-core run that still ran them under both). Their Verilator runs stay in CI, so their line coverage and cover points are counted as before. ``make test-full`` runs every test of the list under both simulators.
+
+A Verilator build may take 3,600 s of processor time in each of its processes, and a proof 1,800 s in each of its processes (``FORMAL_CPU_SECONDS``). These limits are in processor time because a loaded machine stretches wall time without any fault. The runs of ``dv/tests.list`` keep their wall-clock timeouts, and a build or run that passes its limit is ended with every process that it started.
+
 Not covered yet
 ---------------
 

@@ -50,7 +50,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make -k lint test elab mutants coverage formal
 ```
 
-This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. `make coverage` measures line and branch coverage of the RTL and the cover points of the test plan from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)), and `make formal` runs the proofs of the tag table, the slot allocator and the sequencer's pass bound. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores. Other targets, outside CI: `make test-one TB=<name>` (with `SIMULATORS=sim` for the simulator alone), `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`, `make pnr` and `make pnr-unit UNIT=<module>` (layout of a unit and its checks, and `make -j N pnr` lays out N units at a time), `make equiv` and `make equiv-unit UNIT=<module>` (equivalence of a routed unit with its RTL) and `make netsim` (the synthesized ks_small in one top-level test). Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. On a clean clone held to two cores it took 59 minutes, and the test plan's section "Regression run time" gives the time of each target. `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, except the large build's tests of `dv/tests_verilator_only.list`, which it runs under Verilator alone (the test plan gives the reason), `make elab` runs the synthesis lint on both builds, and `make mutants` runs the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. `make coverage` measures line and branch coverage of the RTL and the cover points of the test plan from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)), and `make formal` runs the proofs of the tag table, the slot allocator and the sequencer's pass bound. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores. Other targets, outside CI: `make test-full` (every test under both simulators), `make test-one TB=<name>` (with `SIMULATORS=sim` for the simulator alone), `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`, `make pnr` and `make pnr-unit UNIT=<module>` (layout of a unit and its checks, and `make -j N pnr` lays out N units at a time), `make equiv` and `make equiv-unit UNIT=<module>` (equivalence of a routed unit with its RTL) and `make netsim` (the synthesized ks_small in one top-level test). Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -114,7 +114,7 @@ The figures of `make load` were measured under the simulator alone (`make load S
 
 PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table, ks_host_master, ks_ingest, ks_mapper, ks_seq, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback, ks_cal_hold, ks_csr_absent, ks_top_glue (the logic of ks_top around its units) and ks_dec_core, which is laid out after its leaf block. The decoder core and the soft buffer are built from leaf blocks (a lane slice and a slot slice), placed one level deep by the flow's block mechanism. The decoder core now lays out: its lane slice, with every macro pin edge facing a cell region and a hold margin of 20 ps, passed on its third attempt, and the core with four slices above and four below the spine passed from it, each slice timed by its slow model at WC and its fast model at BC. Each meets setup and hold at both corners and is proved equal to its RTL. The soft buffer does not lay out: its slot slice on the shared write channel passes and is proved, but neither attempt of the soft buffer from 16 slices in two rows around the channel converged in global routing. The second, on an earlier form of the port registers with a copy of the write channel for each read group and port delays counted from a virtual clock, met setup and hold after the clock tree, and its global routing levelled off near 170,000 tracks of overflow, a quarter of the first attempt's. One run of `make -j2 pnr PNR_CORES=2` on the current RTL laid out every unit of PNR_UNITS, the decoder core after its slice, and every unit passed `make pnr-check` as it then was, with limits on setup at WC and hold at BC only. Under the present check its slice fails on hold at WC, and the slice and the core have since been laid out again by `make pnr-unit UNIT=ks_dec_core`, while `make pnr` has not been run again as a whole. ks_calib and ks_mapper were laid out and proved again after the soft buffer's read latency rose to 7, which changes ks_calib. The run took 5,942 s of wall time on a machine shared with other runs. One run of `make -j2 equiv` then proved every routed netlist of that run equal to its RTL. The checks of ks_dec_core and ks_ingest take an x of the RTL as don't care, because both read flop arrays past their last entry, where the RTL gives x, and with x free these checks end undecided. Every unit now counts its port delays from the clock at one of its own flip-flops, which follows the unit's tree at WC and at BC (design document, section "Port clock" of the implementation). Every unit of PNR_UNITS but ks_dec_core has been laid out again under that rule by `make pnr-unit`, one or two at a time, ks_calib and ks_mapper on a soft-buffer read latency of 8, and each passed `make pnr-check` with all four slacks, as the rows above give. `make pnr` has not been run as a whole under the rule, and neither ks_dec_core nor the soft buffer has been laid out under it. `make equiv-unit` then proved each of these 14 routed netlists equal to its RTL (exit 0). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
-Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.3% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with another run of it and with layout runs, passed in 49 minutes: 262 test runs passed and 0 failed, no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.3% of branches with every cover point of the test plan reached. Only documents changed after that run.
+Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone of commit f847352 with an empty HOME, held to two cores of a machine whose other six cores ran other work, passed in 59 minutes: 241 test runs passed and 0 failed (every test under Verilator, and all but the 21 of `dv/tests_verilator_only.list` under the simulator), no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.2% of branches with every cover point of the test plan reached. Only documents changed after that run.
 
 The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is not laid out, so `make pnr` and `make equiv` do not yet cover the whole design, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
 
