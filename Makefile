@@ -19,7 +19,7 @@ SIMULATORS ?= sim,verilator
 RUN_TESTS := $(PYTHON) dv/scripts/run_tests.py --out $(BUILD)/tests --jobs $(JOBS) \
 	--simulators $(SIMULATORS) --sim-cmd='$(SIM_CMD)' --sim-random-init='$(SIM_RANDOM_INIT)'
 
-.PHONY: all lint test test-one elab mutants mutant-proofs clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all lint test test-full test-one elab mutants mutant-proofs clean $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -56,7 +56,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  && echo "PASS elab $*" \
 	  || { cat $(BUILD)/elab/$*.log; echo "FAIL elab $*"; exit 1; }
 
+# make test runs the tests of dv/tests_verilator_only.list under Verilator alone, make test-full
+# runs every test under both
 test:
+	@$(RUN_TESTS) --verilator-only dv/tests_verilator_only.list
+
+test-full:
 	@$(RUN_TESTS)
 
 test-one:
@@ -119,6 +124,10 @@ synth-unit:
 # started as a recursive command (+) and takes its task slots from the same job server.
 FORMAL_OUT := build/formal
 FORMAL_NAMES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/formal/*/*.sby))))
+# Every process of a proof, each solver among them, may take this many seconds of processor time.
+# A limit in processor time holds on a machine loaded by other work, where a wall-clock limit
+# would end proofs that are merely waiting for a core.
+FORMAL_CPU_SECONDS ?= 1800
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
 
@@ -129,12 +138,12 @@ formal:
 $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@rm -rf $(FORMAL_OUT)/$* $(FORMAL_OUT)/$*_*
-	+@(cd dv/formal/$* && sby -f --prefix $(CURDIR)/$(FORMAL_OUT)/$* $*.sby) \
+	+@(ulimit -t $(FORMAL_CPU_SECONDS) && cd dv/formal/$* && sby -f --prefix $(CURDIR)/$(FORMAL_OUT)/$* $*.sby) \
 	  > $(FORMAL_OUT)/$*.log 2>&1; \
 	status=$$?; \
 	$(PYTHON) dv/scripts/formal_check.py --out $(FORMAL_OUT) $* || status=1; \
 	if [ $$status -eq 0 ]; then echo "PASS formal $*"; else \
-	  grep -E 'DONE|failed assertion|unreached|ERROR|timeout' $(FORMAL_OUT)/$*.log; \
+	  grep -E 'DONE|failed assertion|unreached|ERROR|timeout|CPU time' $(FORMAL_OUT)/$*.log; \
 	  echo "FAIL formal $*"; exit 1; fi
 
 clean:

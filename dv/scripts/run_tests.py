@@ -7,6 +7,8 @@ import hashlib
 import json
 import os
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -54,19 +56,53 @@ def parse_known(path):
     return known
 
 
-def execute(command, log, cwd, timeout):
+running = set()
+running_lock = threading.Lock()
+
+
+def execute(command, log, cwd, timeout, cpu_seconds=None, env=None):
     with open(log, "a") as out:
         out.write("$ " + shlex.join(command) + "\n")
+        if cpu_seconds and not shutil.which(command[0]):
+            out.write(f"{command[0]}: not found\n")
+            return "missing tool"
+        if cpu_seconds:
+            out.write(f"limited to {cpu_seconds} s of processor time in each process\n")
+            command = ["sh", "-c", 'ulimit -t "$0" && exec "$@"', str(cpu_seconds)] + command
         out.flush()
         try:
-            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"timed out after {timeout} s\n")
-            return "timeout"
+            process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                       start_new_session=True, env=env)
         except FileNotFoundError as error:
             out.write(f"{error}\n")
             return "missing tool"
+        with running_lock:
+            running.add(process)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            out.write(f"timed out after {timeout} s\n")
+            return "timeout"
+        finally:
+            # A command past its limit is ended with its whole process group, so that the make
+            # and compilers that Verilator starts do not go on running. The group is signalled
+            # before the command is reaped, while its id cannot yet be reused.
+            if process.returncode is None:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            with running_lock:
+                running.discard(process)
+
+
+def stop_running(number, _):
+    """End the process group of every command still running, as their own sessions keep them
+    from the signals that end the runner."""
+    with running_lock:
+        for process in running:
+            if process.poll() is None:
+                os.killpg(process.pid, signal.SIGKILL)
+    print(f"stopped by signal {number}", flush=True)
+    os._exit(1)
 
 
 def sim_commands(test, args, work):
@@ -92,7 +128,17 @@ def verilator_work(out, test):
     return work, f"{work}/V{test['top']}"
 
 
-def verilator_build(test, args, root, log, timeout):
+def build_env(out, root):
+    """Every build compiles the same Verilator runtime and model sources, so a compiler cache,
+    where one is installed, lets the builds after the first take those objects from it."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(Path(out).resolve() / "ccache"),
+                   CCACHE_BASEDIR=str(root))
+    return env
+
+
+def verilator_build(test, args, root, log, cpu_seconds):
     key = (test["files"], test["top"])
     with shared_builds_lock:
         entry = shared_builds.setdefault(key, {"lock": threading.Lock(), "status": None})
@@ -106,7 +152,7 @@ def verilator_build(test, args, root, log, timeout):
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                      "--x-initial", "unique", "-j", threads, "--top-module", test["top"],
                      "-f", test["files"], "-Mdir", str(work), "-o", binary]
-            entry["status"] = execute(build, log, root, timeout)
+            entry["status"] = execute(build, log, root, None, cpu_seconds, build_env(args.out, root))
             entry["log"] = log
         elif entry["log"] != log:
             with open(log, "a") as out:
@@ -167,7 +213,7 @@ def run_one(test, simulator, args):
             commands = sim_commands(test, args, str(work))
         else:
             (work / "coverage.dat").unlink(missing_ok=True)
-            status, binary = verilator_build(test, args, root, log, args.build_timeout)
+            status, binary = verilator_build(test, args, root, log, args.build_cpu_seconds)
             commands = verilator_commands(test, binary, work / "coverage.dat") if status == 0 else []
             if status != 0:
                 verdict = f"build exit {status}"
@@ -184,6 +230,8 @@ def run_one(test, simulator, args):
 
 
 def main():
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop_running)
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_failures.txt")
@@ -192,9 +240,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", action="append", help="run only this test")
     parser.add_argument("--simulators", default=",".join(SIMULATORS))
+    parser.add_argument("--verilator-only", help="file of tests that run under Verilator alone")
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--build-timeout", type=int, default=3600,
-                        help="limit of a Verilator build, which the timeout of a test does not cover")
+    parser.add_argument("--build-cpu-seconds", type=int, default=3600,
+                        help="processor time that each process of a Verilator build may take; a "
+                        "limit in processor time holds on a loaded machine, where wall time does not")
     parser.add_argument("--sim-cmd", required=True)
     parser.add_argument("--sim-random-init", default="")
     args = parser.parse_args()
@@ -208,6 +258,15 @@ def main():
         tests = [t for t in tests if t["name"] in args.only]
     simulators = [s for s in args.simulators.split(",") if s]
     jobs = [(t, s) for t in tests for s in simulators]
+    if args.verilator_only:
+        if not (Path(args.root) / args.verilator_only).is_file():
+            raise SystemExit(f"missing {args.verilator_only}")
+        alone = parse_known(Path(args.root) / args.verilator_only)
+        missing = set(alone) - {t["name"] for t in parse_tests(Path(args.root) / args.list)}
+        if missing:
+            raise SystemExit(f"{args.verilator_only} names tests not in {args.list}: "
+                             f"{' '.join(sorted(missing))}")
+        jobs = [(t, s) for t, s in jobs if s != "sim" or t["name"] not in alone]
 
     # Each Verilator build starts before the runs, the top-level ones first, because they take
     # longest. Other tests of a build wait for it in their worker.

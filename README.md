@@ -50,7 +50,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make -k lint test elab mutants coverage formal
 ```
 
-This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, `make elab` runs the synthesis lint on both builds, and `make mutants` runs the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. `make coverage` measures line and branch coverage of the RTL and the cover points of the test plan from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)), and `make formal` runs the proofs of the tag table, the slot allocator and the sequencer's pass bound. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores. Other targets, outside CI: `make test-one TB=<name>` (with `SIMULATORS=sim` for the simulator alone), `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`, `make pnr` and `make pnr-unit UNIT=<module>` (layout of a unit and its checks, and `make -j N pnr` lays out N units at a time), `make equiv` and `make equiv-unit UNIT=<module>` (equivalence of a routed unit with its RTL) and `make netsim` (the synthesized ks_small in one top-level test). Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. On a clean clone held to two cores it took 59 minutes, and the test plan's section "Regression run time" gives the time of each target. `make lint` runs Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`), `make test` runs every test of `dv/tests.list` under the simulator and under Verilator, except the large build's tests of `dv/tests_verilator_only.list`, which it runs under Verilator alone (the test plan gives the reason), `make elab` runs the synthesis lint on both builds, and `make mutants` runs the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests. `make coverage` measures line and branch coverage of the RTL and the cover points of the test plan from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)), and `make formal` runs the proofs of the tag table, the slot allocator and the sequencer's pass bound. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores. Other targets, outside CI: `make test-full` (every test under both simulators), `make test-one TB=<name>` (with `SIMULATORS=sim` for the simulator alone), `make mutant-proofs` (the equivalence proofs of the mutants that no test can catch), `make fer` (frame-error figures), `make load` (the load tests of `dv/tests_load.list`, with hundreds of jobs each, whose simulator runs take 45 minutes on 2 cores), `make synth` and `make synth-unit UNIT=<module>`, `make pnr` and `make pnr-unit UNIT=<module>` (layout of a unit and its checks, and `make -j N pnr` lays out N units at a time), `make equiv` and `make equiv-unit UNIT=<module>` (equivalence of a routed unit with its RTL) and `make netsim` (the synthesized ks_small in one top-level test). Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -119,7 +119,7 @@ PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table,
 
 `make pnr` lays out the soft buffer at the small build's size of 4 slots and 2 ports (`syn/sizes.mk`), from the same RTL, constraints and config as the full size, as the requirements allow for a block past 40,000 cells, because neither of two attempts at the full size of 16 slots and 4 ports passed. Both placed the slices and built the clock tree with few hold buffers, on one read tree and the port clock. The better one missed setup at WC by 21.7 ps on the write strobe of the far slice, and after its first global routing had come down to 6,655 tracks of overflow, the repair after global routing added 43,142 buffers and the routing that followed stopped with 100,872 tracks of overflow. Trials outside the make targets then routed the full size with no violation, and one with a timing repair alone after global routing passed every check of `make pnr-check` and was proved equal to its RTL, but its settings are not in `syn/`, so `make pnr-unit` has not laid out the full size with them ([doc/known_issues.rst](doc/known_issues.rst)). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
-Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.3% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone with an empty HOME and on 8 cores shared with another run of it and with layout runs, passed in 49 minutes: 262 test runs passed and 0 failed, no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.3% of branches with every cover point of the test plan reached. Only documents changed after that run.
+Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone of commit f847352 with an empty HOME, held to two cores of a machine whose other six cores ran other work, passed in 59 minutes: 241 test runs passed and 0 failed (every test under Verilator, and all but the 21 of `dv/tests_verilator_only.list` under the simulator), no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.2% of branches with every cover point of the test plan reached. Only documents changed after that run.
 
 The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is laid out only at the small build's size, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
 
