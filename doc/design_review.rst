@@ -139,7 +139,7 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - A unit built of slice blocks and itself placed as a block in the top needs the upper layers for its own grid and buses. Its abstract then blocks them, and the top can neither connect power to it nor route over it. Today's units already strap M6 and route to M7.
      - high
      - One level of blocks only. A leaf routes M2 to M5 under its own grid, whose M5 straps are its supply pins, and its abstract blocks M1 to M5. The parent routes over a block on M6 and M7 and joins its M6 straps to the block's M5 straps. The tops are not assembled, and the top's own logic is a unit of its own (ks_top_glue).
-     - ``make pnr-unit UNIT=ks_soft_slot``: the slot slice routed on M1 to M5 alone, with no violation and both corners met, and its abstract blocks M1 to M5 only. ``make pnr-unit UNIT=ks_top_glue`` passed. ks_soft_buffer from 16 slot slices did not get past global placement in two attempts with the write data of every port broadcast, and with one shared write channel and the slices in two rows around it it passed global placement and then missed setup by 960 ps after the clock tree and global routing, and a second attempt on the soft buffer with port registers, a copy of the channel for each read group and port delays counted from a virtual clock met setup and hold after the clock tree and left 170,516 tracks of global-routing overflow without converging, so it is not laid out (implementation document, section "Soft buffer from slot slices"); ``make pnr-unit UNIT=ks_soft_slot`` on the shared write channel routed on M2 to M5 with its ports on the channel edge; ``make pnr-unit UNIT=ks_dec_slice``: the lane slice, with every macro pin edge facing one of two cell regions, routed within M2 to M5 with no violation and both corners met, and its abstract blocks M1 to M5 (third attempt, with a hold margin of 20 ps, after the check began to limit hold at WC as well; the second passed the check of its time but missed hold at WC by 8.2 ps, and the first routed clean but missed setup at its outputs under tighter port budgets, and two earlier layouts in five macro columns missed with up to 939 router violations); ``make pnr-layout UNIT=ks_dec_core`` from that abstract, with the eight slices in two half rows around the spine's strip, the parent's M6 straps joined to every slice's grid and routes over the slices on M6 and M7, passed ``make pnr-check``: every net routed, no router violation, setup met at WC and hold at BC, all supply shapes connected (implementation document, sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"); ks_mapper with ks_llr_tables as a trial leaf block passed every check with all supply shapes connected
+     - ``make pnr-unit UNIT=ks_soft_slot``: the slot slice routed on M1 to M5 alone, with no violation and both corners met, and its abstract blocks M1 to M5 only. ``make pnr-unit UNIT=ks_top_glue`` passed. ks_soft_buffer from 16 slot slices did not get past global placement in two attempts with the write data of every port broadcast, and with one shared write channel and the slices in two rows around it it passed global placement and then missed setup by 960 ps after the clock tree and global routing, and a second attempt on the soft buffer with port registers, a copy of the channel for each read group and port delays counted from a virtual clock met setup and hold after the clock tree and left 170,516 tracks of global-routing overflow without converging (implementation document, section "Soft buffer from slot slices"); on the single read tree two attempts at the full size missed again, and ``make pnr-unit UNIT=ks_soft_buffer`` at the small build's size, from the slot slice routed on M2 to M5, passed ``make pnr-check`` with the parent routing over the slices (section "Attempts at the full size"); ``make pnr-unit UNIT=ks_soft_slot`` on the shared write channel routed on M2 to M5 with its ports on the channel edge; ``make pnr-unit UNIT=ks_dec_slice``: the lane slice, with every macro pin edge facing one of two cell regions, routed within M2 to M5 with no violation and both corners met, and its abstract blocks M1 to M5 (third attempt, with a hold margin of 20 ps, after the check began to limit hold at WC as well; the second passed the check of its time but missed hold at WC by 8.2 ps, and the first routed clean but missed setup at its outputs under tighter port budgets, and two earlier layouts in five macro columns missed with up to 939 router violations); ``make pnr-layout UNIT=ks_dec_core`` from that abstract, with the eight slices in two half rows around the spine's strip, the parent's M6 straps joined to every slice's grid and routes over the slices on M6 and M7, passed ``make pnr-check``: every net routed, no router violation, setup met at WC and hold at BC, all supply shapes connected (implementation document, sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"); ks_mapper with ks_llr_tables as a trial leaf block passed every check with all supply shapes connected
    * - 17
      - With two corners a block's abstract gives a slow and a fast timing model, while the parent's stock block rules look for one typical model. One model at both corners checks hold at the fast corner with slow or typical delays, which passes where it should fail.
      - medium
@@ -154,7 +154,7 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - The port-budget rule first applied to leaf blocks too. A parent balances its tree to its blocks' clock pins, so its registers are clocked a slice's insertion delay (300 to 570 ps at WC) before the slice's own. Counted from a clock that late, the slice's flip and parity outputs could arrive up to 570 ps after the spine captures them, and every net of the parent into a slice would be held that much longer.
      - high
      - A leaf block counts its port delays from its clock pin (its own constraints, the lane slice's and the slot slice's), since its parent times it through its per-corner models. Only units count from the clock at their registers.
-     - ``make pnr-unit UNIT=ks_soft_slot`` under the slot slice's own constraints: the same figures as under the common constraints before (483.9 ps of setup slack at WC, 16.0 ps of hold slack at BC), and no port clock on a register in its sign-off report. The parents ks_dec_core and ks_soft_buffer have not been laid out from their blocks under the rule.
+     - ``make pnr-unit UNIT=ks_soft_slot`` under the slot slice's own constraints: the same figures as under the common constraints before (483.9 ps of setup slack at WC, 16.0 ps of hold slack at BC), and no port clock on a register in its sign-off report. ks_soft_slot with one read strobe under the same constraints: 438.3 and 63.2 ps of setup and hold slack at WC, 603.7 and 19.4 ps at BC. ``make pnr-layout UNIT=ks_dec_core`` from its lane slices under the rule: 16.5 and 45.5 ps at WC, 340.5 and 11.9 ps at BC, no router violation, every slice timed by its slow model at WC and its fast model at BC. ``make pnr-unit UNIT=ks_soft_buffer`` at the small build's size from its slot slices under the rule: 243.2 and 40.3 ps at WC, 497.2 and 14.6 ps at BC, no router violation. Both parents proved equal to their RTL (``make equiv-unit``). The full-size soft buffer missed in its two attempts (implementation document, section "Attempts at the full size").
    * - 20
      - Units at the block's own ports (front end, host master, flash port, sense ports, the top's logic) launch and capture at the top's insertion delay, while the block's port budgets sat on the edge at the block's clock pin, which leaves an output such as the AXI write valid about 250 ps for its path.
      - high

@@ -17,6 +17,8 @@ Weaknesses
 - Mutant M064 (the index width of ks_soft_buffer taken for one slot or more instead of more than one) is waived as equivalent at the shipped slot counts of 4 and 16, where both expressions give the same width. No eqy proof of the soft buffer was run, as its partitions would take hours. It is the only waiver.
 - Deliberate test bugs on copies of the RTL (test plan, section "Deliberate test bugs on copies of the RTL") show what the soft buffer, ingest and allocator tests miss. A syndrome queue held one entry late passes every test, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held included. It probably only loses a spare entry, because the beat behind every push is held a cycle for the write register, which is not proved. A slot returned to the free list while a checked word is still in flight (the allocator ignoring the write-busy mask) is caught only by tb_ingest_release_held, and only since the soft buffer keeps granted words in port registers. A transfer check against the slot table of the cycle before is caught only by an assertion of the allocator, fixed priority among the ports only by tb_soft_buffer with four ports, and a write granted while its slot is read only by the unit test of the soft buffer. Earlier, on copies of the allocator, an allocator that ignores a transfer close and one that returns a slot before its granted writes land both passed tb_top_stall_resume, tb_top_large_stall_resume and tb_sense_path.
 - The syndrome weight of a packet cut inside a column is zero (sense-path design, section "Ingest port"). tb_ingest_back_to_back and tb_ingest_end_reject accept either zero or the weight of its completed columns for such a packet, and tb_sense_path does not check it, so a wrong nonzero weight there would pass. The sequencer excludes a short replica whatever its weight, so no job outcome depends on it.
+- The slot proof assumes that a slot is never freed, nor its load ended, while a load read of it waits in the soft buffer's load queue (m_release_unread, design document, section on formal proofs). The soft buffer holds a load behind calibration reads of any slot, so without the assumption the proof finds a queued load of a released slot. The mapper gives the property, because it ends a load only after its last read has returned, but that is neither proved nor checked by an assertion, since the assumption names the soft buffer's queue and has no simulator form.
+- Synthesis still reports reads that can pass the end of a flop array outside the spine and the ingest: the 100-entry ``ks_ram_1p`` of the common lint wrapper and one-entry arrays of ks_dispatcher and ks_writeback in ks_small. These were not examined.
 
 Verification gaps
 -----------------
@@ -35,7 +37,7 @@ Verification gaps
 - cal_held_frames runs a stream of frames through three derivations on each build, and each derivation held exactly one frame, because a held frame stays claimed until it is added (make test-one TB="tb_top_cal_held_frames tb_top_large_cal_held_frames"). Its derivations pass no class, because a load of the stream may fall on either side of the swap. More than one frame held by one derivation is not reached.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
-- The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them. M018, M020 and M021 were proved again on the changed front end, allocator and syndrome accumulator. The proof of M047 was not repeated to its end after the register-file wrapper began packing two entries to a word (stopped after 25 minutes with 76 of 1,470 partitions proved and none failed), so its verdict stands on the wrapper before that change.
+- The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them. M018, M020 and M021 were proved again on the changed front end, allocator and syndrome accumulator. The proof of M047 was run to its end on the register-file wrapper that packs two entries to a word (``dv/mutants/equiv/prove.py --jobs 2 M047``, 1,470 of 1,470 partitions proved in 13 minutes). ``make mutant-proofs`` has not been run as a whole since, and M018 and M020 were not proved again on the current RTL.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed.
 - ``make test`` runs the 21 tests of ``dv/tests_verilator_only.list``, the large build's calibration and expiry-window tests, under Verilator alone, so CI runs them in two states only. Their small-build forms run under both simulators in CI, and ``make test-full`` runs them under both (test plan, section "Regression run time").
 - ``.ci/run`` took 59 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 120 minutes that a CI run may take but above the half hour that CI aims at. The test target takes 54 of them. The large top-level Verilator build takes its first 8 minutes, and the large build's tests more than half of its job slots' time. The largest share of that goes to the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).
@@ -48,13 +50,13 @@ Implementation
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps).
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized on this RTL at 16 slots, the soft buffer meets the clock with 39 ps to spare (``make synth-unit UNIT=ks_soft_buffer`` before its layout size was set), and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port (the slice's one read strobe, calibration's port register of the read bus, the mapper's port name of the read bus), and SOFT_READ_LATENCY rose to 8. ks_calib and ks_mapper have been laid out and proved again on the changed RTL (design document, section "Results under the port clock" of the implementation). ks_soft_slot has been laid out and proved again with its one read strobe. The figures of the README measured before the change (the load runs of ``make load`` among them), stand on the earlier RTL until they are laid out and measured again. A mapper load of the default code now takes 155 cycles (make test-one TB=tb_mapper).
-- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free. The synthesized ks_dec_spine, ks_dec_core and ks_ingest pass so (implementation document, section "Equivalence"). The routed ks_ingest and ks_dec_core of their layouts under the port clock pass so too (``make equiv-unit UNIT=ks_ingest`` and ``UNIT=ks_dec_core``), and the routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. The flop forms of ``ks_ram_1r1w`` and ``ks_fifo`` still read x at an address past the end, which synthesis reports (SV-276). A unit that gives such an array of a depth that is no power of two an address past its end would again end undecided with x free, so its addresses must stay inside the array, as the spine's do.
+- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free. The synthesized ks_dec_spine, ks_dec_core and ks_ingest pass so (implementation document, section "Equivalence"). The routed ks_ingest and ks_dec_core of their layouts under the port clock pass so too (``make equiv-unit UNIT=ks_ingest`` and ``UNIT=ks_dec_core``), and the routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. The flop forms of ``ks_ram_1r1w`` and ``ks_fifo`` still read x at an address past the end, which synthesis reports. A unit that gives such an array of a depth that is no power of two an address past its end would again end undecided with x free, so its addresses must stay inside the array, as the spine's do.
 - The ingest's hard and packet queues hold eight entries, of which the port fills six, only so that no pointer can read past their end. The two spare entries cost 570 registers a port, and the synthesized ks_ingest has 7,714 um2 of cells against 7,427 um2 with six entries (``make synth-unit UNIT=ks_ingest``). A read that clears the pointer's top bit inside ``ks_fifo``, as the spine does for its arrays, would keep six entries. It gave 7,402 um2 by the same target on a copy of the RTL with that change, which was not tested.
 - ``make pnr`` covers the 16 units of PNR_UNITS, the soft buffer at the small build's size (first item), and has not been run as a whole since the soft buffer joined them. Under the port clock of every unit, each unit of PNR_UNITS was laid out again by ``make pnr-unit`` (ks_dec_core by ``make pnr-layout`` from the abstract of its slice, whose constraints the rule does not change) and passed ``make pnr-check``, and ``make equiv-unit`` proved each routed netlist equal to its RTL, but ``make pnr`` and ``make equiv`` have not been run as a whole under it. One run of ``make -j2 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). That run was made on the RTL with a soft-buffer read latency of 5. The latency is now 7, which changes ks_calib, so ks_calib and ks_mapper were laid out and proved again by one run of ``make pnr`` and ``make equiv`` over these two units, and both passed. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
 - ``make pnr-check`` fails a unit on negative setup or hold slack at either corner. The last run of ``make -j2 pnr`` was made while it limited setup at WC and hold at BC only, and under the present check the lane slice ks_dec_slice of that run fails with -8.2 ps of hold slack at WC, on the path from i_aligned[54]. The flow's hold repair ends on the parasitics of the global route, and the routed wires moved that path by 9.6 ps. The slice now has a hold margin of 20 ps. Laid out again with it by ``make pnr-unit UNIT=ks_dec_core``, the slice has 30.6 ps of hold slack at WC and 16.6 ps at BC, and the core from it 50.0 ps and 18.4 ps, and both netlists are proved equal to their RTL. ``make pnr`` has not been run as a whole under the present check. Every unit but the slice and ks_cal_hold repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. In the run of ``make -j2 pnr`` these units had at least 14.4 ps of hold slack at WC and 9.6 ps at BC, and the hold repair of the core's new layout ended 0.1 ps over after global routing.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
-- The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is laid out only at the small build's size, which the requirements allow for a block past 40,000 cells, and ``make pnr`` and ``make equiv`` have each passed every unit of PNR_UNITS in one run only before the soft buffer joined them. ``make pnr`` has not been run as a whole on the current RTL under the present check (items above). Both synthesis estimates meet the clock (3 ps to spare in ks_large and 8 ps in ks_small, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.
+- The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is laid out only at the small build's size, which the requirements allow for a block past 40,000 cells, and ``make pnr`` and ``make equiv`` have each passed every unit of PNR_UNITS in one run only before the soft buffer joined them. ``make pnr`` has not been run as a whole on the current RTL under the present check (items above). On the current RTL both synthesis estimates meet the clock (1 ps to spare in ks_large and 47 ps in ks_small, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small (the job completed in 19,933 cycles, control outputs known on all 19,923 cycles out of reset). ``make mutant-proofs`` has not been run as a whole on it (item on mutant proofs above), so not every step of a release has been taken on one commit. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.
 
 Figures
 -------

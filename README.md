@@ -63,7 +63,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,801 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
 | large build, the same run with every stream port at one beat a cycle | 514,801, slots held 16.00 on average and 16 at peak, tready low under a valid beat in 0 of 1,864,800 port cycles | at least 461,538 | `make load` (tb_top_large_load_full_rate_long) |
 | large parameter set with 8, 6, 4 and 2 slots instead of 16, the same run at one beat a cycle | 514,798, 514,801, 514,801 and 514,799, every slot held | none (these builds are not shipped) | `make load` (tb_top_large_slots8_load_full_rate_long and the 6, 4 and 2 forms) |
-| large build with calibration enabled, the same run over 400 completions | 514,802 (1,165.5 cycles a codeword) | at least 461,538, and the figure without calibration | `make load` (tb_top_large_load_cal_long) |
+| large build with calibration enabled, over 400 completions, one job in 16 at a budget of 12 iterations so that loads meet claimed frames (mean 8.22 iterations) | 502,253 (1,194.6 cycles a codeword), longest load 283 cycles, 4 of 448 loads held behind calibration reads | at least 461,538, and every load within its columns, latency and one claimed frame's information columns (144 + 11 + 128) | `make load` (tb_top_large_load_cal_long) |
+| the same, short form | 513,237 (1,169.0 cycles a codeword), longest load 155 cycles, no load held | the same | `make test-one TB=tb_top_large_load_cal` |
 | small build, the same run over 100 completions | 128,701 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
 | large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.60 iterations), over 400 completions | 623,777 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
 | large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.56 iterations), every stream port at one beat a cycle, over 400 completions | 696,084 (862.0 cycles a codeword), tready low under a valid beat in 0 of 1,379,144 port cycles | none, held by the streams at 864 cycles a codeword | `make load` (tb_top_large_load_snr_full_rate_long) |
@@ -79,8 +80,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 155 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
-| setup slack of ks_large at the slow corner, synthesis estimate | 3 ps (1,537,483 cells and 1,306 macros, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth` (outside CI) |
-| setup slack of ks_small at the slow corner, synthesis estimate | 8 ps (641,393 cells, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
+| setup slack of ks_large at the slow corner, synthesis estimate | 1 ps (1,513,606 cells and 1,306 macros, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_small at the slow corner, synthesis estimate | 47 ps (640,277 cells, latest path from a class register of calibration's claim into its count add) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 5 ps | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
 | setup slack of ks_soft_buffer built of 16 slot slices with one read port and one read tree, synthesis estimate (slice) | 39 ps (501 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` before its layout size was set (and `UNIT=ks_soft_slot`, outside CI) |
 | routed ks_front_end, port delays counted from the clock at its registers: setup and hold slack at WC, setup and hold slack at BC, router violations | 144.4 ps, 69.5 ps, 416.6 ps, 8.3 ps, 0 | 0 or more for each slack, 0 | `make pnr-unit UNIT=ks_front_end` (outside CI) |
@@ -119,7 +120,7 @@ PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table,
 
 `make pnr` lays out the soft buffer at the small build's size of 4 slots and 2 ports (`syn/sizes.mk`), from the same RTL, constraints and config as the full size, as the requirements allow for a block past 40,000 cells, because neither of two attempts at the full size of 16 slots and 4 ports passed. Both placed the slices and built the clock tree with few hold buffers, on one read tree and the port clock. The better one missed setup at WC by 21.7 ps on the write strobe of the far slice, and after its first global routing had come down to 6,655 tracks of overflow, the repair after global routing added 43,142 buffers and the routing that followed stopped with 100,872 tracks of overflow. Trials outside the make targets then routed the full size with no violation, and one with a timing repair alone after global routing passed every check of `make pnr-check` and was proved equal to its RTL, but its settings are not in `syn/`, so `make pnr-unit` has not laid out the full size with them ([doc/known_issues.rst](doc/known_issues.rst)). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
-Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone of commit f847352 with an empty HOME, held to two cores of a machine whose other six cores ran other work, passed in 59 minutes: 241 test runs passed and 0 failed (every test under Verilator, and all but the 21 of `dv/tests_verilator_only.list` under the simulator), no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.2% of branches with every cover point of the test plan reached. Only documents changed after that run.
+Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone of commit f847352 with an empty HOME, held to two cores of a machine whose other six cores ran other work, passed in 59 minutes: 241 test runs passed and 0 failed (every test under Verilator, and all but the 21 of `dv/tests_verilator_only.list` under the simulator), no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.2% of branches with every cover point of the test plan reached. After that run the testbench gained the load probes of every top-level test and the soft buffer its layout settings, and `.ci/run` on that later commit passed in 36 minutes on six cores of a machine shared with other runs, with the same counts.
 
 The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is laid out only at the small build's size, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
 
