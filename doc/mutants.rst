@@ -13,7 +13,7 @@ The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, u
 Results
 -------
 
-The last run of ``.ci/run``, on the soft buffer with port registers and a copy of the write channel for each read group, ended ``make mutants`` with ``5 equivalent, 40 killed, 1 waived`` for the 46 rows, M060 among the equivalent ones and M064 the waived one. The table gives the verdict of each row in that run. The run before it, on the decoder core built of lane slices, the soft buffer built of slot slices and the register slave, ended with ``4 equivalent, 41 killed, 1 waived``. M018, M020, M021 and M047 are proved equivalent (below), and M020's proof was run again on the changed slot allocator (``dv/mutants/equiv/prove.py --jobs 2 M020``) and passed. M060 was then waived, as equivalent under the register bus protocol, which holds a request until it is answered. It has since been proved equivalent under that protocol (below), its waiver is withdrawn, and its row run alone with ``dv/scripts/mutants.py run --ids M060`` counts it as equivalent. M036, M040, M042, M043 and M050 first survived and are now killed (below). After the 1R1W RAM wrapper began packing narrow memories and the decoder core registered its request inputs, rows M016, M023 and M040 to M049 were run again (``dv/scripts/mutants.py run --ids`` with the simulator commands of ``tools/tools.mk``) and kept their verdicts: 11 killed and M047 equivalent. The proof of M047 was not repeated to its end on the packed wrapper. A run of ``dv/mutants/equiv/prove.py M047`` was stopped after 25 minutes with 76 of its 1,470 partitions passed and none failed.
+The last run of ``.ci/run``, on the soft buffer with port registers and a copy of the write channel for each read group, ended ``make mutants`` with ``5 equivalent, 40 killed, 1 waived`` for the 46 rows, M060 among the equivalent ones and M064 the waived one. The table gives the verdict of each row in that run. The run before it, on the decoder core built of lane slices, the soft buffer built of slot slices and the register slave, ended with ``4 equivalent, 41 killed, 1 waived``. M018, M020, M021 and M047 are proved equivalent (below), and M020's proof was run again on the changed slot allocator (``dv/mutants/equiv/prove.py --jobs 2 M020``) and passed. M060 was then waived, as equivalent under the register bus protocol, which holds a request until it is answered. It has since been proved equivalent under that protocol (below), its waiver is withdrawn, and its row run alone with ``dv/scripts/mutants.py run --ids M060`` counts it as equivalent. M036, M040, M042, M043 and M050 first survived and are now killed (below). After the 1R1W RAM wrapper began packing narrow memories and the decoder core registered its request inputs, rows M016, M023 and M040 to M049 were run again (``dv/scripts/mutants.py run --ids`` with the simulator commands of ``tools/tools.mk``) and kept their verdicts: 11 killed and M047 equivalent. The proof of M047 was then run to its end on the packed wrapper (``dv/mutants/equiv/prove.py --jobs 2 M047``) and proved all 1,470 partitions in 13 minutes. An earlier run of it on a heavily loaded machine had been stopped after 25 minutes with 76 partitions passed and none failed.
 
 The soft buffer's shared write channel and the accumulator that counts one packet while the next accumulates changed the files of rows M005, M014, M020, M021, M063 and M064. ``dv/scripts/mutants.py run --ids M005 M014 M063 M064 --jobs 2``, with the simulator commands of the make include in tools/, then gave ``3 killed, 1 waived``. M064 survived tb_sense_path before its waiver, as it changes nothing at 4 or 16 slots, and is the only waiver (``dv/mutants/waivers.txt`` gives its reason). The proofs of M020 and M021 were run again on the changed modules and passed (below). The port registers and group copies of the soft buffer moved the line of M063 from 321 to 429 and left both lines in place. ``dv/scripts/mutants.py run --ids M063 M064 --jobs 2`` then gave ``1 killed, 1 waived``: M063 is still killed by tb_sense_path, and M064 still changes nothing at 4 or 16 slots.
 
@@ -393,7 +393,7 @@ M018, M020, M021, M047 and M060 cannot be seen at the ports of the modules that 
      - The sat strategy proves 7,192 partitions in about 63 minutes on 2 jobs.
    * - M047
      - The extra loop iteration in ks_dec_slice reads and writes only outside its vectors.
-     - The sat strategy proves 1,501 partitions in about 21 minutes on 3 jobs.
+     - The sat strategy proves 1,470 partitions in 13 minutes on 2 jobs, on the register-file wrapper that packs two entries to a word (1,501 in about 21 minutes on 3 jobs before it).
    * - M060
      - The code table's operation registers are read only in the states after an access, in which the register bus holds the request and the image address does not change, so loading them in every cycle without an access gives them the same values.
      - On the code table inside an environment that holds each request until its acknowledge, with the RAMs as ports. Yosys's equivalence passes prove 2,797 matched pairs in about 8 minutes.
