@@ -120,7 +120,7 @@ PNR_UNITS lists the units that `make pnr` lays out: ks_front_end, ks_code_table,
 
 `make pnr` lays out the soft buffer at the small build's size of 4 slots and 2 ports (`syn/sizes.mk`), from the same RTL, constraints and config as the full size, as the requirements allow for a block past 40,000 cells, because neither of two attempts at the full size of 16 slots and 4 ports passed. Both placed the slices and built the clock tree with few hold buffers, on one read tree and the port clock. The better one missed setup at WC by 21.7 ps on the write strobe of the far slice, and after its first global routing had come down to 6,655 tracks of overflow, the repair after global routing added 43,142 buffers and the routing that followed stopped with 100,872 tracks of overflow. Trials outside the make targets then routed the full size with no violation, and one with a timing repair alone after global routing passed every check of `make pnr-check` and was proved equal to its RTL, but its settings are not in `syn/`, so `make pnr-unit` has not laid out the full size with them ([doc/known_issues.rst](doc/known_issues.rst)). The design document's section on implementation gives every figure of the layouts and the equivalence checks, and says what was and was not run.
 
-Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone of commit f847352 with an empty HOME, held to two cores of a machine whose other six cores ran other work, passed in 59 minutes: 241 test runs passed and 0 failed (every test under Verilator, and all but the 21 of `dv/tests_verilator_only.list` under the simulator), no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.2% of branches with every cover point of the test plan reached. After that run the testbench gained the load probes of every top-level test and the soft buffer its layout settings, and `.ci/run` on that later commit passed in 36 minutes on six cores of a machine shared with other runs, with the same counts.
+Line and branch coverage is measured by `make coverage`, which runs in CI on the Verilator runs of `make test`. Its last run, on the current RTL, measured 99.8% of lines and 99.2% of branches of the RTL, and [doc/coverage.rst](doc/coverage.rst) gives the run before it (99.9% and 99.3%). The proofs of `make formal`, which also runs in CI, are listed in the design document's section on formal verification. The last full run of `.ci/run`, on a clean clone of commit f847352 with an empty HOME, held to two cores of a machine whose other six cores ran other work, passed in 59 minutes: 241 test runs passed and 0 failed (every test under Verilator, and all but the 21 of `dv/tests_verilator_only.list` under the simulator), no test is listed as a known failure, lint, elab and formal passed, `make mutants` ended with 5 equivalent, 40 killed and 1 waived, and `make coverage` measured 99.8% of lines and 99.2% of branches with every cover point of the test plan reached. After that run the testbench gained the load probes of every top-level test and the soft buffer its layout settings, and `.ci/run` on a clean clone of the later commit 1d3d52e with an empty HOME passed in 17 minutes on all eight cores of an otherwise idle machine, with the same counts, 5 equivalent, 40 killed and 1 waived mutants, and 99.8% of lines and 99.2% of branches. Only documents changed after that run.
 
 The block is not released. [doc/known_issues.rst](doc/known_issues.rst) lists the conditions of a release that fail: the soft buffer is laid out only at the small build's size, and `make pnr` has not been run as a whole since the layout check took limits on setup and hold at both corners.
 
