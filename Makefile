@@ -163,8 +163,9 @@ pnr_name = $(if $(call pnr_parent,$(1)),$(call pnr_parent,$(1))_$(1),$(1))
 PNR_CONFIG = $(CURDIR)/$(firstword $(wildcard syn/$(1)/config.mk) syn/config.mk)
 pnr_abstracts = $(foreach block,$(BLOCKS_$(1)),$(call PNR_RESULTS,$(block))/$(block).lef \
 	$(call PNR_RESULTS,$(block))/$(block)_slow.lib)
-PNR_UNITS ?= ks_front_end ks_code_table ks_host_master ks_ingest ks_mapper ks_seq ks_calib ks_dispatcher \
-	ks_llr_tables ks_slot_alloc ks_writeback ks_cal_hold ks_csr_absent ks_top_glue ks_dec_core ks_soft_buffer
+# the longest layouts first, so that make -j N starts them first
+PNR_UNITS ?= ks_soft_buffer ks_dec_core ks_ingest ks_seq ks_front_end ks_code_table ks_host_master ks_mapper \
+	ks_calib ks_dispatcher ks_llr_tables ks_slot_alloc ks_writeback ks_cal_hold ks_csr_absent ks_top_glue
 EQUIV_OUT := build/equiv
 EQUIV_UNITS = $(foreach unit,$(PNR_UNITS),$(BLOCKS_$(unit)) $(unit))
 

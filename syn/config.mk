@@ -94,6 +94,12 @@ export CORE_AREA = 1.026 1.08 1735.56 757.35
 endif
 export CORE_UTILIZATION =
 export PLACE_DENSITY = 0.20
+# At the full size the flow's repair after global routing buffered some 42,000 nets running into or
+# over the slices and left global routing over capacity. The soft buffer repairs timing alone after
+# global routing, and its clock tree stage aims 100 ps over setup.
+export SKIP_INCREMENTAL_REPAIR = 1
+export PRE_CTS_TCL = $(CURDIR)/syn/soft_buffer_cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(CURDIR)/syn/soft_buffer_grt.tcl
 endif
 
 export CORE_UTILIZATION ?= 40
