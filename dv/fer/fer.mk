@@ -19,7 +19,7 @@ $(MODEL_BUILD)/ks_gen_code: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/model/ks_gen_co
 
 # regenerates the committed default code image
 default-code: $(MODEL_BUILD)/ks_gen_code
-	$(MODEL_BUILD)/ks_gen_code dv/cases/default_code.img
+	$(MODEL_BUILD)/ks_gen_code tests/cases/default_code.img
 
 # frame-error targets, outside CI (about 35 minutes with FER_JOBS=3 on a loaded machine)
 fer: $(MODEL_BUILD)/libksfer.so

@@ -70,8 +70,8 @@ static void test_default_code(void) {
   }
   CHECK(layer == 16, "default schedule has %d layers", layer);
 
-  int file_status = ks_code_load_file(1, "dv/cases/default_code.img");
-  CHECK(file_status == 0, "dv/cases/default_code.img does not load (%d)", file_status);
+  int file_status = ks_code_load_file(1, "tests/cases/default_code.img");
+  CHECK(file_status == 0, "tests/cases/default_code.img does not load (%d)", file_status);
   for (int address = 0; address < 0x1000 && file_status == 0; address++) {
     if (ks_code_image_word(0, address) != ks_code_image_word(1, address)) {
       CHECK(0, "committed default image differs from the generator at %03x", address);
