@@ -123,8 +123,9 @@ Every other figure is given with its run. The test plan describes the load tests
 | folder | contents |
 | --- | --- |
 | rtl/ | RTL, one folder per unit, with the build lists `ks_large.f` and `ks_small.f` |
-| dv/ | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/tb`), netlist checks (`dv/gate`), frame-error runs (`dv/fer`), proofs (`dv/formal`), mutants, test inputs (`dv/cases`) |
+| dv/ | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/tb`), netlist checks (`dv/gate`), frame-error runs (`dv/fer`), proofs (`dv/formal`), mutants |
 | doc/ | specification, design, review table, test plan, known issues |
 | syn/ | timing constraints, flow settings, power grid, macro grid and the checks of a routed unit |
 | sw/ | register header |
+| tests/ | test inputs that the project writes itself (`tests/cases`) |
 | tools/ | tool commands, versions, the synthesis script and the equivalence job |
