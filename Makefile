@@ -20,17 +20,26 @@ RUN_TESTS := $(PYTHON) dv/scripts/run_tests.py --out $(BUILD)/tests --jobs $(JOB
 	--simulators $(SIMULATORS) --sim-cmd='$(SIM_CMD)' --sim-random-init='$(SIM_RANDOM_INIT)'
 
 .PHONY: all lint test test-full test-one elab mutants mutant-proofs clean $(addprefix lint-,$(BUILDS)) \
-	$(addprefix elab-,$(BUILDS))
+	$(addprefix elab-,$(BUILDS)) lint-regs
 
 all: lint test elab
 
-# each build is checked on its own, so one failure does not hide the others
+# each build is checked on its own, so one failure does not hide the others, and lint also checks
+# the register header
 lint elab:
 	@status=0; \
-	for build in $(BUILDS); do \
+	for build in $(if $(filter lint,$@),regs) $(BUILDS); do \
 	  $(MAKE) --no-print-directory $@-$$build || status=1; \
 	done; \
 	exit $$status
+
+REGS_HEADER ?= sw/include/ks_regs.h
+
+lint-regs:
+	@mkdir -p $(BUILD)/lint
+	@$(PYTHON) dv/scripts/regs_check.py $(REGS_HEADER) > $(BUILD)/lint/regs.log 2>&1 \
+	  && echo "PASS lint regs" \
+	  || { cat $(BUILD)/lint/regs.log; echo "FAIL lint regs"; exit 1; }
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint
