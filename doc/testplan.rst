@@ -745,6 +745,8 @@ CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` o
      - 58.4
      - ``.ci/run`` from its start to its last line, which reported 59 minutes
 
+Since that run, ``make lint`` also checks the register header ``sw/include/ks_regs.h`` against the interface specification (``make lint-regs``, ``dv/scripts/regs_check.py``, under a second). The header must compile alone as C99 with -Wall and -Werror, and its values must agree with the register tables: the region bases, the offset of every register and register array, every field mask, shift and single bit, and every reset value that it gives. The same holds for the fields of the code image words, the status, reject-cause and flag codes of the completion entry, and the limits that a register row states (the ring size range, the least TIMEOUT, the saturation of CAL_COUNT and the number of dies). Every register of the tables must be in the header, because the header holds the whole map. The header's other limits, the commit results, the AXI4-Lite responses, the descriptor and completion layouts and the flash request and transfer ids are given in prose and are not compared.
+
 The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target.
 
 ``make test`` runs the tests of ``dv/tests_verilator_only.list`` under Verilator alone, and every other test under both simulators. These are the large build's calibration tests and its expiry-window test: tb_top_large_cal_swap, tb_top_large_cal_lock, tb_top_large_cal_crc_fail, tb_top_large_cal_excluded, tb_top_large_cal_code_swap, tb_top_large_cal_reset_count, tb_top_large_cal_reset_derive, tb_top_large_cal_full_slots, tb_top_large_cal_threshold, tb_top_large_cal_during_derive, tb_top_large_cal_clear, tb_top_large_cal_busy_settings, tb_top_large_cal_wait_threshold, tb_top_large_cal_held_frames, tb_top_large_cal_clear_count_edge, tb_top_large_cal_take_edge, tb_top_large_cal_enable_edge, tb_top_large_cal_derive_end_edge, tb_top_large_cal_derive_start_edge, tb_top_large_cal_threshold_edge, tb_top_large_expiry_window. Each repeats, on four cores, ports and 16 slots, a test of the small build of the same name without ``large_`` that runs under both simulators on the same calibration and timeout RTL, while under the simulator the large build's runs took 3.4 times as long as the small build's (15 pairs, measured in an earlier two-core run that still ran them under both). Their Verilator runs stay in CI, so their line coverage and cover points are counted as before. ``make test-full`` runs every test of the list under both simulators.
