@@ -26,6 +26,7 @@ fer: $(MODEL_BUILD)/libksfer.so
 	$(PYTHON) dv/fer/fer.py --lib $< --frames $(FER_FRAMES) --crossing-frames $(FER_CROSSING_FRAMES) \
 	  --jobs $(FER_JOBS) --out $(MODEL_BUILD)/fer
 
+# 300 frames a point, often too few for a crossing between two points with frame errors, so it can fail
 fer-quick: $(MODEL_BUILD)/libksfer.so
 	$(PYTHON) dv/fer/fer.py --lib $< --frames 300 --crossing-frames 300 --misdirected-frames 300 --jobs $(FER_JOBS) \
 	  --out $(MODEL_BUILD)/fer-quick

@@ -34,6 +34,11 @@ TARGET_FER = 1e-2
 CROSSING_ERRORS = 5
 SEED_BASE = 0x4B530000
 
+# targets of the requirements at FER 1e-2
+MAX_FIXED_LOSS_DB = 0.25
+MIN_GAIN_DB = 2.5
+MAX_RATE_DIFFERENCE = 0.01
+
 # Eb/N0 grids in milli-dB around FER 1e-2, placed from a coarse run of 400 to 600 frames a point
 GRIDS = {
     "fixed1": range(3975, 4051, 25),
@@ -206,6 +211,68 @@ def crossing(results, target=TARGET_FER):
     return None, "(target not bracketed)"
 
 
+def measured_crossing(results, grid):
+    """Crossing of one curve in dB, or None and the reason that it was not measured."""
+    if results is None:
+        return None, "not run"
+    missing = [snr for snr in grid if snr not in results or not results[snr][1] > 0]
+    if missing:
+        return None, "no frames at " + ", ".join(f"{snr / 1000:.3f}" for snr in missing) + " dB"
+    value, note = crossing(results)
+    if value is None or note or not math.isfinite(value):
+        return None, f"no crossing between two points with frame errors {note}".rstrip()
+    return value, ""
+
+
+def rate_difference(comparison, grid):
+    """Largest difference in correction rate of good plus misdirected against good alone."""
+    if comparison is None:
+        return None, "not run"
+    good, mixed = comparison
+    worst = 0.0
+    for snr in grid:
+        if any(snr not in side or not side[snr][1] > 0 for side in (good, mixed)):
+            return None, f"no frames at {snr / 1000:.3f} dB"
+        difference = abs(good[snr][0] / good[snr][1] - mixed[snr][0] / mixed[snr][1])
+        if not math.isfinite(difference):
+            return None, f"no correction rate at {snr / 1000:.3f} dB"
+
+        # rounded, so that a difference of exactly 1 % is not pushed over by binary fractions
+        worst = max(worst, round(difference, 9))
+    return worst, ""
+
+
+def judge(curves, comparison, grids=GRIDS):
+    """Each figure against its target, as (passed, line); a figure that was not measured fails."""
+    found = {kind: measured_crossing(curves.get(kind), grids[kind])
+             for kind in ("fixed1", "float1", "fixed2", "float2")}
+    figures = [
+        ("fixed point against sum-product, one replica", "fixed1", "float1",
+         lambda value: abs(value) <= MAX_FIXED_LOSS_DB, f"within {MAX_FIXED_LOSS_DB} dB"),
+        ("fixed point against sum-product, two replicas", "fixed2", "float2",
+         lambda value: abs(value) <= MAX_FIXED_LOSS_DB, f"within {MAX_FIXED_LOSS_DB} dB"),
+        ("gain of two equal replicas over one", "fixed1", "fixed2",
+         lambda value: value >= MIN_GAIN_DB, f"{MIN_GAIN_DB} dB at least"),
+    ]
+    verdicts = []
+    for name, first, second, meets, target in figures:
+        unmeasured = [f"{kind} {found[kind][1]}" for kind in (first, second) if found[kind][0] is None]
+        if unmeasured:
+            verdicts.append((False, f"{name}: not measured, {'; '.join(unmeasured)} (target {target})"))
+            continue
+        value = found[first][0] - found[second][0]
+        verdicts.append((meets(value), f"{name}: {value:+.3f} dB (target {target})"))
+
+    name = "good plus misdirected against good alone, largest difference in correction rate"
+    target = f"target within {100 * MAX_RATE_DIFFERENCE:g} %"
+    worst, reason = rate_difference(comparison, grids["misdirected"])
+    if worst is None:
+        verdicts.append((False, f"{name}: not measured, {reason} ({target})"))
+    else:
+        verdicts.append((worst <= MAX_RATE_DIFFERENCE, f"{name}: {100 * worst:.2f} % ({target})"))
+    return verdicts
+
+
 def syndrome_statistics(snr_points, frames):
     """Mean and standard deviation of syndrome weight and zero count per replica kind."""
     rows = []
@@ -225,6 +292,19 @@ def syndrome_statistics(snr_points, frames):
         rows.append((label, snr, np.mean(weights), np.std(weights), np.mean(zeros), np.std(zeros),
                      np.mean(differences), np.percentile(differences, 99)))
     return rows
+
+
+def compare_misdirected(runner, frames, log):
+    """Good replica alone against good plus misdirected, on the same frames."""
+    points = list(GRIDS["misdirected"])
+    good = runner.measure("good", points, frames)
+    mixed = runner.measure("mixed", points, frames)
+    log("  good alone against good plus misdirected: Eb/N0 dB, frames, corrected alone, corrected mixed")
+    for snr in points:
+        rate_good = 1 - good[snr][0] / good[snr][1]
+        rate_mixed = 1 - mixed[snr][0] / mixed[snr][1]
+        log(f"    {snr / 1000:6.3f} {good[snr][1]:6d} {rate_good:8.4f} {rate_mixed:8.4f}")
+    return good, mixed
 
 
 def fer_table(kind, results, log):
@@ -282,7 +362,8 @@ def main():
     with multiprocessing.Pool(args.jobs, initializer=init_worker, initargs=(args.lib, table, thresholds)) as pool:
         runner = Runner(pool, args.jobs)
         crossings = {kind: None for kind in ("fixed1", "float1", "fixed2", "float2")}
-        notes = {}
+        curves = {}
+        comparison = None
         for kind in [k for k in experiments if k in crossings]:
             results = runner.measure(kind, list(GRIDS[kind]), args.frames)
             pair = bracket(results)
@@ -292,55 +373,31 @@ def main():
                 results[upper] = tuple(a + b for a, b in zip(results[upper], more[upper]))
             value, note = crossing(results)
             fer_table(kind, results, log)
+            curves[kind] = results
             crossings[kind] = value
-            notes[kind] = note
             shown = f"{value:.3f}" if value is not None else "none"
             log(f"  {kind}: FER 1e-2 at {shown} dB {note}".rstrip())
 
-        if "misdirected" not in experiments:
-            report.close()
-            return
-
-        # good replica alone against good plus misdirected
-        points = list(GRIDS["misdirected"])
-        good = runner.measure("good", points, args.misdirected_frames)
-        mixed = runner.measure("mixed", points, args.misdirected_frames)
-        worst = 0.0
-        log("  good alone against good plus misdirected: Eb/N0 dB, frames, corrected alone, corrected mixed")
-        for snr in points:
-            rate_good = 1 - good[snr][0] / good[snr][1]
-            rate_mixed = 1 - mixed[snr][0] / mixed[snr][1]
-            worst = max(worst, abs(rate_good - rate_mixed))
-            log(f"    {snr / 1000:6.3f} {good[snr][1]:6d} {rate_good:8.4f} {rate_mixed:8.4f}")
-
-        log("  syndrome weight and zero count per replica: kind, Eb/N0 dB, weight mean and deviation, "
-            "zero count mean and deviation, |A - B| mean and 99th percentile")
-        points = [("good", CH_AWGN, round(crossings["fixed1"] * 1000) if crossings["fixed1"] else 4000),
-                  ("pair", CH_AWGN, round(crossings["fixed2"] * 1000) if crossings["fixed2"] else 1500),
-                  ("misdirected", CH_MISDIRECTED, 4000)]
-        for row in pool.apply(syndrome_statistics, (points, min(args.frames, 1000))):
-            log("    {:12s} {:5.2f} {:7.1f} {:5.1f} {:8.1f} {:5.1f} {:6.1f} {:6.1f}".format(
-                row[0], row[1] / 1000, *row[2:]))
+        if "misdirected" in experiments:
+            comparison = compare_misdirected(runner, args.misdirected_frames, log)
+            log("  syndrome weight and zero count per replica: kind, Eb/N0 dB, weight mean and deviation, "
+                "zero count mean and deviation, |A - B| mean and 99th percentile")
+            points = [("good", CH_AWGN, round(crossings["fixed1"] * 1000) if crossings["fixed1"] else 4000),
+                      ("pair", CH_AWGN, round(crossings["fixed2"] * 1000) if crossings["fixed2"] else 1500),
+                      ("misdirected", CH_MISDIRECTED, 4000)]
+            for row in pool.apply(syndrome_statistics, (points, min(args.frames, 1000))):
+                log("    {:12s} {:5.2f} {:7.1f} {:5.1f} {:8.1f} {:5.1f} {:6.1f} {:6.1f}".format(
+                    row[0], row[1] / 1000, *row[2:]))
 
     log("")
-    log("summary (target in brackets)")
-    for kind, note in notes.items():
-        if note:
-            log(f"  {kind}: crossing not between two points with frame errors {note}")
-    if crossings["fixed1"] and crossings["float1"]:
-        log(f"  fixed point against sum-product, one replica: "
-            f"{crossings['fixed1'] - crossings['float1']:+.2f} dB (0.25 dB at most)")
-    if crossings["fixed2"] and crossings["float2"]:
-        log(f"  fixed point against sum-product, two replicas: "
-            f"{crossings['fixed2'] - crossings['float2']:+.2f} dB (0.25 dB at most)")
-    if crossings["fixed1"] and crossings["fixed2"]:
-        log(f"  two equal replicas against one: {crossings['fixed1'] - crossings['fixed2']:.2f} dB "
-            "gain (2.5 dB at least)")
-    log(f"  good plus misdirected against good alone: largest difference in correction rate "
-        f"{100 * worst:.2f} % (1 % at most)")
+    log("summary")
+    verdicts = judge(curves, comparison)
+    for passed, line in verdicts:
+        log(f"{'PASS' if passed else 'FAIL'} fer {line}")
     log(f"run time {time.time() - started:.0f} s on {args.jobs} processes")
     report.close()
+    return 0 if all(passed for passed, _ in verdicts) else 1
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
