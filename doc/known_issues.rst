@@ -30,6 +30,7 @@ Verification gaps
 - tb_dec_stop_in_flight stops frames in mid-iteration with the next codeword started, but its data checks do not find a commit of the slices squashed one cycle late, or one more register on the flip bits, both tried as deliberate test bugs on copies of the RTL. tb_dec_core finds both by data, and the assertion that the slices' copies of the commit agree finds the first. A dropped Z mask in the spine's OR of the slices' parity bits, with the OR kept, is not visible at the ports, because at Z of 128 the upper lanes repeat the lower ones.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - The proof helpers (h\_) have no simulator form.
+- The register check of ``make lint`` compares the header's registers, fields, reset values, code image fields and completion codes with the interface specification, but not its commit results, AXI4-Lite responses, descriptor and completion layouts, or flash request and transfer ids, nor the limits that the specification gives only in prose (test plan, section "Regression run time").
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts, now split over two cycles, is checked by reading only.
 - The load tests decode every frame at one budget, so the cores keep fixed phases and a claimed frame's CRC read, which calibration's reads follow, never meets a load of another core. tb_top_large_load_cal gives one job in 16 a budget of 12 iterations to move the phases, so its throughput is taken at a mean above 8 iterations and is no longer the run of tb_top_large_load_long with calibration enabled. Even so, few loads meet calibration reads: none in the short form on seed 1 (make test-one TB=tb_top_large_load_cal) and 4 of 448 in the long form (make load, tb_top_large_load_cal_long), one of which met all 128 reads of a claimed frame. Only the long form is required to reach one.
 - Every frame of the load tests fails at its budget, so a load that delivered wrong LLRs would still end in the model's completion. The loads of tb_top_large_load_cal_long that meet calibration reads are therefore checked for their timing only. Loads that met calibration reads and whose frames' data is compared with the model occur only on the test code, in tb_top_large_cal_full_slots (5 loads) and tb_top_large_cal_held_frames (1 load). No test of the small build reached such a load.
@@ -62,4 +63,5 @@ Figures
 -------
 
 - Below FER 1e-2 the two-replica fixed-point curve flattens near 1e-3 (3, 3 and 2 frame errors in 2,500 at 1.5, 1.6 and 1.7 dB, make fer-floor). Each failure leaves one or two parity bits of degree 2 that both replicas read strongly wrong. Their merged LLR of 24 exceeds the largest check message of 22, so one weak check keeps them wrong. Clipping the message minima at 63 instead of 31 removes the floor at no cost near FER 1e-2, but needs 7-bit messages where the specification has 6. Weights of 3/4 for two replicas of weight 1 remove it at a cost of about 0.06 dB at FER 1e-2. A merge limit of 21 removes only part of it. A strong table entry of 11 or 10 removes none or part of it and moves the two-replica crossing up by 0.014 or 0.027 dB. No rule or reset value was changed.
+- make fer fails a figure that misses its target or is not measured, but has not been run in full since it does (about 35 minutes on 3 processes). The figures of the design document's section "Frame-error rates" come from the run before, and the counts recorded there meet the rules of the check (read, not run again). The decisions are checked on made-up counts by dv/fer/test_fer.py.
 - The crossings of FER 1e-2 rest on 5 to 37 frame errors a point (1,200 frames). The fewest, 5 errors at 1.325 dB on the two-replica sum-product curve, leave that crossing between 1.307 and 1.324 dB within the 95 % limits of that point alone.
