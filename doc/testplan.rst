@@ -82,6 +82,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - dup_short
      - A duplicated packet on each replica, short packets, a long packet, a stalled packet that resumes in time, and a 2-pass job whose first pass loses both replicas to packet errors. SHORT_PACKETS, LONG_PACKETS and DROPPED_PACKETS are compared.
      - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
+   * - twin_ports
+     - One transfer of each job starts on every port, its own packet on port 0 to NUM_PORTS - 1 in turn (on A and B in turn), with 2 x NUM_PORTS jobs one at a time. Copies of random beats start on the ports above it in the same cycle and on the ports below one cycle later, so the lower port must receive the packet where two start in one cycle and a port must drain a copy that starts while another port receives the transfer. A wrong winner gives a syndrome weight and zero count other than the model's. The start cycles seen at the ports must be the planned ones, and DROPPED_PACKETS must count every copy.
+     - transfer started on a higher port in the same cycle, transfer started on a lower port one cycle later, status 0
    * - random_init
      - Eight jobs after a reset from a random two-state start of the build (ks_small or ks_large), with seed 1. random_init_seed5 runs the same jobs on the small build from the start of seed 5, which left the writeback's core select at a value past the one core until the writeback's core register was reset.
      - status 0
@@ -127,6 +130,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_dup_short
      - The test dup_short on the large build.
      - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
+   * - large_twin_ports
+     - The test twin_ports on the large build, with up to four ports starting one transfer.
+     - transfer started on a higher port in the same cycle, transfer started on a lower port one cycle later, status 0
    * - large_code_swap
      - The test code_swap on the large build.
      - status 0

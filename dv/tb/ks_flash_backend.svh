@@ -39,6 +39,9 @@ class ks_packet;
   longint unsigned end_cycle;
   int bound_timeout = -1;
   int delivered_bound;
+  int twin_group = -1;
+  bit twin_late;
+  longint unsigned start_cycle;
 endclass
 
 class ks_flash_backend;
@@ -109,6 +112,8 @@ class ks_flash_backend;
 
   ks_packet waiting[$];
   ks_packet active[4];
+  ks_packet twins[$];
+  int twin_groups;
   int beat_index[4];
   bit beat_driving[4];
 
@@ -169,6 +174,7 @@ class ks_flash_backend;
       active[p] = null;
       beat_driving[p] = 0;
     end
+    twins.delete();
   endfunction
 
   function void unblock(int die_index);
@@ -544,6 +550,8 @@ class ks_flash_backend;
       default: ;
     endcase
 
+    if (plan == PLAN_TWIN_PORTS) add_twins(packet, job.twin_port[replica]);
+
     if (plan != PLAN_STALL_EXPIRE && port_stalled(packet.port)) begin
       packet.behind_stall = 1;
       sb.hit("packet queued behind a stalled one");
@@ -579,6 +587,44 @@ class ks_flash_backend;
       dropped_expected++;
       sb.hit("duplicated transfer");
     end
+  endfunction
+
+  // The packet goes to the given port, copies of random beats to every other port. The copies on
+  // the ports above start in the same cycle as the packet and those below one cycle later, so
+  // only the packet itself may be received and every copy is drained.
+  function void add_twins(ks_packet packet, int port);
+    packet.port = port;
+    packet.twin_group = twin_groups++;
+    twins.push_back(packet);
+    for (int p = 0; p < build.ports; p++) begin
+      ks_packet copy;
+      if (p == port) continue;
+      copy = new();
+      copy.xfer = packet.xfer;
+      repeat (packet.beats.size()) copy.beats.push_back({rng.word(), rng.word()});
+      copy.job = packet.job;
+      copy.pass = packet.pass;
+      copy.replica = packet.replica;
+      copy.request_cycle = packet.request_cycle;
+      copy.settle = 0;
+      copy.port = p;
+      copy.end_at = packet.end_at;
+      copy.twin_group = packet.twin_group;
+      copy.twin_late = p < port;
+      copy.due = copy.twin_late ? '1 : packet.due;
+      waiting.push_back(copy);
+      twins.push_back(copy);
+      dropped_expected++;
+    end
+  endfunction
+
+  // a group of copies starts once each of its ports is free and each copy that starts first is due
+  function bit twins_ready(int group);
+    foreach (waiting[i])
+      if (waiting[i].twin_group == group &&
+          (active[waiting[i].port] != null || !waiting[i].twin_late && waiting[i].due > cycle))
+        return 0;
+    return 1;
   endfunction
 
   function int port_packets(int port);
@@ -789,7 +835,16 @@ class ks_flash_backend;
   function void drive_port(int port);
     if (active[port] == null) begin
       int candidates[$];
-      foreach (waiting[i]) if (waiting[i].port == port && waiting[i].due <= cycle) candidates.push_back(i);
+      foreach (waiting[i])
+        if (waiting[i].port == port && waiting[i].due <= cycle &&
+            (waiting[i].twin_group < 0 || waiting[i].twin_late || twins_ready(waiting[i].twin_group)))
+          candidates.push_back(i);
+      // a late copy starts exactly one cycle after its group
+      foreach (candidates[k])
+        if (waiting[candidates[k]].twin_late) begin
+          candidates = '{candidates[k]};
+          break;
+        end
       if (candidates.size() > 0) begin
         int pick = candidates[rng.below(candidates.size())];
         active[port] = waiting[pick];
@@ -819,6 +874,7 @@ class ks_flash_backend;
         end
       end
       if (packet.window) go = beat_index[port] != packet.end_at || cycle + 1 >= packet.end_target;
+      if (packet.twin_group >= 0 && beat_index[port] == 0) go = 1;
       if (go) begin
         beat_driving[port] = 1;
         vif.s_tdata[port] <= packet.beats[beat_index[port]];
@@ -838,6 +894,10 @@ class ks_flash_backend;
     ks_packet packet = active[port];
     beat_driving[port] = 0;
     beat_index[port]++;
+    if (beat_index[port] == 1) packet.start_cycle = cycle;
+    if (packet.twin_group >= 0 && !packet.twin_late && beat_index[port] == 1)
+      foreach (waiting[i])
+        if (waiting[i].twin_group == packet.twin_group && waiting[i].twin_late) waiting[i].due = cycle;
     if (packet.window && beat_index[port] == 1) begin
       packet.job.window_start = cycle;
       packet.job.window_port = port;

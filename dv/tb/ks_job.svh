@@ -28,6 +28,9 @@ class ks_job;
   int window_port;
   longint unsigned window_end;
 
+  // port of the received packet where copies start on every port
+  int twin_port[2];
+
   // expectation of the descriptor check
   bit accept = 1;
   int cause = CAUSE_NONE;

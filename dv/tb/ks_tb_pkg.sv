@@ -83,7 +83,8 @@ package ks_tb_pkg;
     PLAN_STALL_EXPIRE,
     PLAN_TRANSFER_OK_RESPONSE,
     PLAN_BLOCKED,
-    PLAN_WINDOW
+    PLAN_WINDOW,
+    PLAN_TWIN_PORTS
   } plan_e;
 
   // completion status and reject causes

@@ -28,6 +28,7 @@ class ks_tests;
       "cq_full": cq_full();
       "die_contention": die_contention();
       "dup_short": dup_short();
+      "twin_ports": twin_ports();
       "timeout": timeout();
       "late_response": late_response();
       "flash_errors": flash_errors();
@@ -352,6 +353,43 @@ class ks_tests;
     expect_status(jobs[4], ST_CORRECTED_SINGLE);
     expect_status(jobs[5], ST_CORRECTED);
     require({"duplicated transfer", "replica outcome OUT_SHORT", "replica outcome OUT_LONG", "stalled packet resumed", "status 1"});
+    env.check_counters();
+  endtask
+
+  // One transfer starts on every port, the received packet on each port in turn. The copies above
+  // it start in the same cycle and those below one cycle later, and all carry random beats, so a
+  // port that wrongly receives a copy gives a syndrome weight and zero count other than the model's.
+  task twin_ports();
+    env.bring_up(0, 1);
+    for (int i = 0; i < 2 * env.build.ports; i++) begin
+      ks_job job = env.new_job(i + 1, 1);
+      int replica = i % 2;
+      job.twin_port[replica] = i / 2;
+      job.plan[0][replica] = PLAN_TWIN_PORTS;
+      fw.submit_one(job);
+      env.wait_done();
+      expect_status(job, ST_CORRECTED);
+    end
+
+    // each copy must have started where the group put it
+    foreach (flash.twins[i]) begin
+      ks_packet packet = flash.twins[i];
+      ks_packet lead = null;
+      foreach (flash.twins[k])
+        if (flash.twins[k].twin_group == packet.twin_group && flash.twins[k].settle) lead = flash.twins[k];
+      if (lead == null) begin
+        tb_error($sformatf("%s replica %0d: no received packet among the copies", packet.job.name(), packet.replica));
+        continue;
+      end
+      if (packet == lead) continue;
+      if (packet.start_cycle != lead.start_cycle + packet.twin_late)
+        tb_error($sformatf("%s replica %0d: copy on port %0d started %0d cycles after the packet on port %0d, planned %0d",
+                           packet.job.name(), packet.replica, packet.port,
+                           longint'(packet.start_cycle) - longint'(lead.start_cycle), lead.port, packet.twin_late));
+      else if (packet.twin_late) sb.hit("transfer started on a lower port one cycle later");
+      else sb.hit("transfer started on a higher port in the same cycle");
+    end
+    require({"transfer started on a higher port in the same cycle", "transfer started on a lower port one cycle later"});
     env.check_counters();
   endtask
 
