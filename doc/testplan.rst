@@ -76,6 +76,12 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - cq_full
      - A completion ring of 4 entries that firmware leaves full for 4,000 cycles and then frees in steps, with NUM_SLOTS + 5 jobs, more than the ring and the slots hold together (9 on the small build). No completion may be written into the full ring and CQ_TAIL stays at 3.
      - completion ring full, completion ring wrap (twice)
+   * - cq_error
+     - A completion ring of 8 entries whose first 7 are written, then write errors on the ring's lines of entries 7, 0 and 1 with the completion write responses held 1,500 cycles, and three jobs. STATUS must show CQ_HALTED, no completion may be written from 8 cycles after the first error response until HALT_CLEAR, and a job on the tag of the first failed entry must be accepted while the other jobs' completions wait. JOBS_COMPLETED must not count the failed writes. o_irq must stay low while COMPLETION_ERROR is set and masked, rise when it is enabled and fall when the bit is cleared, which leaves CQ_HALTED set. HALT_CLEAR bit 1 must then write the failed entries again before any other, in order, each with its own index and its first data, phase included (1 for entry 7 and 0 for entries 0 and 1), and the completion interrupt must follow each. The number of failed entries is printed.
+     - completion write failed, failed completion written again, failed completions over the ring wrap
+   * - ring_config
+     - Both rings of 2 entries, the smallest size, with 7 jobs, so the completion ring is full after each entry and wraps three times, and CQ_TAIL, CQ_PHASE and SQ_HEAD must read 1, 0 and 1. With both rings enabled, writes of the base and size registers of both rings must get SLVERR and change no register, index or phase. With one ring disabled, its size writes must be taken while the other ring's are refused, sizes of 0, 13 and 15 must read back as 1, 12 and 12, and the first size write must set CQ_TAIL to 0 and CQ_PHASE to 1, or SQ_HEAD to 0. Both rings are then moved to new bases at 2 entries and 6 more jobs run.
+     - completion ring wrap, status 0
    * - die_contention
      - NUM_SLOTS + 6 jobs (10 on the small build) whose replicas share two dies, one with slow senses. NUM_SLOTS + 2 of them read replica A from one die, so that jobs wait for dies while others hold slots.
      - die shared by jobs in flight
@@ -154,6 +160,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_cq_full
      - The test cq_full on the large build. It runs 21 jobs.
      - completion ring full, completion ring wrap (twice)
+   * - large_cq_error
+     - The test cq_error on the large build.
+     - completion write failed, failed completion written again, failed completions over the ring wrap
    * - large_die_contention
      - The test die_contention on the large build. It runs 22 jobs.
      - die shared by jobs in flight
@@ -760,4 +769,4 @@ A Verilator build may take 3,600 s of processor time in each of its processes, a
 Not covered yet
 ---------------
 
-A completion write error with HALT_CLEAR bit 1, and ring base and size writes while enabled are not exercised by these tests.
+A move of the completion ring's base while failed completion entries wait for HALT_CLEAR bit 1, and descriptor reads dropped by a write of SQ_BASE or SQ_SIZE, are not exercised by these tests.

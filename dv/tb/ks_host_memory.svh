@@ -14,6 +14,7 @@ class ks_host_memory;
   int read_delay_max = 4;
   int write_delay_min = 2;
   int write_delay_max = 2;
+  int completion_delay = 0;
 
   // error injection, by 32-byte line
   bit read_error[longint unsigned];
@@ -230,6 +231,7 @@ class ks_host_memory;
       response.job = sb.on_write_burst(burst.id, burst.addr, burst.len, burst.cycle, beats,
                                        response.resp);
       response.due = cycle + delay(write_delay_min, write_delay_max);
+      if (burst.id == AXI_COMPLETION) response.due += completion_delay;
       // responses of one id keep their order
       foreach (b_pending[i])
         if (b_pending[i].id == response.id && b_pending[i].due >= response.due)

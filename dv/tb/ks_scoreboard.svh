@@ -21,6 +21,19 @@ class ks_scoreboard;
   int cq_head_written;
   bit [255:0] written[int];
 
+  // Completion writes wait for their responses in order. An entry whose write failed is written
+  // again, with its own index and data, once the test opens the retry by HALT_CLEAR.
+  int posted_index[$];
+  bit [255:0] posted_entry[$];
+  int failed_index[$];
+  bit [255:0] failed_entry[$];
+  longint unsigned halt_cycle;
+  bit retry_open;
+
+  // The specification gives no cycle by which posting halts after an error response, so a write
+  // address taken up to this many cycles later is still counted as posted before the halt.
+  localparam int HALT_SLACK = 8;
+
   int accepted;
   int rejected;
   int completions;
@@ -73,6 +86,12 @@ class ks_scoreboard;
     active.delete();
     rejects.delete();
     written.delete();
+    posted_index.delete();
+    posted_entry.delete();
+    failed_index.delete();
+    failed_entry.delete();
+    halt_cycle = 0;
+    retry_open = 0;
     code_valid = '{default: 0};
     irq_completion_enabled = 0;
     irq_deadline = 0;
@@ -151,6 +170,23 @@ class ks_scoreboard;
     if (id == AXI_COMPLETION) begin
       if (len != 0) tb_error($sformatf("completion write of %0d beats", len + 1));
       if (beats[0].strb != '1) tb_error($sformatf("completion write strobes %h", beats[0].strb));
+      if (retry_open && failed_index.size() > 0) begin
+        if (addr != cq_base + 32 * failed_index[0])
+          tb_error($sformatf("completion written at %h before failed entry %0d was written again", addr,
+                             failed_index[0]));
+        else if (beats[0].data != failed_entry[0])
+          tb_error($sformatf("failed entry %0d written again as %h, first as %h", failed_index[0], beats[0].data,
+                             failed_entry[0]));
+        else hit("failed completion written again");
+        posted_index.push_back(failed_index.pop_front());
+        posted_entry.push_back(failed_entry.pop_front());
+        return -1;
+      end
+      if (halt_cycle != 0 && !retry_open && aw_cycle > halt_cycle + HALT_SLACK)
+        tb_error($sformatf("completion written at entry %0d %0d cycles after a failed completion write halted posting",
+                           cq_tail, aw_cycle - halt_cycle));
+      posted_index.push_back(cq_tail);
+      posted_entry.push_back(beats[0].data);
       if (addr != cq_base + 32 * cq_tail)
         tb_error($sformatf("completion written at %h, expected entry %0d at %h", addr, cq_tail,
                            cq_base + 32 * cq_tail));
@@ -207,6 +243,19 @@ class ks_scoreboard;
 
   function void on_write_ack(int id, int bytes, int resp, int job_index);
     if (id == AXI_COMPLETION) begin
+      if (posted_index.size() == 0) begin
+        tb_error("completion write response with no completion write");
+        return;
+      end
+      if (resp != RESP_OKAY) begin
+        failed_index.push_back(posted_index.pop_front());
+        failed_entry.push_back(posted_entry.pop_front());
+        if (halt_cycle == 0) halt_cycle = cycle;
+        hit("completion write failed");
+        return;
+      end
+      void'(posted_index.pop_front());
+      void'(posted_entry.pop_front());
       if (irq_completion_enabled) begin
         irq_armed_cycle = cycle;
         irq_deadline = cycle + 16;

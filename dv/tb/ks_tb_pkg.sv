@@ -270,5 +270,6 @@ package ks_tb_pkg;
   `include "ks_tests.svh"
   `include "ks_tests_load.svh"
   `include "ks_tests_backpressure.svh"
+  `include "ks_tests_rings.svh"
 
 endpackage
