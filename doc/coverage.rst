@@ -65,7 +65,7 @@ The top-level testbench prints one line (``cover NAME: N``) for every cover poin
    * - ``none``
      - no cover point
 
-Any other item is the name of one cover point. The current plan expands to 100 distinct points over 60 test entries.
+Any other item is the name of one cover point. The current plan expands to 122 distinct points over 72 test entries.
 
 Results
 -------

@@ -383,6 +383,36 @@ To show that the tests can fail, each change below was made in a copy of the tes
      - tb_top_expiry_window
      - fails (17 errors)
 
+Ports, completion errors and ring registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests twin_ports, cq_error and ring_config hold the block to rules of the interface specification that no other test reaches: a transfer that two ports start in one cycle goes to the lower port, and a port drains a packet whose transfer another port is already receiving (section "Sense streams"). A failed completion write halts posting until HALT_CLEAR bit 1 writes the failed entries again (section "Region 0x0, front end"), and the ring registers refuse writes while their ring is enabled (section "Rings"). On seed 1 every completion of cq_error was posted before the first error response returned, so all three failed and were written again, on both builds.
+
+To show that these tests can fail, each change below was made in a copy of the testbench outside the repository, and the test was run on the copy under the simulator. The RTL was not changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - deliberate test bug
+     - test
+     - result
+   * - the copies below the received port started in the same cycle as it, so that the received port is expected to win over a lower one
+     - tb_top_twin_ports
+     - fails (syndrome weight 248 against 5 from the model, and the zero count and iterations differ)
+   * - a failed entry expected again with the phase of the ring at the time of HALT_CLEAR
+     - tb_top_cq_error
+     - fails (entry 7 written again with phase 1)
+   * - JOBS_COMPLETED expected to count the failed completion writes
+     - tb_top_cq_error
+     - fails (reads 7, expected 10)
+   * - CQ_PHASE expected to stay 0 after a CQ_SIZE write
+     - tb_top_ring_config
+     - fails (reads 1)
+   * - a write of SQ_SIZE with both rings enabled expected to be stored
+     - tb_top_ring_config
+     - fails (reads 1, expected 4)
+
 Load tests
 ~~~~~~~~~~
 
