@@ -76,12 +76,21 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - cq_full
      - A completion ring of 4 entries that firmware leaves full for 4,000 cycles and then frees in steps, with NUM_SLOTS + 5 jobs, more than the ring and the slots hold together (9 on the small build). No completion may be written into the full ring and CQ_TAIL stays at 3.
      - completion ring full, completion ring wrap (twice)
+   * - cq_error
+     - A completion ring of 8 entries whose first 7 are written, then write errors on the ring's lines of entries 7, 0 and 1 with the completion write responses held 1,500 cycles, and three jobs. STATUS must show CQ_HALTED, no completion may be written from 8 cycles after the first error response until HALT_CLEAR, and a job on the tag of the first failed entry must be accepted while the other jobs' completions wait. JOBS_COMPLETED must not count the failed writes. o_irq must stay low while COMPLETION_ERROR is set and masked, rise when it is enabled and fall when the bit is cleared, which leaves CQ_HALTED set. HALT_CLEAR bit 1 must then write the failed entries again before any other, in order, each with its own index and its first data, phase included (1 for entry 7 and 0 for entries 0 and 1), and the completion interrupt must follow each. The number of failed entries is printed.
+     - completion write failed, failed completion written again, failed completions over the ring wrap
+   * - ring_config
+     - Both rings of 2 entries, the smallest size, with 7 jobs, so the completion ring is full after each entry and wraps three times, and CQ_TAIL, CQ_PHASE and SQ_HEAD must read 1, 0 and 1. With both rings enabled, writes of the base and size registers of both rings must get SLVERR and change no register, index or phase. With one ring disabled, its size writes must be taken while the other ring's are refused, sizes of 0, 13 and 15 must read back as 1, 12 and 12, and the first size write must set CQ_TAIL to 0 and CQ_PHASE to 1, or SQ_HEAD to 0. Both rings are then moved to new bases at 2 entries and 6 more jobs run.
+     - completion ring wrap, status 0
    * - die_contention
      - NUM_SLOTS + 6 jobs (10 on the small build) whose replicas share two dies, one with slow senses. NUM_SLOTS + 2 of them read replica A from one die, so that jobs wait for dies while others hold slots.
      - die shared by jobs in flight
    * - dup_short
      - A duplicated packet on each replica, short packets, a long packet, a stalled packet that resumes in time, and a 2-pass job whose first pass loses both replicas to packet errors. SHORT_PACKETS, LONG_PACKETS and DROPPED_PACKETS are compared.
      - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
+   * - twin_ports
+     - One transfer of each job starts on every port, its own packet on port 0 to NUM_PORTS - 1 in turn (on A and B in turn), with 2 x NUM_PORTS jobs one at a time. Copies of random beats start on the ports above it in the same cycle and on the ports below one cycle later, so the lower port must receive the packet where two start in one cycle and a port must drain a copy that starts while another port receives the transfer. A wrong winner gives a syndrome weight and zero count other than the model's. The start cycles seen at the ports must be the planned ones, and DROPPED_PACKETS must count every copy.
+     - transfer started on a higher port in the same cycle, transfer started on a lower port one cycle later, status 0
    * - random_init
      - Eight jobs after a reset from a random two-state start of the build (ks_small or ks_large), with seed 1. random_init_seed5 runs the same jobs on the small build from the start of seed 5, which left the writeback's core select at a value past the one core until the writeback's core register was reset.
      - status 0
@@ -127,6 +136,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_dup_short
      - The test dup_short on the large build.
      - duplicated transfer, outcomes short and long, stalled packet resumed, status 1
+   * - large_twin_ports
+     - The test twin_ports on the large build, with up to four ports starting one transfer.
+     - transfer started on a higher port in the same cycle, transfer started on a lower port one cycle later, status 0
    * - large_code_swap
      - The test code_swap on the large build.
      - status 0
@@ -148,6 +160,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_cq_full
      - The test cq_full on the large build. It runs 21 jobs.
      - completion ring full, completion ring wrap (twice)
+   * - large_cq_error
+     - The test cq_error on the large build.
+     - completion write failed, failed completion written again, failed completions over the ring wrap
    * - large_die_contention
      - The test die_contention on the large build. It runs 22 jobs.
      - die shared by jobs in flight
@@ -367,6 +382,36 @@ To show that the tests can fail, each change below was made in a copy of the tes
    * - a timed-out packet after the bound where it must count expected not counted
      - tb_top_expiry_window
      - fails (17 errors)
+
+Ports, completion errors and ring registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests twin_ports, cq_error and ring_config hold the block to rules of the interface specification that no other test reaches: a transfer that two ports start in one cycle goes to the lower port, and a port drains a packet whose transfer another port is already receiving (section "Sense streams"). A failed completion write halts posting until HALT_CLEAR bit 1 writes the failed entries again (section "Region 0x0, front end"), and the ring registers refuse writes while their ring is enabled (section "Rings"). On seed 1 every completion of cq_error was posted before the first error response returned, so all three failed and were written again, on both builds.
+
+To show that these tests can fail, each change below was made in a copy of the testbench outside the repository, and the test was run on the copy under the simulator. The RTL was not changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - deliberate test bug
+     - test
+     - result
+   * - the copies below the received port started in the same cycle as it, so that the received port is expected to win over a lower one
+     - tb_top_twin_ports
+     - fails (syndrome weight 248 against 5 from the model, and the zero count and iterations differ)
+   * - a failed entry expected again with the phase of the ring at the time of HALT_CLEAR
+     - tb_top_cq_error
+     - fails (entry 7 written again with phase 1)
+   * - JOBS_COMPLETED expected to count the failed completion writes
+     - tb_top_cq_error
+     - fails (reads 7, expected 10)
+   * - CQ_PHASE expected to stay 0 after a CQ_SIZE write
+     - tb_top_ring_config
+     - fails (reads 1)
+   * - a write of SQ_SIZE with both rings enabled expected to be stored
+     - tb_top_ring_config
+     - fails (reads 1, expected 4)
 
 Load tests
 ~~~~~~~~~~
@@ -756,4 +801,4 @@ A Verilator build may take 3,600 s of processor time in each of its processes, a
 Not covered yet
 ---------------
 
-A completion write error with HALT_CLEAR bit 1, and ring base and size writes while enabled are not exercised by these tests.
+A move of the completion ring's base while failed completion entries wait for HALT_CLEAR bit 1, and descriptor reads dropped by a write of SQ_BASE or SQ_SIZE, are not exercised by these tests.

@@ -83,7 +83,8 @@ package ks_tb_pkg;
     PLAN_STALL_EXPIRE,
     PLAN_TRANSFER_OK_RESPONSE,
     PLAN_BLOCKED,
-    PLAN_WINDOW
+    PLAN_WINDOW,
+    PLAN_TWIN_PORTS
   } plan_e;
 
   // completion status and reject causes
@@ -269,5 +270,6 @@ package ks_tb_pkg;
   `include "ks_tests.svh"
   `include "ks_tests_load.svh"
   `include "ks_tests_backpressure.svh"
+  `include "ks_tests_rings.svh"
 
 endpackage
