@@ -19,7 +19,7 @@ The testbench is a SystemVerilog package of plain classes and one harness module
    * - firmware
      - AXI4-Lite driver with random gaps between address, data and response. It checks the reset values, loads code images through the code window and commits them, programs recipes, die classes, LLR classes and thresholds, sets up both rings, writes descriptors and SQ_TAIL, reaps completions by the phase bit, writes CQ_HEAD and clears IRQ_STATUS.
    * - flash back end
-     - Takes requests with random ready, returns credits after a random delay, answers senses with random delay and order, and streams each transfer as one packet on a random port. Channel data comes from the model, three planes per replica scrambled with the locator's key. It keeps each sensed page in its die until it is transferred, predicts which transfers expire (section "Transfer timeouts" below) and injects the cases listed below.
+     - Takes requests with random ready, returns credits after a random delay, answers senses with random delay and order, and streams each transfer as one packet on a random port. Channel data comes from the model, three planes per replica scrambled with the locator's key. A job names its channel (AWGN, TLC or burst columns) and, for the burst channel, the range of bits of each replica that the burst covers, which the back end sets in the model before that replica's read. It keeps each sensed page in its die until it is transferred, predicts which transfers expire (section "Transfer timeouts" below) and injects the cases listed below.
    * - scoreboard
      - Predicts the descriptor check, runs the model pass by pass with the outcome of each replica, and compares every completion field and every data byte with the model. It also checks the ring index and phase of each completion, that no completion lands in a full ring, that data is written only inside the destination of a job the model corrected, and that the completion address is issued after the last data write response.
 
@@ -115,6 +115,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - backpressure
      - Jobs on two codes whose information columns are heavier than the full-rate limits (Z of 128 with 8 circulants a column, Mb of 12 and Nb of 36, and Z of 256 with 16, Mb of 16 and Nb of 28, each with the dual-diagonal parity of the test codes), at 6 to 9 dB and 4 to 12 iterations, 3 x NUM_SLOTS + 4 jobs in batches (16 on the small build), with every stream at one beat a cycle. The syndrome accumulator takes longer than a column's beats, so the block itself must hold tready low under a valid beat. The cycles in which it does are counted on each port and printed, and the test fails if there are none.
      - status 0, tready low under a valid beat
+   * - burst
+     - Twelve jobs on the burst-column channel, submitted together, at 9 dB on the test code and 8 dB on the default code, each of one pass except the one noted. On the test code: one, two and three columns of A (the last three in the parity part), two columns of B, the same two columns of both replicas over two passes, different columns of both, bursts of A and B that start inside a column and cross into the next, and six columns of A. On the default code: half a column of A, one column of A, the last two columns of B, and one column of each replica in different places. The bursts move the two syndrome weights apart, so the replicas take each of the four weights, and on the default code a burst of a column or more on one replica alone excludes that replica. Each job's bursts, status, iterations, syndrome weights and excluded replicas are printed.
+     - sense with a burst, burst replica weight 0, burst replica weight 1, burst replica weight 2, burst replica weight 3, status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
    * - large_smoke
      - The large build, six jobs with tags above 100.
      - none
@@ -169,6 +172,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_backpressure
      - The test backpressure on the large build. It runs 52 jobs.
      - status 0, tready low under a valid beat
+   * - large_burst
+     - The test burst on the large build.
+     - sense with a burst, burst replica weight 0, burst replica weight 1, burst replica weight 2, burst replica weight 3, status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
    * - large_tags_full
      - A completion ring of 8 entries that firmware leaves full, 128 jobs on every tag, and then a job on each tag freed by the 7 completions in the ring, so that all 128 tags are busy while the ring is full. A descriptor for a busy tag follows. JOBS_ACCEPTED, CQ_TAIL and STATUS are read in that state, then firmware frees the ring and every job must complete.
      - all tags in flight with the completion ring full, reject cause 2, completion ring wrap
@@ -411,6 +417,13 @@ class 5 table   mean iterations corrected jobs
 poor            8.96            17 of 24
 derived         3.83            22 of 24
 =============== =============== ==========================
+
+Channels
+~~~~~~~~
+
+Every top-level test reads its frames through the model's channel generator. The AWGN channel is the default. The TLC channel is drawn for 30 % of the jobs of the tests many, large_many and random_init, and most jobs of the calibration tests use it. Only the tests burst and large_burst use the burst-column channel. The burst's range of bits is a setting of the model that applies to every read, so the flash back end sets it from the job before each read of a replica on that channel and restores it afterwards. tb_top_burst and tb_top_large_burst pass under the simulator and under Verilator, in 11 s and 24 s of simulator run and 6 s and 18 s of Verilator run on a loaded machine.
+
+To show that the burst tests can fail, a copy of the testbench outside the repository moved each replica's burst one column further in the model after its packet had been filled, so that the model read other columns than the block received. tb_top_burst and tb_top_large_burst then failed under the simulator with 41 errors each (syndrome weights, zero counts and iteration counts of the completions). The delivered testbench has no such change.
 
 Decoder core tests
 ------------------

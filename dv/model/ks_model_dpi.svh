@@ -7,6 +7,8 @@ import "DPI-C" function int ks_code_image_set(int slot, int address, int unsigne
 import "DPI-C" function int ks_code_commit(int slot);
 import "DPI-C" function int ks_code_param(int slot, int which);
 import "DPI-C" function int unsigned ks_code_image_word(int slot, int address);
+import "DPI-C" function int ks_channel_set(int which, int value);
+import "DPI-C" function int ks_channel_get(int which);
 import "DPI-C" function int ks_frame_new(int code_slot, int channel_kind, int snr_mdb, int unsigned seed);
 import "DPI-C" function int ks_frame_new_data(int code_slot, int unsigned seed);
 import "DPI-C" function int ks_frame_set_data_byte(int handle, int index, int value);

@@ -335,6 +335,21 @@ class ks_flash_backend;
         blocked_replica(job, pass, r, job.submit_cycle, cycle);
   endfunction
 
+  // The burst settings of the model are global, so each burst read sets its own and puts the
+  // earlier ones back.
+  function void read_replica(ks_job job, int replica, int kind, int offsets, int unsigned seed);
+    int start = ks_channel_get(KS_CFG_BURST_START);
+    int length = ks_channel_get(KS_CFG_BURST_LENGTH);
+    if (kind == KS_CH_BURST) begin
+      void'(ks_channel_set(KS_CFG_BURST_START, job.burst_start[replica]));
+      void'(ks_channel_set(KS_CFG_BURST_LENGTH, job.burst_length[replica]));
+      if (job.burst_length[replica] > 0) sb.hit("sense with a burst");
+    end
+    void'(ks_frame_read(job.frame, replica, kind, job.snr_mdb, offsets, seed));
+    void'(ks_channel_set(KS_CFG_BURST_START, start));
+    void'(ks_channel_set(KS_CFG_BURST_LENGTH, length));
+  endfunction
+
   function void take_sense(ks_job job, int replica, int die_index);
     int pass = job.sense_count[replica];
     int offsets = vif.freq_offsets;
@@ -386,8 +401,7 @@ class ks_flash_backend;
 
     kind = plan == PLAN_ERASED ? KS_CH_ERASED :
            plan == PLAN_MISDIRECTED ? KS_CH_MISDIRECTED : job.channel_kind;
-    void'(ks_frame_read(job.frame, replica, kind, job.snr_mdb, offsets,
-                        job.seed + 7919 * pass + 104729 * replica));
+    read_replica(job, replica, kind, offsets, job.seed + 7919 * pass + 104729 * replica);
 
     response = new();
     response.id = vif.freq_id;

@@ -18,6 +18,9 @@ class ks_job;
   int model = -1;
   int channel_kind = KS_CH_AWGN;
   int snr_mdb = 8000;
+  // burst of each replica's read, in codeword bits
+  int burst_start[2];
+  int burst_length[2];
   int unsigned seed;
   plan_e plan[8][2];
 

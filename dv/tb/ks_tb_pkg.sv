@@ -23,6 +23,8 @@ package ks_tb_pkg;
   localparam int KS_CH_ERASED = 3;
   localparam int KS_CH_MISDIRECTED = 4;
   localparam int KS_CH_CLEAN = 5;
+  localparam int KS_CFG_BURST_START = 3;
+  localparam int KS_CFG_BURST_LENGTH = 4;
   localparam int KS_REG_ERASED_THRESHOLD = 0;
   localparam int KS_REG_GARBAGE_THRESHOLD = 1;
   localparam int KS_REG_WEIGHT_THRESHOLD1 = 2;
@@ -269,5 +271,6 @@ package ks_tb_pkg;
   `include "ks_tests.svh"
   `include "ks_tests_load.svh"
   `include "ks_tests_backpressure.svh"
+  `include "ks_tests_channel.svh"
 
 endpackage
