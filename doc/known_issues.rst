@@ -28,6 +28,7 @@ Verification gaps
 - Every slot stays held in every load run, because the flash back end fills slots faster than the cores empty them. The large parameter set keeps the cores' rate with 8, 6, 4 and even 2 slots (make load, tb_top_large_slots2_load_full_rate_long and the others). Where the rate falls with 1 slot or slower streams is not measured.
 - The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue. The back end starts a random one of the packets due on a port, so a packet can starve in a busy queue, and one such packet per run was held past its expiry and timed out as predicted.
 - tb_dec_stop_in_flight stops frames in mid-iteration with the next codeword started, but its data checks do not find a commit of the slices squashed one cycle late, or one more register on the flip bits, both tried as deliberate test bugs on copies of the RTL. tb_dec_core finds both by data, and the assertion that the slices' copies of the commit agree finds the first. A dropped Z mask in the spine's OR of the slices' parity bits, with the OR kept, is not visible at the ports, because at Z of 128 the upper lanes repeat the lower ones.
+- No test sends a job on a code of the largest size (Nb of 160 and 640 circulants, 4,608 data bytes at Z of 256) through the block. tb_code_table commits an image of that size and tb_dec_core_largest decodes the largest code in the decoder core alone, so the ingest of its packets of 1,920 beats, the loads of 160 columns from the soft buffer, the dispatcher's copy of a 640-entry schedule and the writeback of more than 4,096 data bytes are not run on it in the suite. A probe outside the suite sent four jobs of that code at 2.5 to 4 dB through each build under the simulator, and every completion and data byte matched the model.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - The proof helpers (h\_) have no simulator form.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts, now split over two cycles, is checked by reading only.

@@ -428,7 +428,7 @@ To show that the burst tests can fail, a copy of the testbench outside the repos
 Decoder core tests
 ------------------
 
-Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer. Both share the top module tb_dec_findings and are chosen by +test=NAME. They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
+Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer, and one that decodes the largest code that the specification allows. All three share the top module tb_dec_findings and are chosen by +test=NAME (the largest code by +test=core_largest). They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +443,9 @@ Besides its own testbench (tb_dec_core), the decoder core has two tests that cov
    * - tb_dec_stop_in_flight
      - AWGN frames that the model decodes to convergence at a layer other than the last of an iteration: six on the default code, and three or four on each adverse-order test code (overlapping layers at Z of 128 and 256, column degree 16 at both, Mb of 2 at both, row degrees 4 and 64). The frames of one code run back to back in both buffers, and each must be started before the frame ahead of it stops.
      - stop in mid-iteration on default code, stop in mid-iteration on overlapping layers, stop in mid-iteration on column degree 16, stop in mid-iteration on mb 2, stop in mid-iteration on row degrees 4 and 64, stop at a degree-64 layer ahead of a degree-4 layer, next codeword started before the stop
+   * - tb_dec_core_largest
+     - The largest code of the model (Z of 256, Mb of 16, Nb of 160 and 640 circulants, row degree 40, information columns of degree 4 and 5 and the dual-diagonal parity of the test codes), the same code with the adverse order of the other test codes, and its form at Z of 128. The testbench checks that each code has exactly these sizes. Each code runs four AWGN frames back to back in both buffers: one at 1 dB that runs its whole budget of 6 iterations without converging, two at 2 dB and one at 1.5 dB that converge in mid-iteration within a budget of 20. Every load has 160 columns and every schedule 640 entries.
+     - largest code at z 256, largest code ran the whole budget, stop in mid-iteration on the largest code, next codeword started before the stop
 
 Requests through the core's input registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -502,6 +505,11 @@ To show that the tests see the faults of findings 13 and 14 of the design review
      - fails (iteration count)
 
 The OR without the mask cannot be seen at the ports, because every upper lane at a Z of 128 repeats the lane 128 below it (decoder design, section "Stop verdict across slices"). The late squash and the extra flip register are found by tb_dec_core, whose frames carry random information bits, and by an assertion, but not by the data checks of tb_dec_stop_in_flight.
+
+Largest code
+~~~~~~~~~~~~
+
+tb_dec_core_largest decodes the largest code in the core alone, not through the code table and the block, because that runs the whole decoder on it (160-column loads, 640-entry schedules, layers of 40 circulants, both buffers, stop and unload) at a quarter of the cost of a top-level run and shares its Verilator build with the other two tests of tb_dec_findings. Four jobs of the largest code took 20 s under the simulator on the small build and 47 s on the large build in a top-level probe outside the suite. It passes under the simulator and under Verilator, in 5 s and 10 s of run. The code table commits an image of this size in tb_code_table, but no test sends a job on such a code through the block (known issues). Two deliberate test bugs in a copy of the testbench outside the repository made it fail under the simulator: the channel LLRs of the last column negated after the model had decoded each frame (1,729 errors in decoded bits), and one expected bit of the last column inverted at the unload (12 errors, one for each frame).
 
 Sense path and soft buffer tests
 --------------------------------

@@ -22,6 +22,7 @@ module tb_dec_findings;
   localparam int KS_TEST_MB2 = 2;
   localparam int KS_TEST_MIXED_DEGREE = 3;
   localparam int KS_TEST_COL_DEGREE16 = 4;
+  localparam int KS_TEST_LARGEST = 6;
   localparam int KS_TEST_OVERLAP = 7;
   localparam int KS_TEST_Z256 = 'h100;
   localparam int KS_TEST_ADVERSE = 'h200;
@@ -377,6 +378,75 @@ module tb_dec_findings;
               3500, 4, "stop in mid-iteration on row degrees 4 and 64");
   endtask
 
+  // the largest code of the specification
+
+  // Frames of the largest code from seeds on, picked by how the model decodes them: the whole
+  // budget without convergence, or a stop in mid-iteration.
+  task automatic largest_frames(input int slot, input int snr_mdb, input int budget, input bit stop,
+                                input int wanted);
+    int found;
+    int unsigned seed;
+    found = 0;
+    seed  = 9700 + snr_mdb / 10 + budget;
+    while (found < wanted && seed < 9700 + snr_mdb / 10 + budget + SEARCH_SEEDS) begin
+      frame_t frame;
+      int handle;
+      bit fits;
+      handle = ks_frame_new(slot, KS_CH_AWGN, snr_mdb, seed);
+      void'(ks_frame_merge(handle, 0, WEIGHT_FULL, 0, WEIGHT_FULL));
+      frame = decode_frame(slot, handle, budget);
+      fits = stop ? frame.converged == 1 && frame.layers % frame.mb != 0
+                  : frame.converged == 0 && frame.iterations == budget;
+      if (fits) begin
+        jobs.push_back(frame);
+        found++;
+        reach(stop ? "stop in mid-iteration on the largest code"
+                   : "largest code ran the whole budget");
+        $display("%s: frame %0d at %0d mdB, budget %0d, converged %0d after %0d layers", name,
+                 frame.handle, snr_mdb, budget, frame.converged, frame.layers);
+      end else begin
+        void'(ks_frame_free(handle));
+      end
+      seed++;
+    end
+    check(found == wanted, $sformatf(
+          "%0d of %0d frames of the largest code found at %0d mdB", found, wanted, snr_mdb));
+  endtask
+
+  task automatic largest_case(input string label, input int kind, input int seed, input int z);
+    check(ks_code_make_test(SLOT_TEST, kind, seed) == 0, {label, ": model refused the code"});
+    check(ks_code_param(SLOT_TEST, KS_P_Z) == z && ks_code_param(SLOT_TEST, KS_P_MB) == 16
+          && ks_code_param(SLOT_TEST, KS_P_NB) == 160 && ks_code_param(SLOT_TEST, KS_P_E) == 640,
+          $sformatf("%s: the code has Z %0d, Mb %0d, Nb %0d and %0d circulants", label,
+                    ks_code_param(SLOT_TEST, KS_P_Z), ks_code_param(SLOT_TEST, KS_P_MB),
+                    ks_code_param(SLOT_TEST, KS_P_NB), ks_code_param(SLOT_TEST, KS_P_E)));
+    largest_frames(SLOT_TEST, 1000, 6, 1'b0, 1);
+    largest_frames(SLOT_TEST, 2000, 20, 1'b1, 2);
+    largest_frames(SLOT_TEST, 1500, 20, 1'b1, 1);
+    run_case(label, 400000);
+    for (int i = 0; i + 1 < done_cycle.size(); i++) begin
+      if (start_cycle[i+1] < done_cycle[i]) reach("next codeword started before the stop");
+    end
+    if (z == 256) reach("largest code at z 256");
+  endtask
+
+  task automatic test_core_largest();
+    string required[$];
+    required = {
+      "largest code at z 256",
+      "stop in mid-iteration on the largest code",
+      "largest code ran the whole budget",
+      "next codeword started before the stop"
+    };
+    largest_case("largest code, z 256", KS_TEST_LARGEST | KS_TEST_Z256, 71, 256);
+    largest_case("largest code, z 256, adverse order",
+                 KS_TEST_LARGEST | KS_TEST_Z256 | KS_TEST_ADVERSE, 72, 256);
+    largest_case("largest code, z 128", KS_TEST_LARGEST, 73, 128);
+    foreach (required[i]) begin
+      check(covers.exists(required[i]), {"cover point not reached: ", required[i]});
+    end
+  endtask
+
   initial begin
     string test;
 
@@ -409,6 +479,7 @@ module tb_dec_findings;
     case (test)
       "parity_slices": test_parity_slices();
       "stop_in_flight": test_stop_in_flight();
+      "core_largest": test_core_largest();
       default: check(0, {"unknown test ", test});
     endcase
 
