@@ -19,7 +19,7 @@ The testbench is a SystemVerilog package of plain classes and one harness module
    * - firmware
      - AXI4-Lite driver with random gaps between address, data and response. It checks the reset values, loads code images through the code window and commits them, programs recipes, die classes, LLR classes and thresholds, sets up both rings, writes descriptors and SQ_TAIL, reaps completions by the phase bit, writes CQ_HEAD and clears IRQ_STATUS.
    * - flash back end
-     - Takes requests with random ready, returns credits after a random delay, answers senses with random delay and order, and streams each transfer as one packet on a random port. Channel data comes from the model, three planes per replica scrambled with the locator's key. It keeps each sensed page in its die until it is transferred, predicts which transfers expire (section "Transfer timeouts" below) and injects the cases listed below.
+     - Takes requests with random ready, returns credits after a random delay, answers senses with random delay and order, and streams each transfer as one packet on a random port. Channel data comes from the model, three planes per replica scrambled with the locator's key. A job names its channel (AWGN, TLC or burst columns) and, for the burst channel, the range of bits of each replica that the burst covers, which the back end sets in the model before that replica's read. It keeps each sensed page in its die until it is transferred, predicts which transfers expire (section "Transfer timeouts" below) and injects the cases listed below.
    * - scoreboard
      - Predicts the descriptor check, runs the model pass by pass with the outcome of each replica, and compares every completion field and every data byte with the model. It also checks the ring index and phase of each completion, that no completion lands in a full ring, that data is written only inside the destination of a job the model corrected, and that the completion address is issued after the last data write response.
 
@@ -124,6 +124,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - backpressure
      - Jobs on two codes whose information columns are heavier than the full-rate limits (Z of 128 with 8 circulants a column, Mb of 12 and Nb of 36, and Z of 256 with 16, Mb of 16 and Nb of 28, each with the dual-diagonal parity of the test codes), at 6 to 9 dB and 4 to 12 iterations, 3 x NUM_SLOTS + 4 jobs in batches (16 on the small build), with every stream at one beat a cycle. The syndrome accumulator takes longer than a column's beats, so the block itself must hold tready low under a valid beat. The cycles in which it does are counted on each port and printed, and the test fails if there are none.
      - status 0, tready low under a valid beat
+   * - burst
+     - Twelve jobs on the burst-column channel, submitted together, at 9 dB on the test code and 8 dB on the default code, each of one pass except the one noted. On the test code: one, two and three columns of A (the last three in the parity part), two columns of B, the same two columns of both replicas over two passes, different columns of both, bursts of A and B that start inside a column and cross into the next, and six columns of A. On the default code: half a column of A, one column of A, the last two columns of B, and one column of each replica in different places. The bursts move the two syndrome weights apart, so the replicas take each of the four weights, and on the default code a burst of a column or more on one replica alone excludes that replica. Each job's bursts, status, iterations, syndrome weights and excluded replicas are printed.
+     - sense with a burst, burst replica weight 0, burst replica weight 1, burst replica weight 2, burst replica weight 3, status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
    * - large_smoke
      - The large build, six jobs with tags above 100.
      - none
@@ -184,6 +187,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_backpressure
      - The test backpressure on the large build. It runs 52 jobs.
      - status 0, tready low under a valid beat
+   * - large_burst
+     - The test burst on the large build.
+     - sense with a burst, burst replica weight 0, burst replica weight 1, burst replica weight 2, burst replica weight 3, status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
    * - large_tags_full
      - A completion ring of 8 entries that firmware leaves full, 128 jobs on every tag, and then a job on each tag freed by the 7 completions in the ring, so that all 128 tags are busy while the ring is full. A descriptor for a busy tag follows. JOBS_ACCEPTED, CQ_TAIL and STATUS are read in that state, then firmware frees the ring and every job must complete.
      - all tags in flight with the completion ring full, reject cause 2, completion ring wrap
@@ -457,10 +463,17 @@ poor            8.96            17 of 24
 derived         3.83            22 of 24
 =============== =============== ==========================
 
+Channels
+~~~~~~~~
+
+Every top-level test reads its frames through the model's channel generator. The AWGN channel is the default. The TLC channel is drawn for 30 % of the jobs of the tests many, large_many and random_init, and most jobs of the calibration tests use it. Only the tests burst and large_burst use the burst-column channel. The burst's range of bits is a setting of the model that applies to every read, so the flash back end sets it from the job before each read of a replica on that channel and restores it afterwards. tb_top_burst and tb_top_large_burst pass under the simulator and under Verilator, in 11 s and 24 s of simulator run and 6 s and 18 s of Verilator run on a loaded machine.
+
+To show that the burst tests can fail, a copy of the testbench outside the repository moved each replica's burst one column further in the model after its packet had been filled, so that the model read other columns than the block received. tb_top_burst and tb_top_large_burst then failed under the simulator with 41 errors each (syndrome weights, zero counts and iteration counts of the completions). The delivered testbench has no such change.
+
 Decoder core tests
 ------------------
 
-Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer. Both share the top module tb_dec_findings and are chosen by +test=NAME. They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
+Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer, and one that decodes the largest code that the specification allows. All three share the top module tb_dec_findings and are chosen by +test=NAME (the largest code by +test=core_largest). They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -475,6 +488,9 @@ Besides its own testbench (tb_dec_core), the decoder core has two tests that cov
    * - tb_dec_stop_in_flight
      - AWGN frames that the model decodes to convergence at a layer other than the last of an iteration: six on the default code, and three or four on each adverse-order test code (overlapping layers at Z of 128 and 256, column degree 16 at both, Mb of 2 at both, row degrees 4 and 64). The frames of one code run back to back in both buffers, and each must be started before the frame ahead of it stops.
      - stop in mid-iteration on default code, stop in mid-iteration on overlapping layers, stop in mid-iteration on column degree 16, stop in mid-iteration on mb 2, stop in mid-iteration on row degrees 4 and 64, stop at a degree-64 layer ahead of a degree-4 layer, next codeword started before the stop
+   * - tb_dec_core_largest
+     - The largest code of the model (Z of 256, Mb of 16, Nb of 160 and 640 circulants, row degree 40, information columns of degree 4 and 5 and the dual-diagonal parity of the test codes), the same code with the adverse order of the other test codes, and its form at Z of 128. The testbench checks that each code has exactly these sizes. Each code runs four AWGN frames back to back in both buffers: one at 1 dB that runs its whole budget of 6 iterations without converging, two at 2 dB and one at 1.5 dB that converge in mid-iteration within a budget of 20. Every load has 160 columns and every schedule 640 entries.
+     - largest code at z 256, largest code ran the whole budget, stop in mid-iteration on the largest code, next codeword started before the stop
 
 Requests through the core's input registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,6 +550,11 @@ To show that the tests see the faults of findings 13 and 14 of the design review
      - fails (iteration count)
 
 The OR without the mask cannot be seen at the ports, because every upper lane at a Z of 128 repeats the lane 128 below it (decoder design, section "Stop verdict across slices"). The late squash and the extra flip register are found by tb_dec_core, whose frames carry random information bits, and by an assertion, but not by the data checks of tb_dec_stop_in_flight.
+
+Largest code
+~~~~~~~~~~~~
+
+tb_dec_core_largest decodes the largest code in the core alone, not through the code table and the block, because that runs the whole decoder on it (160-column loads, 640-entry schedules, layers of 40 circulants, both buffers, stop and unload) at a quarter of the cost of a top-level run and shares its Verilator build with the other two tests of tb_dec_findings. Four jobs of the largest code took 20 s under the simulator on the small build and 47 s on the large build in a top-level probe outside the suite. It passes under the simulator and under Verilator, in 5 s and 10 s of run. The code table commits an image of this size in tb_code_table, but no test sends a job on such a code through the block (known issues). Two deliberate test bugs in a copy of the testbench outside the repository made it fail under the simulator: the channel LLRs of the last column negated after the model had decoded each frame (1,729 errors in decoded bits), and one expected bit of the last column inverted at the unload (12 errors, one for each frame).
 
 Sense path and soft buffer tests
 --------------------------------
