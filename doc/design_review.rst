@@ -139,12 +139,12 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - A unit built of slice blocks and itself placed as a block in the top needs the upper layers for its own grid and buses. Its abstract then blocks them, and the top can neither connect power to it nor route over it. Today's units already strap M6 and route to M7.
      - high
      - One level of blocks only. A leaf routes M2 to M5 under its own grid, whose M5 straps are its supply pins, and its abstract blocks M1 to M5. The parent routes over a block on M6 and M7 and joins its M6 straps to the block's M5 straps. The tops are not assembled, and the top's own logic is a unit of its own (ks_top_glue).
-     - ``make pnr-unit UNIT=ks_soft_slot``: the slot slice routed on M1 to M5 alone, with no violation and both corners met, and its abstract blocks M1 to M5 only. ``make pnr-unit UNIT=ks_top_glue`` passed. ks_soft_buffer from 16 slot slices did not get past global placement in two attempts with the write data of every port broadcast, and with one shared write channel and the slices in two rows around it it passed global placement and then missed setup by 960 ps after the clock tree and global routing, and a second attempt on the soft buffer with port registers, a copy of the channel for each read group and port delays counted from a virtual clock met setup and hold after the clock tree and left 170,516 tracks of global-routing overflow without converging (implementation document, section "Soft buffer from slot slices"); on the single read tree two attempts at the full size missed again, and ``make pnr-unit UNIT=ks_soft_buffer`` at the small build's size, from the slot slice routed on M2 to M5, passed ``make pnr-check`` with the parent routing over the slices (section "Attempts at the full size"); ``make pnr-unit UNIT=ks_soft_slot`` on the shared write channel routed on M2 to M5 with its ports on the channel edge; ``make pnr-unit UNIT=ks_dec_slice``: the lane slice, with every macro pin edge facing one of two cell regions, routed within M2 to M5 with no violation and both corners met, and its abstract blocks M1 to M5 (third attempt, with a hold margin of 20 ps, after the check began to limit hold at WC as well; the second passed the check of its time but missed hold at WC by 8.2 ps, and the first routed clean but missed setup at its outputs under tighter port budgets, and two earlier layouts in five macro columns missed with up to 939 router violations); ``make pnr-layout UNIT=ks_dec_core`` from that abstract, with the eight slices in two half rows around the spine's strip, the parent's M6 straps joined to every slice's grid and routes over the slices on M6 and M7, passed ``make pnr-check``: every net routed, no router violation, setup met at WC and hold at BC, all supply shapes connected (implementation document, sections "Decoder lane slice in facing columns" and "Decoder core in two half rows"); ks_mapper with ks_llr_tables as a trial leaf block passed every check with all supply shapes connected
+     - The sign-off run of ``make pnr`` (implementation document, section "Sign-off run"): the slot slice and the lane slice routed on M2 to M5 alone, with no router violation and setup and hold met at both corners, and their abstracts block M1 to M5; ks_soft_buffer at its full size from 16 slot slices (two rows around a channel of 280 um) and ks_dec_core from 8 lane slices (two half rows around the spine's strip), each parent with its M6 straps joined to its blocks' grids and routing over them on M6 and M7, passed ``make pnr-check`` with every net routed and no router violation (117.8, 21.1, 407.9 and 19.3 ps and 16.5, 11.9, 340.5 and 45.5 ps of setup and hold slack at WC and BC); ks_top_glue passed; ``make equiv`` proved every routed netlist of the run equal to its RTL. The earlier layouts of the soft buffer, which missed before the slices stood in two rows around one write channel and one read tree and before the timing repair alone after global routing, are in the implementation document, sections "Soft buffer from slot slices" and "Attempts at the full size"; ks_mapper with ks_llr_tables as a trial leaf block passed every check with all supply shapes connected
    * - 17
      - With two corners a block's abstract gives a slow and a fast timing model, while the parent's stock block rules look for one typical model. One model at both corners checks hold at the fast corner with slow or typical delays, which passes where it should fail.
      - medium
      - The parent's settings give its WC corner each block's slow model and its BC corner each block's fast model, and leave the typical model out. The sign-off check reads back the model of each block at each corner and fails the parent unless every block instance was timed by its slow model at WC and its fast model at BC.
-     - ``make pnr-check`` of ks_mapper with ks_llr_tables as a trial block, on a copy of the settings: passed with the fast model at BC (24.6 ps of hold slack), and failed ("block ks_llr_tables fast model at bc 0 of 1") with the typical model at BC, which gave 29.4 ps; the sign-off report of ks_dec_core from its eight slices (``make pnr-layout UNIT=ks_dec_core``): every slice instance timed by its slow model at WC and its fast model at BC (8 of 8 at each corner), 19.7 ps of hold slack at BC
+     - ``make pnr-check`` of ks_mapper with ks_llr_tables as a trial block, on a copy of the settings: passed with the fast model at BC (24.6 ps of hold slack), and failed ("block ks_llr_tables fast model at bc 0 of 1") with the typical model at BC, which gave 29.4 ps; the sign-off report of ks_dec_core from its eight slices (``make pnr-layout UNIT=ks_dec_core``): every slice instance timed by its slow model at WC and its fast model at BC (8 of 8 at each corner), 19.7 ps of hold slack at BC; the sign-off run of ``make pnr``: every slice instance timed by its slow model at WC and its fast model at BC, 16 of 16 in ks_soft_buffer and 8 of 8 in ks_dec_core
    * - 18
      - Once the soft buffer has one shared write channel, a port holds tready low only for the channel. A code with Z of 128 and 8 circulants in every column (640 circulants, row degree 40) delivers a column's hard plane every 6 cycles while the syndrome accumulator takes 8, so later hard planes are overwritten before they are folded in, the syndrome weight is wrong, and a readable replica is excluded. The same holds at Z of 256 with 13 to 16 circulants a column.
      - medium
@@ -154,12 +154,12 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - The port-budget rule first applied to leaf blocks too. A parent balances its tree to its blocks' clock pins, so its registers are clocked a slice's insertion delay (300 to 570 ps at WC) before the slice's own. Counted from a clock that late, the slice's flip and parity outputs could arrive up to 570 ps after the spine captures them, and every net of the parent into a slice would be held that much longer.
      - high
      - A leaf block counts its port delays from its clock pin (its own constraints, the lane slice's and the slot slice's), since its parent times it through its per-corner models. Only units count from the clock at their registers.
-     - ``make pnr-unit UNIT=ks_soft_slot`` under the slot slice's own constraints: the same figures as under the common constraints before (483.9 ps of setup slack at WC, 16.0 ps of hold slack at BC), and no port clock on a register in its sign-off report. ks_soft_slot with one read strobe under the same constraints: 438.3 and 63.2 ps of setup and hold slack at WC, 603.7 and 19.4 ps at BC. ``make pnr-layout UNIT=ks_dec_core`` from its lane slices under the rule: 16.5 and 45.5 ps at WC, 340.5 and 11.9 ps at BC, no router violation, every slice timed by its slow model at WC and its fast model at BC. ``make pnr-unit UNIT=ks_soft_buffer`` at the small build's size from its slot slices under the rule: 243.2 and 40.3 ps at WC, 497.2 and 14.6 ps at BC, no router violation. Both parents proved equal to their RTL (``make equiv-unit``). The full-size soft buffer missed in its two attempts (implementation document, section "Attempts at the full size").
+     - The sign-off run of ``make pnr`` (implementation document, section "Sign-off run"): ks_soft_slot under its own constraints (438.3 and 63.2 ps of setup and hold slack at WC, 603.7 and 19.4 ps at BC) and ks_dec_slice under its own (68.4 and 30.6 ps at WC, 434.0 and 16.6 ps at BC), neither with a port clock on a register in its sign-off report; ks_soft_buffer at its full size from its slot slices (117.8 and 19.3 ps at WC, 407.9 and 21.1 ps at BC) and ks_dec_core from its lane slices (16.5 and 45.5 ps at WC, 340.5 and 11.9 ps at BC), no router violation, every slice timed by its slow model at WC and its fast model at BC; ``make equiv`` proved all four routed netlists equal to their RTL
    * - 20
      - Units at the block's own ports (front end, host master, flash port, sense ports, the top's logic) launch and capture at the top's insertion delay, while the block's port budgets sat on the edge at the block's clock pin, which leaves an output such as the AXI write valid about 250 ps for its path.
      - high
      - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner. The interface specification states that the block's port delays count from the clock at its registers, as for a hard block whose integrator drives its clock pin early, and gives that insertion delay at each corner.
-     - Interface specification, section "Timing"; ``make pnr-unit`` of ks_front_end, ks_host_master, ks_seq, ks_ingest and ks_top_glue under the rule, each with setup and hold met at WC and at BC, no router violation, and its port clock inside the arrivals at its flip-flops at both corners (ks_front_end: 220.2 ps within 216.7 to 224.3 ps at WC, 128.1 ps within 122.5 to 130.9 ps at BC); implementation document, section "Port clock"
+     - Interface specification, section "Timing", with the insertion delay that ``make pnr`` measured (806.8 ps at WC and 527.1 ps at BC, the soft buffer's latest flip-flop); the sign-off run of ``make pnr``: every unit of PNR_UNITS with setup and hold met at WC and at BC, no router violation, and its port clock inside the arrivals at its flip-flops at both corners (ks_front_end: 220.2 ps within 216.7 to 224.3 ps at WC, 128.1 ps within 122.5 to 130.9 ps at BC), and ``make equiv`` over every routed netlist; implementation document, sections "Port clock" and "Sign-off run"
    * - 21
      - Calibration reads a claimed frame's 128 information columns one a cycle ahead of loads. A load that meets them takes 154 + 128 = 282 cycles, not the stated figure.
      - low

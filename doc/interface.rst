@@ -85,11 +85,11 @@ input, latest                   500.0 ps     an input settles at most this long 
 input, earliest                 83.3 ps      an input changes no sooner than this after the clock edge
 output, latest                  500.0 ps     an output settles at least this long before the next clock edge
 output, earliest                83.3 ps      an output holds for at least this long after the clock edge
-insertion delay at WC           969 ps       from i_clk to the latest register
-insertion delay at BC           about 560 ps from i_clk to the latest register
+insertion delay at WC           806.8 ps     from i_clk to the latest register of a unit
+insertion delay at BC           527.1 ps     from i_clk to the latest register of a unit
 =============================== ============ ==================================================
 
-The insertion delay is that of the largest clock tree of a unit that the layouts measured, the tree of ks_soft_buffer in its last attempt (``make pnr-layout UNIT=ks_soft_buffer``), 879 to 969 ps at WC and about 560 ps at BC. That attempt did not finish and counted the soft buffer's port delays from one fixed latency, so these figures stand until the soft buffer is laid out. Of the units laid out with their port delays counted from the clock at their registers (``make pnr-unit`` of ks_front_end, ks_host_master, ks_seq, ks_ingest, the top's own logic and every other unit of ``make pnr`` but ks_dec_core), ks_seq has the largest tree, 350.5 ps at WC and 206.8 ps at BC. ks_dec_core took 289 to 538 ps at WC in its last layout. The top balances its tree to the registers of every unit, so the block's insertion delay is that of its largest unit at each corner.
+The insertion delay is that of the largest clock tree of a unit in the layouts of ``make pnr`` (implementation document, section "Sign-off run"), the tree of ks_soft_buffer, which reaches its registers 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC. The top balances its tree to the registers of every unit, so the block's insertion delay is that of its largest unit at each corner. The units that face the block's ports have smaller trees of their own, ks_seq the largest of them (325.0 to 350.5 ps at WC, 186.7 to 206.8 ps at BC). The registers inside the leaf blocks of ks_soft_buffer and ks_dec_core lie behind the blocks' own trees, and their parents time them through the blocks' models, so they have no part in the port budgets.
 
 Job flow
 --------

@@ -48,14 +48,13 @@ Verification gaps
 Implementation
 --------------
 
-- ks_soft_buffer misses at its full size of 16 slots and 4 ports, so ``make pnr`` lays it out at the small build's size of 4 slots and 2 ports (``syn/sizes.mk``), which passes ``make pnr-check`` and ``make equiv-unit``. Two attempts at the full size, on one read tree and the port clock, differed in the channel (280 and 340 um). The channel of 280 um came closest: setup at WC missed by 21.7 ps after the clock tree, and global routing came down from 2,546,758 tracks of overflow after the first routes to 6,655 after 23 passes, every edge with free tracks (at 340 um, to 1,384 after 38 passes). The repair after global routing then buffered 42,724 nets, most of them running into or over the slices, with 43,142 buffers, and the routing that followed stopped with 100,872 tracks of overflow, 1% of the die above what detailed routing can fill. The attempt at 340 um missed setup at WC by 89.7 ps and was stopped at the same step (design document, section "Attempts at the full size" of the implementation). The setup miss is in the RTL: slot_write_r of each slot drives both its slice's write strobe, which the slice's model needs 627 ps before the edge, and the write-busy flags in the middle of the die, so the register of slot 15 lies far from its slice. Two trials that resumed the attempt at 280 um without the repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``, outside the make targets) routed every net with no violation and met hold at both corners and setup at BC. They missed setup at WC on the read word of slot 0 into its group register, which that repair would have sized, by 18.3 ps, and by 7.0 ps with the repair of the clock tree stage aiming 100 ps over (``SETUP_SLACK_MARGIN=100``), whose routed netlist is proved equal to its RTL. A third trial, which kept the clock tree of the second and ran a timing repair alone after global routing through a hook of the stock flow, passed every check of ``make pnr-check`` at the full size (117.8 ps of setup slack at WC, 21.1 ps of hold slack at BC, no router violation) and its routed netlist is proved equal to its RTL. That hook and these settings are not in ``syn/``, and the full size has not been laid out with them by ``make pnr-unit``, so ``make pnr`` still takes the small size.
+- ks_soft_buffer is laid out at its full size without the flow's design repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``, with a repair of timing alone in its place, design document, section "Full size" of the implementation), because at the full size that repair buffered 42,724 nets running into or over the slices and left global routing over capacity in both earlier attempts. Its layout therefore keeps 917 pins above the library's largest transition of 320 ps in the flow's final report, the worst at 490.5 ps, on the slices' read-word outputs and on buffers that the repairs put on those nets. ``make pnr-check`` limits setup and hold at both corners, router violations and opens, and not transitions, capacitance or fanout. Every other unit of PNR_UNITS, both leaf blocks included, has no pin above the library's limits in the same report. The soft buffer's timing is computed with these slews, past the range of the cell tables. A repair of transitions alone on the read-word nets, which the layout has room for (the cells take 4% of the channel), is the next step before the soft buffer is taped out.
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps).
-- Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized on this RTL at 16 slots, the soft buffer meets the clock with 39 ps to spare (``make synth-unit UNIT=ks_soft_buffer`` before its layout size was set), and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
-- The slot slice, calibration and the mapper changed with the soft buffer's single read port (the slice's one read strobe, calibration's port register of the read bus, the mapper's port name of the read bus), and SOFT_READ_LATENCY rose to 8. ks_calib and ks_mapper have been laid out and proved again on the changed RTL (design document, section "Results under the port clock" of the implementation). ks_soft_slot has been laid out and proved again with its one read strobe. The figures of the README measured before the change (the load runs of ``make load`` among them), stand on the earlier RTL until they are laid out and measured again. A mapper load of the default code now takes 155 cycles (make test-one TB=tb_mapper).
-- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free. The synthesized ks_dec_spine, ks_dec_core and ks_ingest pass so (implementation document, section "Equivalence"). The routed ks_ingest and ks_dec_core of their layouts under the port clock pass so too (``make equiv-unit UNIT=ks_ingest`` and ``UNIT=ks_dec_core``), and the routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. The flop forms of ``ks_ram_1r1w`` and ``ks_fifo`` still read x at an address past the end, which synthesis reports. A unit that gives such an array of a depth that is no power of two an address past its end would again end undecided with x free, so its addresses must stay inside the array, as the spine's do.
+- Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized at its full size within ``make pnr``, the soft buffer meets the clock with 39 ps to spare by the estimate, and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
+- The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.
+- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free, as ``make equiv`` checks every routed netlist of ``make pnr``. The routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. The flop forms of ``ks_ram_1r1w`` and ``ks_fifo`` still read x at an address past the end. A unit that gives such an array of a depth that is no power of two an address past its end would again end undecided with x free, so its addresses must stay inside the array, as the spine's do.
 - The ingest's hard and packet queues hold eight entries, of which the port fills six, only so that no pointer can read past their end. The two spare entries cost 570 registers a port, and the synthesized ks_ingest has 7,714 um2 of cells against 7,427 um2 with six entries (``make synth-unit UNIT=ks_ingest``). A read that clears the pointer's top bit inside ``ks_fifo``, as the spine does for its arrays, would keep six entries. It gave 7,402 um2 by the same target on a copy of the RTL with that change, which was not tested.
-- ``make pnr`` covers the 16 units of PNR_UNITS, the soft buffer at the small build's size (first item), and has not been run as a whole since the soft buffer joined them. Under the port clock of every unit, each unit of PNR_UNITS was laid out again by ``make pnr-unit`` (ks_dec_core by ``make pnr-layout`` from the abstract of its slice, whose constraints the rule does not change) and passed ``make pnr-check``, and ``make equiv-unit`` proved each routed netlist equal to its RTL, but ``make pnr`` and ``make equiv`` have not been run as a whole under it. One run of ``make -j2 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS, ks_dec_core with its lane slice, and each passed ``make pnr-check`` as it then was (item below). That run was made on the RTL with a soft-buffer read latency of 5. The latency is now 7, which changes ks_calib, so ks_calib and ks_mapper were laid out and proved again by one run of ``make pnr`` and ``make equiv`` over these two units, and both passed. One run of ``make -j2 equiv`` then proved all 16 routed netlists (exit 0). The flow times of that run were measured on a machine shared with other runs and do not compare with others.
-- ``make pnr-check`` fails a unit on negative setup or hold slack at either corner. The last run of ``make -j2 pnr`` was made while it limited setup at WC and hold at BC only, and under the present check the lane slice ks_dec_slice of that run fails with -8.2 ps of hold slack at WC, on the path from i_aligned[54]. The flow's hold repair ends on the parasitics of the global route, and the routed wires moved that path by 9.6 ps. The slice now has a hold margin of 20 ps. Laid out again with it by ``make pnr-unit UNIT=ks_dec_core``, the slice has 30.6 ps of hold slack at WC and 16.6 ps at BC, and the core from it 50.0 ps and 18.4 ps, and both netlists are proved equal to their RTL. ``make pnr`` has not been run as a whole under the present check. Every unit but the slice and ks_cal_hold repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. In the run of ``make -j2 pnr`` these units had at least 14.4 ps of hold slack at WC and 9.6 ps at BC, and the hold repair of the core's new layout ended 0.1 ps over after global routing.
+- Every unit but the lane slice (20 ps) and ks_cal_hold (10 ps) repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. The flow's hold repair ends on the parasitics of the global route, and in an earlier layout the routed wires moved a path of the lane slice by 9.6 ps, to -8.2 ps of hold slack at WC, before it took its margin. In the sign-off run of ``make pnr`` the least hold slack is 2.8 ps at BC (ks_host_master) and 19.3 ps at WC (ks_soft_buffer) (design document, section "Sign-off run" of the implementation).
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 - The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is laid out only at the small build's size, which the requirements allow for a block past 40,000 cells, and ``make pnr`` and ``make equiv`` have each passed every unit of PNR_UNITS in one run only before the soft buffer joined them. ``make pnr`` has not been run as a whole on the current RTL under the present check (items above). On the current RTL both synthesis estimates meet the clock (1 ps to spare in ks_large and 47 ps in ks_small, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small (the job completed in 19,933 cycles, control outputs known on all 19,923 cycles out of reset). ``make mutant-proofs`` has not been run as a whole on it (item on mutant proofs above), so not every step of a release has been taken on one commit. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.

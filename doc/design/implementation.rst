@@ -165,7 +165,7 @@ Every valid and ready output of a unit keeps its gate on the internal reset, and
 Layout
 ------
 
-Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for the units of PNR_UNITS one after another, which are the units of the table below. ks_soft_buffer is left out of that list, as it does not finish. The flow runs on three threads (PNR_CORES) unless the make call sets fewer. Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI. A unit with leaf blocks is laid out after them, from their abstracts (section "Leaf blocks").
+Each unit is laid out whole from its own synthesized netlist by the stock OpenROAD-flow-scripts flow for ASAP7, with ``syn/config.mk``, ``syn/ks.sdc`` and the power grid of ``syn/pdn.tcl``, with the router of the document "Tools" given as OPENROAD_EXE. ``make pnr-unit UNIT=<module>`` synthesizes the unit, takes it to a routed layout and GDS, times it and checks it. ``make pnr`` does this for every unit of PNR_UNITS, the units of section "Sign-off run", and ``make -j N pnr`` lays out N units at a time, starting with the longest layouts, which PNR_UNITS lists first. The flow runs on three threads (PNR_CORES) unless the make call sets fewer. Ports take every track of the die edge (PLACE_PINS_ARGS), since ks_host_master has more ports than every second track holds. Neither target runs in CI. A unit with leaf blocks is laid out after them, from their abstracts (section "Leaf blocks").
 
 The check of ``make pnr-check UNIT=<module>`` reads the final layout (``6_final.odb``) with its extracted parasitics (``6_final.spef``) at the slow corner (WC, SS cells) and the fast corner (BC, FF cells), and writes ``signoff.rpt`` beside the flow's reports. ``syn/pnr_check.py`` fails the unit on a missing report, a missing figure or any of the following.
 
@@ -182,6 +182,66 @@ ports                           at least one
 ports without a delay           none; every port but i_clk needs a minimum and a maximum delay
 port clock                      where the port delays count from a flip-flop, its clock arrival lies within the arrivals at the unit's flip-flops at WC and at BC (section "Port clock")
 =============================== ===========================================================
+
+Sign-off run
+~~~~~~~~~~~~
+
+One run of ``make -j3 pnr PNR_CORES=3`` laid out every unit of PNR_UNITS at its full size, ks_dec_core and ks_soft_buffer each after its leaf block, on the RTL, constraints and settings of the release. It ended with exit 0 after 2,137 s (36 minutes) of wall time, three units at a time on three threads each, while the machine's other cores ran simulations. Every unit and both leaf blocks passed ``make pnr-check`` with all four slacks, no router violation and no open, and every unit with its port clock within the arrivals at its flip-flops at both corners. Slacks are in picoseconds on the extracted parasitics of the final layout. Cells are counted after layout, with the macros and without tap and filler cells. A parent counts its leaf blocks among its macros and their area among its cells. The flow time is the sum of the stages' own times. A leaf block's row is its layout under its parent's name, whose abstract the parent's flow reads.
+
+=============== ======== ====== ========== ========= ======== ======== ======== ======== ========== ========
+unit            cells    macros die (um2)  cells     setup WC hold BC  setup BC hold WC  DRC, opens flow (s)
+                                           (um2)
+=============== ======== ====== ========== ========= ======== ======== ======== ======== ========== ========
+ks_front_end    20,751   2      8,061      3,429     144.4    8.3      416.6    69.5     0, 0       109
+ks_host_master  8,500    0      1,795      995       324.9    2.8      472.0    78.1     0, 0       35
+ks_seq          100,859  13     43,576     17,912    161.7    18.5     381.0    41.4     0, 0       394
+ks_ingest       60,260   0      19,844     8,394     240.3    10.9     432.0    53.8     0, 0       200
+ks_top_glue     511      0      189        41        451.4    7.7      542.2    57.3     0, 0       16
+ks_code_table   5,897    9      78,569     31,182    104.0    13.0     469.6    63.3     0, 0       49
+ks_dispatcher   14,842   0      3,866      1,862     401.6    4.7      510.1    78.0     0, 0       57
+ks_llr_tables   16,568   0      5,778      2,353     90.2     5.9      351.1    81.1     0, 0       73
+ks_slot_alloc   21,220   2      8,045      3,369     131.2    5.8      420.8    86.0     0, 0       90
+ks_writeback    27,038   0      8,237      3,615     310.0    14.6     463.0    56.2     0, 0       90
+ks_cal_hold     98       0      47         12        524.9    10.2     573.8    73.4     0, 0       25
+ks_csr_absent   49       0      18         3         538.2    27.0     580.6    67.8     0, 0       21
+ks_calib        57,393   12     21,668     8,904     306.4    21.9     467.0    53.2     0, 0       177
+ks_mapper       67,031   0      18,750     8,438     353.8    6.6      473.6    77.9     0, 0       199
+ks_dec_slice    37,176   36     49,600     12,364    68.4     16.6     434.0    30.6     0, 0       241
+ks_dec_core     106,082  13     517,777    412,269   16.5     11.9     340.5    45.5     0, 0       705
+ks_soft_slot    12,746   6      44,301     17,959    438.3    19.4     603.7    63.2     0, 0       117
+ks_soft_buffer  170,347  16     1,317,080  729,688   117.8    21.1     407.9    19.3     0, 0       1,848
+=============== ======== ====== ========== ========= ======== ======== ======== ======== ========== ========
+
+Every figure but the flow time is the same, to the tenth of a picosecond, as in the layouts of each unit alone on the same RTL and settings (section "Results under the port clock", and the third trial of section "Attempts at the full size" for the soft buffer), since the flow repeats its layout for the same netlist and settings. The soft buffer is laid out with the settings of section "Full size". ks_dec_core has the least setup slack at WC, 16.5 ps from a lane slice into the first stage of the unload shifter in the spine, and ks_host_master the least hold slack, 2.8 ps at BC.
+
+The late clock arrivals of the same run are below, in picoseconds at WC and at BC. A leaf block counts its port delays from its clock pin (pin). In a parent the tree reaches the leaf blocks' clock pins and the parent's own flip-flops, and each block adds its own tree behind its pin. The soft buffer's tree reaches the slices' pins 697.6 to 814.3 ps after i_clk at WC, so its latest sink is a slice pin, and each slice adds 219.3 to 251.3 ps at WC and 117.0 to 141.6 ps at BC. In ks_dec_core the earliest sink at both corners is the clock pin of a lane slice (248.7 ps at WC, 150.3 ps at BC), and the slice adds 455.7 to 496.2 ps at WC and 261.3 to 287.2 ps at BC.
+
+=============== ========== ======================= ======== ======================= ========
+unit            flip-flops flip-flops at WC        port     flip-flops at BC        port
+                           (earliest, median,      clock WC (earliest, median,      clock BC
+                           latest)                          latest)
+=============== ========== ======================= ======== ======================= ========
+ks_front_end    4,693      216.7, 220.8, 224.3     220.2    122.5, 126.8, 130.9     128.1
+ks_host_master  1,253      90.3, 92.1, 94.7        92.8     55.7, 57.2, 59.5        58.0
+ks_seq          24,717     325.0, 335.1, 350.5     338.5    186.7, 197.6, 206.8     196.0
+ks_ingest       13,447     200.6, 206.9, 211.6     205.5    117.6, 123.4, 128.1     124.1
+ks_top_glue     9          28.5, 28.8, 28.9        28.8     14.6, 15.0, 15.0        15.0
+ks_code_table   708        222.8, 240.6, 245.1     240.5    126.4, 145.1, 148.3     146.5
+ks_dispatcher   2,675      118.4, 122.2, 124.5     120.1    72.1, 76.1, 79.5        74.6
+ks_llr_tables   3,679      143.4, 146.8, 150.7     145.3    85.1, 90.3, 94.2        89.8
+ks_slot_alloc   3,328      208.5, 212.0, 221.0     220.2    114.9, 119.3, 125.2     124.3
+ks_writeback    5,305      143.6, 146.9, 149.5     145.9    84.3, 88.2, 91.4        87.0
+ks_cal_hold     16         36.0, 36.5, 36.9        36.4     18.7, 19.2, 19.7        19.2
+ks_csr_absent   1          0.0, 0.0, 0.0           0.0      0.0, 0.0, 0.0           0.0
+ks_calib        8,835      254.0, 259.7, 268.9     258.5    147.0, 153.0, 158.6     151.1
+ks_mapper       8,083      188.0, 196.0, 200.9     198.2    111.5, 118.0, 122.0     119.4
+ks_dec_slice    5,156      455.7, 473.8, 496.2     pin      261.3, 271.1, 287.2     pin
+ks_dec_core     20,319     447.4, 480.3, 499.9     459.6    270.2, 290.1, 302.7     280.9
+ks_soft_slot    788        219.3, 232.3, 251.3     pin      117.0, 128.2, 141.6     pin
+ks_soft_buffer  18,022     730.9, 782.9, 806.8     765.1    414.4, 479.7, 527.1     434.8
+=============== ========== ======================= ======== ======================= ========
+
+``make -j3 equiv EQUIV_THREADS=2`` then proved every routed netlist of this run equal to its RTL (section "Equivalence").
 
 Macro pins and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -777,12 +837,15 @@ flow time                                   85 s of the clock tree (the second t
                                             machine
 =========================================== ============================================================
 
-The full size therefore lays out with settings of the stock flow and a hook of OpenROAD commands: ``SKIP_INCREMENTAL_REPAIR=1``, ``SETUP_SLACK_MARGIN=100`` and the timing repair after global routing above, on the floorplan of attempt A. Taking them into ``syn/`` and running ``make pnr-unit UNIT=ks_soft_buffer`` at the full size was not done within the time of this work.
+Full size
+^^^^^^^^^
+
+``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps on a read word of slot 0 and on buffers of the repairs, which ``make pnr-check`` does not limit (document "Known issues").
 
 Small build's size
 ^^^^^^^^^^^^^^^^^^
 
-The requirements let a block past 40,000 cells be laid out at a reduced size, and since both attempts at the full size missed, the soft buffer takes the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters of ``syn/sizes.mk`` (NUM_SLOTS=4, NUM_PORTS=2) in synthesis, layout and the equivalence check. Synthesized so, it has 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It has 1,624 inputs and 1,548 outputs.
+The requirements let a block past 40,000 cells be laid out at a reduced size. After both attempts at the full size missed, and until the settings of section "Full size" were taken into ``syn/``, ``make pnr`` laid the soft buffer out at the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters NUM_SLOTS=4 and NUM_PORTS=2 in synthesis, layout and the equivalence check (``syn/sizes.mk``, which now sets no reduced size). Synthesized so, it has 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It has 1,624 inputs and 1,548 outputs.
 
 The four slices stand in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
 
@@ -1026,6 +1089,31 @@ Equivalence
 
 ``make equiv-unit UNIT=<module>`` proves the routed netlist of a unit (``6_final.v``) equal to a reference written from its RTL, with the macros compared at their pins. Every register is free to be matched, so a register that the flow has copied or moved is still proved. An x of the reference is free, so the netlist has to agree with the reference whatever the x holds. The checker's exit code decides. Only exit 0 passes.
 
+One run of ``make -j3 equiv EQUIV_THREADS=2`` checked every routed netlist of the sign-off run (section "Sign-off run"), the 16 units of PNR_UNITS and both leaf blocks, with x free, three at a time on two threads each, and ended with exit 0 after 281 s of wall time. ks_soft_buffer was checked at its full size with its 16 slices compared at their pins, and ks_dec_core with its 8 lane slices. The times below are the checker's own wall time from its report, without writing the reference. The tables after this one are from earlier runs.
+
+=============== ====== ============
+unit            result checker (s)
+=============== ====== ============
+ks_front_end    equal  13
+ks_host_master  equal  4
+ks_seq          equal  88
+ks_ingest       equal  64
+ks_top_glue     equal  1
+ks_code_table   equal  4
+ks_dispatcher   equal  6
+ks_llr_tables   equal  16
+ks_slot_alloc   equal  16
+ks_writeback    equal  21
+ks_cal_hold     equal  1
+ks_csr_absent   equal  1
+ks_calib        equal  185
+ks_mapper       equal  46
+ks_dec_slice    equal  20
+ks_dec_core     equal  68
+ks_soft_slot    equal  4
+ks_soft_buffer  equal  42
+=============== ====== ============
+
 =============== ====================== ============ =====================================
 unit            result                 checker (s)  measured by
 =============== ====================== ============ =====================================
@@ -1102,8 +1190,7 @@ A first run of the same check that took o_m_wlast as a control output failed, be
 Not run
 -------
 
-- Layout of ks_soft_buffer at its full size to the end (section "Attempts at the full size"), the equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), the equivalence check of ks_sense_path as a whole, and of ks_large and ks_small.
+- The equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
-- Detailed routing, the sign-off check and the equivalence check of ks_soft_buffer at its full size by ``make pnr-unit``, which neither attempt reached. ``make pnr`` lays it out at the small build's size, which passes.
-- ``make pnr`` and ``make equiv`` as a whole since the check took limits on setup and hold at both corners and the port delays were counted from the clock at each unit's registers. Every unit of PNR_UNITS was laid out and proved alone under both (section "Results under the port clock"), and the lane slice, whose constraints the rule does not change, was laid out again only on the same constraints as before.
+- A limit on transitions, capacitance and fanout in ``make pnr-check``. The flow's final report of the sign-off run has none above the library's limits in any unit but ks_soft_buffer, which keeps 917 pins above the largest transition (section "Full size").
