@@ -840,7 +840,7 @@ flow time                                   85 s of the clock tree (the second t
 Full size
 ^^^^^^^^^
 
-``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps on a read word of slot 0 and on buffers of the repairs, which ``make pnr-check`` does not limit (document "Known issues").
+``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` does not limit (document "Known issues").
 
 Small build's size
 ^^^^^^^^^^^^^^^^^^
