@@ -138,9 +138,9 @@ Frame-error rates
 
 make fer measures the frame-error targets on the C model with the AWGN channel above, the default code and a budget of 20 iterations. It runs outside CI. The floating-point reference is a layered sum-product decoder in NumPy (float64, same schedule, same budget), which stops on a zero syndrome and takes the exact LLR of each pattern at the Eb/N0 of the run. Both decoders see the same frames and the same replica reads, drawn from frame seeds 0x4B530000 upward. A frame is in error unless the decoder stopped converged on the transmitted codeword. The fixed-point decoder uses the reset LLR table and weight thresholds of the section "Default register values".
 
-Each curve is run on four points 0.025 dB apart around its crossing, with 1,200 frames a point. When the point just below FER 1e-2 sees fewer than 5 frame errors, its frames are raised to 3,000 (FER_CROSSING_FRAMES), so that the crossing lies between two points that both have errors. It is interpolated on log FER between them. The good-plus-misdirected comparison runs the whole job model (classification, merge, decode and CRC) with replica B misdirected, against the same job with replica B timed out, on 1,000 frames at 3.8, 3.9 and 4.0 dB. The grids were placed from coarse runs of 400 to 600 frames a point. The last run took 34 minutes on 3 processes of a heavily loaded machine (make fer FER_JOBS=3).
+Each curve is run on four points 0.025 dB apart around its crossing, with 1,200 frames a point. When the point just below FER 1e-2 sees fewer than 5 frame errors, its frames are raised to 3,000 (FER_CROSSING_FRAMES), so that the crossing lies between two points that both have errors. It is interpolated on log FER between them. The good-plus-misdirected comparison runs the whole job model (classification, merge, decode and CRC) with replica B misdirected, against the same job with replica B timed out, on 1,000 frames at 3.8, 3.9 and 4.0 dB. The grids were placed from coarse runs of 400 to 600 frames a point. The last run took 610 s on 3 processes (make fer FER_JOBS=3) and repeated every count of the run before it, which took 34 minutes on a heavily loaded machine.
 
-make fer ends with one PASS or FAIL line for each figure of the table below and exits non-zero if any figure fails. A figure fails when it misses its target or was not measured. It is not measured when a crossing of one of its curves is not interpolated between two grid points that both saw frame errors (not bracketed on the grid, extrapolated past a point without errors, or only an upper bound), when a grid point has no frames, when a count is not a number, or when an experiment was left out (fer.py --only). The fixed point must lie within 0.25 dB of sum-product on either side. The correction rates of the good replica alone and with a misdirected partner may differ by at most one percentage point at each of the three points. The committed grids hold only crossings whose differences and gain meet their targets (the one-replica curves at most 0.175 dB apart, the two-replica curves at most 0.125 dB, and a gain of at least 2.575 dB), so on them a miss of these three targets shows as a crossing that is not found on its grid. dv/fer/test_fer.py checks these decisions on made-up counts, with wider grids for the targets themselves. The run below was made before make fer judged its figures, and make fer has not been run in full since. Its figures meet these rules, because every crossing lies between two points with frame errors.
+make fer ends with one PASS or FAIL line for each figure of the table below and exits non-zero if any figure fails. A figure fails when it misses its target or was not measured. It is not measured when a crossing of one of its curves is not interpolated between two grid points that both saw frame errors (not bracketed on the grid, extrapolated past a point without errors, or only an upper bound), when a grid point has no frames, when a count is not a number, or when an experiment was left out (fer.py --only). The fixed point must lie within 0.25 dB of sum-product on either side. The correction rates of the good replica alone and with a misdirected partner may differ by at most one percentage point at each of the three points. The committed grids hold only crossings whose differences and gain meet their targets (the one-replica curves at most 0.175 dB apart, the two-replica curves at most 0.125 dB, and a gain of at least 2.575 dB), so on them a miss of these three targets shows as a crossing that is not found on its grid. dv/fer/test_fer.py checks these decisions on made-up counts, with wider grids for the targets themselves. The run below passed every figure under these rules.
 
 ================================================== ============ ============== ============ ==============
 measurement at FER 1e-2                            fixed point  sum-product    difference   target

@@ -21,7 +21,7 @@ $(MODEL_BUILD)/ks_gen_code: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/model/ks_gen_co
 default-code: $(MODEL_BUILD)/ks_gen_code
 	$(MODEL_BUILD)/ks_gen_code tests/cases/default_code.img
 
-# frame-error targets, outside CI (about 35 minutes with FER_JOBS=3 on a loaded machine)
+# frame-error targets, outside CI (about 10 minutes with FER_JOBS=3)
 fer: $(MODEL_BUILD)/libksfer.so
 	$(PYTHON) dv/fer/fer.py --lib $< --frames $(FER_FRAMES) --crossing-frames $(FER_CROSSING_FRAMES) \
 	  --jobs $(FER_JOBS) --out $(MODEL_BUILD)/fer

@@ -112,7 +112,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and have not been measured again. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` takes about 35 minutes on 3 processes, so it runs outside CI. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
+The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and have not been measured again. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
 
 `make pnr` lays out the block unit by unit, every unit of PNR_UNITS at its full size, and `make equiv` checks the equivalence of each routed netlist with its RTL. ks_dec_core and ks_soft_buffer are laid out after their leaf blocks (a lane slice and a slot slice). The design document's section on implementation gives the layout figures of each unit (section "Results" under "Layout"): setup and hold slack at WC and at BC, router violations and clock arrival. The block's clock insertion delay is given in the interface specification, section "Timing".
 
