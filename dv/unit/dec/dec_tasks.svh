@@ -1,10 +1,18 @@
 // dispatcher side: schedule copy, columns, start
 bit start_with_load = 1'b0;
 
+// Posterior writes that the model's decode made: the degrees of the layers it processed, in
+// schedule order, up to its stop. A write of the next layer that commits at the stop adds one.
+int commits_expected[2];
+
 task automatic fill_buffer(input bit buffer, input frame_t frame);
+  int degree[$];
+  degree.push_back(0);
   for (int i = 0; i < frame.count; i++) begin
     int unsigned word;
     word = ks_code_image_word(frame.slot, KS_IMG_SCHEDULE + i);
+    degree[$]++;
+    if (word[23] && i + 1 < frame.count) degree.push_back(0);
     sched_valid <= 1'b1;
     sched_buffer <= buffer;
     sched_addr <= CIRC_W'(i);
@@ -17,6 +25,10 @@ task automatic fill_buffer(input bit buffer, input frame_t frame);
     @(posedge i_clk);
   end
   sched_valid <= 1'b0;
+  check(degree.size() == frame.mb, $sformatf(
+        "frame %0d: %0d layers in the schedule, code has %0d", frame.handle, degree.size(), frame.mb));
+  commits_expected[buffer] = 0;
+  for (int l = 0; l < frame.layers; l++) commits_expected[buffer] += degree[l%degree.size()];
   for (int c = 0; c < frame.nb; c++) begin
     logic [LANES-1:0][LLR_W-1:0] llr;
     for (int k = 0; k < LANES; k++) begin
@@ -68,6 +80,47 @@ task automatic dispatch();
     buffer_frame[buffer] = frame;
     fill_buffer(buffer, frame);
     start_buffer(buffer, frame);
+  end
+endtask
+
+// Commits into each buffer, at the spine (rotation state) and at every slice (posterior), from
+// the start of the buffer's decode. A squash that fails at the stop shows as one more.
+int spine_commits[2];
+int slice_commits[2][ks_dec_pkg::SLICES];
+
+always @(posedge i_clk) begin
+  if (!i_rst_n) begin
+    spine_commits = '{default: 0};
+    slice_commits = '{default: '{default: 0}};
+  end else begin
+    for (int b = 0; b < 2; b++) begin
+      if (start_valid && start_ready && start.buffer == (b != 0)) begin
+        spine_commits[b] = 0;
+        slice_commits[b] = '{default: 0};
+      end
+      if (dut.current == (b != 0)) begin
+        spine_commits[b] += int'(dut.u_spine.commit_valid);
+        for (int s = 0; s < ks_dec_pkg::SLICES; s++) slice_commits[b][s] += int'(dut.commit_valid[s]);
+      end
+    end
+  end
+end
+
+task automatic check_commits(input bit buffer, input frame_t frame);
+  check(spine_commits[buffer] == commits_expected[buffer], $sformatf(
+        "frame %0d: %0d commits at the spine, model processed %0d writes",
+        frame.handle,
+        spine_commits[buffer],
+        commits_expected[buffer]
+        ));
+  for (int s = 0; s < ks_dec_pkg::SLICES; s++) begin
+    check(slice_commits[buffer][s] == commits_expected[buffer], $sformatf(
+          "frame %0d: %0d commits at slice %0d, model processed %0d writes",
+          frame.handle,
+          slice_commits[buffer][s],
+          s,
+          commits_expected[buffer]
+          ));
   end
 endtask
 
@@ -141,6 +194,7 @@ task automatic writeback(input int frames);
     end
     unload_valid <= 1'b0;
     while (expected_unloads.size() != 0) @(posedge i_clk);
+    check_commits(buffer, frame);
     release_valid  <= 1'b1;
     release_buffer <= buffer;
     @(posedge i_clk);
