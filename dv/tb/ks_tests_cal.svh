@@ -761,6 +761,8 @@ class ks_tests_cal;
     int batch_size = env.build.cores == 1 ? 12 : 48;
     int full = 0;
     int no_slot = 0;
+    int unsigned derived;
+    int derived_rounds = 0;
     bring_up();
     mem.set_busy();
     set_enable(1);
@@ -785,8 +787,12 @@ class ks_tests_cal;
       end
       env.wait_done();
       check_counts($sformatf("after round %0d", round));
+      derive($sformatf("derivation after round %0d", round), derived);
+      if (derived != 0) derived_rounds++;
     end
     $display("calibration: %0d samples with no free slot, %0d of them with a claimed frame", no_slot, full);
+    $display("calibration: %0d of 3 derivations changed a class", derived_rounds);
+    if (derived_rounds == 0) tb_error("no derivation of the full-slot rounds changed a class");
     if (full > 0) sb.hit("cal count with every slot in use");
     require({"cal count with every slot in use", "cal count"});
     env.check_counters();

@@ -218,7 +218,17 @@ module tb_calib;
   always @(posedge clk) begin
     if (rst_n) begin
       if (hold_valid) hold_pulses++;
-      if (release_valid) release_pulses++;
+      if (release_valid) begin
+        bit reads_in_flight;
+        reads_in_flight = cal_rd_valid || cal_rd_data_valid;
+        for (int stage = 0; stage < READ_LATENCY - 1; stage++) begin
+          reads_in_flight |= read_pipe_valid[stage];
+        end
+        release_pulses++;
+        check(claim_expected, "release without a claimed frame");
+        check(!reads_in_flight, $sformatf(
+              "slot %0d released while a calibration read of it is in flight", claim_slot));
+      end
       if (irq) irq_pulses++;
       if (swap_valid) swaps++;
       if (wr_valid) writes_seen++;
