@@ -249,6 +249,9 @@ class ks_env;
     fw.stop_reaper();
     sb.final_check();
     check_load_rule();
+    if (slot_releases != 0)
+      $display("slots: %0d released after their loads, %0d back on the free list, the latest %0d cycles after its release",
+               slot_releases, slot_returns, slot_return_longest);
     sb.report();
     $display("jobs %0d accepted, %0d rejected, %0d completions, %0d flash requests, %0d cycles",
              sb.accepted, sb.rejected, sb.completions, flash.requests, cycle);

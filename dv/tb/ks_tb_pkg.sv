@@ -235,6 +235,11 @@ package ks_tb_pkg;
   cal_read_t cal_reads[$];
   longint unsigned probe_period;
 
+  // slot releases after loads, from ks_slot_probe
+  int slot_releases = 0;
+  int slot_returns = 0;
+  int slot_return_longest = 0;
+
   // soft-buffer read latency L of the interface specification (section "Soft-buffer reads")
   localparam int READ_LATENCY = 8;
 
