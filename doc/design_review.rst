@@ -24,27 +24,27 @@ Findings
      - A degree-4 layer after a degree-64 layer finishes its minimum search while the write-phase register still serves the long layer.
      - high
      - A layer is not issued if its minimum state would be final before the write-phase register is free.
-     - tb_dec_core cases "row degrees 4 and 64" and "short layers after long ones"
+     - tb_dec_core case "short layers after long ones" by its decoded bits, and assertions a_rebuild_layer and a_handoff_free of ks_dec_write. The case "row degrees 4 and 64" runs the same mix, but its frames decode right without the rule (test plan, deliberate test bug D46)
    * - 3
      - The stop verdict arrives after the next layer's first write has committed, and squashed reads leave scoreboard, Q FIFO and minimum state behind for the next codeword.
      - high
      - Writes commit a fixed number of stages after their flip bits are known, so the verdict can squash the next layer. The core drains and clears before another codeword. Rotation state is per buffer and changes only on committed writes.
-     - tb_dec_core case "stop in mid-iteration, then a loaded frame" of the same code, and case "adverse order, stop in mid-iteration, then another code" with forwarded reads in flight at the stop
+     - tb_dec_core case "stop in mid-iteration, then a loaded frame" of the same code, case "adverse order, stop in mid-iteration, then another code" with forwarded reads in flight at the stop, and tb_dec_stop_in_flight. A converged frame's next write flips no decision, so its decoded bits do not show a write of the next layer that commits at the stop. Both tests therefore count the commits of every decode at the spine and at each slice against the writes of the layers that the model processed up to its stop, and fail on such a write (test plan, deliberate test bug D40), as does assertion a_commit_unsquashed of ks_dec_write. A scoreboard or Q FIFO entry left at the flush would hang the next decode until the watchdog ends the test, which was not tried on a copy of the RTL
    * - 4
      - Calibration reads a slot after the writeback has released it, so patterns of one job are counted against another job's decoded bits.
      - high
      - Calibration claims at most one frame at dispatch and holds its slot until counted or failed, reading in step with the writeback's CRC read. ks_cal_hold keeps the load end of the claimed slot from the allocator until the last soft read has returned.
-     - tb_top_cal_full_slots and tb_top_large_cal_full_slots, every count compared with the model after each round with every slot in use while a frame is claimed; tb_calib (reads only of the claimed slot, one release per claimed frame after its last read); assertion cal_reads_held_slot in ks_top (slot still granted, generation of the claim)
+     - tb_top_cal_full_slots and tb_top_large_cal_full_slots, every count compared with the model after each round with every slot in use while a frame is claimed, and after each round a derivation whose tables, both copies of every class, are compared with the model's; tb_calib (reads only of the claimed slot, one release per claimed frame, and no release while a calibration read of the slot is between its request and its data, deliberate test bug D42 of the test plan); assertion cal_reads_held_slot in ks_top (slot still granted, generation of the claim); the slot probe of every top-level test, which fails a release of the held slot at its load end (deliberate test bug D43) and expects it one cycle after calibration's release
    * - 5
      - A stalled packet resumes after its transfer timed out and its slot was reused, and overwrites the new job's data.
      - high
      - A timeout closes the transfer, the allocator checks the transfer id of every word against the slot table of the cycle in which the soft buffer grants it onto the write channel, a word that fails is dropped and the rest drained, and a slot is freed only after granted writes have landed.
-     - tb_sense_path (stalled packet resumed after its slot was reused), tb_top_stall_resume and tb_top_large_stall_resume (the slot given to another transfer before the stalled packet resumes, and packets queued behind it on its port either delivered or timed out as the model predicts)
+     - tb_sense_path (stalled packet resumed after its slot was reused), tb_top_stall_resume and tb_top_large_stall_resume (the slot given to another transfer before the stalled packet resumes, and packets queued behind it on its port either delivered or timed out as the model predicts). Their data checks do not see every part of the fix. With the check applied to the first word of a packet only, tb_top_stall_resume fails on DROPPED_PACKETS and assertion a_checked_slot_held of ks_slot_alloc while every completion and data byte matches the model (test plan, deliberate test bug D45). A check against the slot table of the cycle before, which lets a close in the same cycle pass, is caught only by a_checked_slot_held (D4), and a slot returned while a granted word is still on its way to the macros only by tb_ingest_release_held and its small form (D7). tb_ingest_closed_word and tb_ingest_end_reject, each with its small form, check that the words of a closed transfer are dropped, the rest of the packet drained and the packet counted in DROPPED_PACKETS
    * - 6
      - A request to a dead die at the head of an issue-order timeout queue blocks expiry of every later request.
      - high
      - Each outstanding request has its own age counter, aged by a common tick, and expires between 1 and 1.25 timeouts after issue.
-     - tb_seq run_dead_die (other jobs complete while a die never answers), tb_top_large_load_dead_die and ``make load`` (tb_top_large_load_dead_die_long): with one die that never answers and one job in eight on it, the block completes 555,743 codewords a second (484,886 for jobs on other dies) against 514,799 without the dead die. The cores stay busy, and the dead die's jobs take a share of them for their decodes of the other replica. Of the 56 jobs on the dead die, 3 timed out and 53 found it blocked, each as the model gives
+     - tb_seq run_dead_die (other jobs complete while a die never answers), tb_top_large_load_dead_die and ``make load`` (tb_top_large_load_dead_die_long): with one die that never answers and one job in eight on it, the block completes 558,067 codewords a second (484,123 for jobs on other dies) against 514,801 without the dead die (tb_top_large_load_long). The cores stay busy, and the dead die's jobs take a share of them for their decodes of the other replica. Every job on the dead die timed out or found it blocked as the model gives. These figures are those of the README, measured under the simulator alone on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and not measured again since
    * - 7
      - A late response from a timed-out request matches the same tag's next job.
      - high
@@ -64,12 +64,12 @@ Findings
      - At the two-replica operating point both replicas sit near the syndrome weight of random data, so no fixed threshold separates them from a misdirected page.
      - high
      - Weights follow each replica's syndrome weight minus the lower of the two, and the absolute threshold applies only to a lone replica.
-     - make fer (good plus misdirected replica against the good one alone), tb_top_misdirected, tb_seq run_classification
+     - ``make fer``, whose two-replica curve passes through the classification rule, measures 2.64 dB of gain (at least 2.5 dB required), and good plus misdirected replica against the good one alone 0.00 % (within 1 %); tb_top_misdirected; tb_seq run_classification (misdirected replica excluded, two replicas near the weight of random data kept)
    * - 11
      - Slots held from the first sense to the writeback result starve the cores.
      - high
      - A slot is taken after both senses settle and released at the end of its load.
-     - tb_top_large_load_skew and ``make load`` (tb_top_large_load_skew_long): with every B sense 6 to 10 packet times after A, the large build completes 514,799 codewords a second (target 461,538), the cores' own rate, with 16.00 of 16 slots held on average and 16 at peak. With every stream at one beat a cycle, ks_top with the large parameter set and 8, 6, 4 or 2 slots instead of 16 keeps the same rate (514,799 to 514,802 codewords a second) with every slot held, so the full rate needs at most 2 of the 16 slots (``make load``, tb_top_large_slots8_load_full_rate_long to tb_top_large_slots2_load_full_rate_long)
+     - The slot probe bound into ks_top in every top-level test: each load end of a slot that calibration does not hold must reach the allocator one cycle after the mapper's o_load_end (two when it meets calibration's release), and each slot so released must be back on the free list within the allocator's return bound of NUM_SLOTS + 2 x NUM_PORTS + 6 cycles. An allocator that returns released slots only while no word of any slot is on its way to the macros fails tb_top_cal_full_slots through the probe alone (test plan, deliberate test bug D44). tb_seq checks the open bits of every slot request, which a request made before both senses settle gets wrong. tb_top_large_load_skew and ``make load`` (tb_top_large_load_skew_long): with every B sense 6 to 10 packet times after A, the large build completes 514,801 codewords a second (target 461,538), the cores' own rate, with 16.00 of 16 slots held on average and 16 at peak. With every stream at one beat a cycle, ks_top with the large parameter set and 8, 6, 4 or 2 slots instead of 16 keeps the same rate (514,798 to 514,801 codewords a second) with every slot held, so the full rate needs at most 2 of the 16 slots (``make load``, tb_top_large_slots8_load_full_rate_long to tb_top_large_slots2_load_full_rate_long). These runs fail only below the target, so a slot held longer would still pass them. Their figures are those of the README, measured under the simulator alone on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and not measured again since
    * - 12
      - Loads hold all six banks for 144 cycles and block every ingest port.
      - medium
@@ -124,7 +124,7 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - A frame converges at layer L, and layer L + 1's first write follows one cycle later. If the flip bits climb a registered tree and the commit decision comes back through further registers, that write lands in the slices before its squash, the rotation state in the spine and the posterior disagree, and a converged frame fails its CRC.
      - high
      - The stop and commit loop keeps its three stages: the slice's flip register, the spine's verdict and commit registers, and the slice's posterior write register. The commit leaves the spine from a register of its own, one copy per slice, and the nets of the loop have budgets (decoder design, section "Nets between the spine and the slices"). No stage was added, so the bypass and hand-off rules stand.
-     - tb_dec_stop_in_flight (stops in mid-iteration with the next codeword started, on the default and the adverse-order codes), tb_dec_core (same decoded bits and cycle figures as before the split: 4,662 cycles a codeword on the default code, measured again after the sign memory was packed and the core's inputs were registered, with the loop unchanged); a deliberate test bug on a copy of the RTL, the slices' commit squashed one cycle late, fails both
+     - tb_dec_stop_in_flight (stops in mid-iteration with the next codeword started, on the default and the adverse-order codes), tb_dec_core (same decoded bits and cycle figures as before the split: 4,662 cycles a codeword on the default code, measured again after the sign memory was packed and the core's inputs were registered, with the loop unchanged); a deliberate test bug on a copy of the RTL, the slices' commit squashed one cycle late, fails tb_dec_core on decoded bits, and both tests on the commit count of every slice and on assertion a_commit_copies (test plan, D41)
    * - 14
      - Parity failures in lanes 10 and 200 of one layer lie in two slices. An XOR across slices reports the layer clean and the core stops with a nonzero syndrome, and at Z of 128 the copied upper lanes cancel every failure.
      - high
@@ -134,7 +134,7 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - Calibration expects the raw data a fixed three cycles after its read, and the read passes from the writeback through calibration into the soft buffer, which refuses the mapper and the ingest in the same cycle. Slot slices and registered boundaries move the return, so decoded columns are counted against other columns' data, and the chain across three units cannot meet the clock.
      - high
      - ks_calib registers the writeback's read at its port, and ks_soft_buffer registers every read request at its ports (a two-entry queue for loads, whose ready comes from a register), and the slot allocator answers each ingest write check from a register, against the slot table of the grant cycle. Calibration takes the read latency from SOFT_READ_LATENCY in ks_pkg, and the mapper pairs its data by the data-valid strobe. The latencies are given in the design document, section "Soft buffer" of the sense path. The two paths through ks_cal_hold are registered too: ks_calib drives the hold pulse from registers a cycle after the dispatch handshake, and ks_cal_hold drives the release to the slot allocator from registers.
-     - every tb_top_cal and tb_top_large_cal test and tb_top_large_load_cal under the simulator, bit-exact against the model; tb_calib, tb_sense_path, tb_sense_path_small, tb_mapper, tb_writeback and tb_sense_path_props; assertion a_count_pairs_column of ks_calib, active in every run, that the soft read answered by each data-valid strobe is of the slot and column of the decoded column being counted; assertions a_hold_before_release of ks_calib and a_held_slot_kept of ks_cal_hold, and make formal-slot
+     - every tb_top_cal and tb_top_large_cal test and tb_top_large_load_cal under the simulator, bit-exact against the model; tb_calib, tb_sense_path, tb_sense_path_small, tb_mapper, tb_writeback and tb_sense_path_props; assertion a_count_pairs_column of ks_calib, active in every run, that the soft read answered by each data-valid strobe is of the slot and column of the decoded column being counted; assertions a_hold_before_release of ks_calib and a_held_slot_kept of ks_cal_hold, and make formal-slot, under the assumption that no slot is freed, nor its load ended, while a load read of it waits in the soft buffer's load queue (m_release_unread)
    * - 16
      - A unit built of slice blocks and itself placed as a block in the top needs the upper layers for its own grid and buses. Its abstract then blocks them, and the top can neither connect power to it nor route over it. Today's units already strap M6 and route to M7.
      - high

@@ -25,9 +25,10 @@ Verification gaps
 
 - Under load with every port at one beat a cycle no run holds tready low, because on the default code the ingest keeps up (make test-one TB=tb_top_large_load_snr_full_rate). The block's own backpressure is exercised at the top level only by tb_top_backpressure and tb_top_large_backpressure, on codes whose columns exceed the full-rate limits, and not under load.
 - A port's words held behind loads of their own slot cannot be produced at the top level except by stale packets. That case is tested at unit level (tb_soft_buffer) and at the sense-path level (tb_ingest_closed_word).
+- The slot probe of the top-level tests holds a released slot to the allocator's return bound of NUM_SLOTS + 2 x NUM_PORTS + 6 cycles (14 on the small build, 30 on the large one), while every slot in the top-level tests returned one cycle after its release. A return held back by fewer cycles than the bound passes every test, and the load tests, which fail only below the throughput target, do not see it either. The probe does not follow the slots that the sequencer frees without a load.
 - Every slot stays held in every load run, because the flash back end fills slots faster than the cores empty them. The large parameter set keeps the cores' rate with 8, 6, 4 and even 2 slots (make load, tb_top_large_slots2_load_full_rate_long and the others). Where the rate falls with 1 slot or slower streams is not measured.
 - The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue. The back end starts a random one of the packets due on a port, so a packet can starve in a busy queue, and one such packet per run was held past its expiry and timed out as predicted.
-- tb_dec_stop_in_flight stops frames in mid-iteration with the next codeword started, but its data checks do not find a commit of the slices squashed one cycle late, or one more register on the flip bits, both tried as deliberate test bugs on copies of the RTL. tb_dec_core finds both by data, and the assertion that the slices' copies of the commit agree finds the first. A dropped Z mask in the spine's OR of the slices' parity bits, with the OR kept, is not visible at the ports, because at Z of 128 the upper lanes repeat the lower ones.
+- tb_dec_stop_in_flight stops frames in mid-iteration with the next codeword started, but its decoded bits do not show a commit of the slices squashed one cycle late, or one more register on the flip bits, both tried as deliberate test bugs on copies of the RTL. Its count of the commits of each slice finds the first (test plan, D41), and was not tried on the second. tb_dec_core finds both by data, and the assertion that the slices' copies of the commit agree finds the first. The commit counts of both tests see only the number of writes in a decode, not which writes they were, so a squash that moves by a write without changing the count would pass them. A dropped Z mask in the spine's OR of the slices' parity bits, with the OR kept, is not visible at the ports, because at Z of 128 the upper lanes repeat the lower ones.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - The proof helpers (h\_) have no simulator form.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts, now split over two cycles, is checked by reading only.

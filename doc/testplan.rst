@@ -1,7 +1,7 @@
 Top-level test plan
 ===================
 
-The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. Only the load probes (section "Load probes") look inside the block. The end-to-end tests are written for the small build (ks_small), because a single core is enough for their paths and keeps the runs short, and most of them also run on the large build (ks_large) with four cores, four ports, 16 slots and 128 tags. The load tests measure the throughput of both builds at the top level.
+The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. Only the probes of the section "Load probes" look inside the block. The end-to-end tests are written for the small build (ks_small), because a single core is enough for their paths and keeps the runs short, and most of them also run on the large build (ks_large) with four cores, four ports, 16 slots and 128 tags. The load tests measure the throughput of both builds at the top level.
 
 Testbench
 ---------
@@ -47,7 +47,9 @@ The harness asserts that every ready and valid output and o_irq are low while i_
 Load probes
 ~~~~~~~~~~~
 
-Two probes are bound into the design by module name (``dv/tb/ks_load_bind.sv``), one into ks_mapper and one into ks_calib, and record every load and every calibration read. A load is recorded from the cycle its command is taken to its o_load_end, with the cycle of each column read that the soft buffer accepts and the number of column words written to the core. At the end of every top-level test, each load must write one word for each accepted read and end where the read rule of the interface specification (section "Soft-buffer reads") puts it. By that rule each read is taken in the first cycle after both its acceptance and the take before it that does not follow a cycle with a calibration read, its word reaches the core L + 1 cycles after the take, and the load ends one cycle after its last word. A load meets calibration reads when one is presented between its first read and the cycle before its last take. The test prints the number of loads, those that met calibration reads and the longest load. A calibration read that the soft buffer refuses outside reset is an error. The netlist simulation binds no probe and checks no load.
+Two probes are bound into the design by module name (``dv/tb/ks_load_bind.sv``), one into ks_mapper and one into ks_calib, and record every load and every calibration read. A load is recorded from the cycle its command is taken to its o_load_end, with the cycle of each column read that the soft buffer accepts and the number of column words written to the core. At the end of every top-level test, each load must write one word for each accepted read and end where the read rule of the interface specification (section "Soft-buffer reads") puts it. By that rule each read is taken in the first cycle after both its acceptance and the take before it that does not follow a cycle with a calibration read, its word reaches the core L + 1 cycles after the take, and the load ends one cycle after its last word. A load meets calibration reads when one is presented between its first read and the cycle before its last take. The test prints the number of loads, those that met calibration reads and the longest load. A calibration read that the soft buffer refuses outside reset is an error.
+
+A third probe, bound into ks_top, follows the slots that loads and calibration release. A load end of a slot that calibration does not hold must reach the allocator's release input exactly one cycle after the mapper's o_load_end, or two cycles after it when calibration's release comes in the same cycle, and the slot that calibration holds must reach it one cycle after calibration's release and never at its load end (design document, section "Claim and slot hold" of calibration). Any other release on that input is an error. A slot so released must then leave the allocator's returning state, which puts it back on the free list, within NUM_SLOTS + 2 x NUM_PORTS + 6 cycles of its release, the return bound that the slot proof gives (design document, section "Formal proofs"). The test prints the number of such releases and the longest return. Releases of slots whose pass is not loaded come from the sequencer and are not followed. In the 87 top-level tests of ``dv/tests.list``, run under both simulators, every such slot was back on the free list one cycle after its release. The netlist simulation binds no probe and checks no load.
 
 Tests
 -----
@@ -216,7 +218,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - The same checks after a reset while a derivation of all 32 classes (CAL_MIN_COUNT of 0) waits for firmware's lock, and again after a reset two cycles after DERIVE with the tables free.
      - cal count, cal reset while a derivation waits, cal reset while deriving
    * - cal_full_slots
-     - Three rounds of 12 jobs (48 on the large build) on a slow host bus with calibration enabled. CAL_STATUS and SLOTS_FREE are polled while the jobs run, and the counts must equal the model's after each round.
+     - Three rounds of 12 jobs (48 on the large build) on a slow host bus with calibration enabled. CAL_STATUS and SLOTS_FREE are polled while the jobs run, and the counts must equal the model's after each round. A derivation follows each round, with the default CAL_MIN_COUNT, and both copies of all 32 classes must then hold the model's tables. At least one of the three derivations must change a class.
      - cal count with every slot in use, cal count
    * - cal_threshold
      - CAL_FRAME_THRESHOLD of 3, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. Seven jobs alone must start exactly two derivations, with no interrupt and no table change below the threshold. CLEAR must then zero every count and CAL_FRAMES and keep the tables.
@@ -417,6 +419,8 @@ Decoder core tests
 
 Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer. Both share the top module tb_dec_findings and are chosen by +test=NAME. They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
 
+These tests and tb_dec_core also count the posterior writes that commit in each decode, at the spine's commit (the rotation state) and at the commit input of each of the eight slices, from the start of the buffer's decode until the writeback releases it. Each count must equal the writes of the layers that the model processed up to its stop, the sum of their degrees in schedule order. A converged frame's decisions no longer change, so a write of the next layer that commits at the stop leaves the decoded bits as they were and shows only in this count.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 56 28
@@ -488,7 +492,7 @@ To show that the tests see the faults of findings 13 and 14 of the design review
      - passes
      - fails (iteration count)
 
-The OR without the mask cannot be seen at the ports, because every upper lane at a Z of 128 repeats the lane 128 below it (decoder design, section "Stop verdict across slices"). The late squash and the extra flip register are found by tb_dec_core, whose frames carry random information bits, and by an assertion, but not by the data checks of tb_dec_stop_in_flight.
+The OR without the mask cannot be seen at the ports, because every upper lane at a Z of 128 repeats the lane 128 below it (decoder design, section "Stop verdict across slices"). The late squash and the extra flip register are found by tb_dec_core, whose frames carry random information bits, and by an assertion, but not by the decoded bits of tb_dec_stop_in_flight. These rows were run before the tests counted commits. Planted again with the counts (D41 in the section "Deliberate test bugs on copies of the RTL" of the sense path and soft buffer tests), the late squash fails tb_dec_stop_in_flight by the commit count of every slice, also with a_commit_copies removed. The extra flip register was not planted again.
 
 Sense path and soft buffer tests
 --------------------------------
@@ -699,6 +703,41 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ``!(held_req_r[p].data_en && reading[slot_index(held_req_r[p].xfer.slot)]);``, the same term for a waiting load of the slot (a word held in its port register while a load of its slot waits)
      - the five read-port runs by the replay, the o_write_busy check and read data, no assertion
      - none
+   * - D40
+     - ks_dec_write.sv:135
+     - ``assign commit_nxt = valid5_r && !squash_r && !o_finish_valid;``, the last term removed (the next layer's write in W5 commits at the stop)
+     - tb_dec_core and tb_dec_stop_in_flight by the commit counts (12 and 6 frames one commit above the model, at the spine and at every slice) and assertion a_commit_unsquashed. No decoded bit, convergence flag or iteration count differed
+     - none
+   * - D41
+     - ks_dec_write.sv:151
+     - ``slice_commit6_r <= {SLICES{commit_nxt}};``, ``slice_commit6_r <= {SLICES{valid5_r && !squash_r}};`` (the slices' commit squashed a cycle after the spine's)
+     - tb_dec_core by decoded bits (2 columns) and the commit counts of the slices (12 frames), tb_dec_stop_in_flight by the commit counts of the slices alone (6 frames), also with a_commit_copies removed from the copy, and both by assertion a_commit_copies
+     - none
+   * - D42
+     - ks_calib.sv:222
+     - ``assign o_release_valid = frame_end && i_rst_n;``, ``assign o_release_valid = reading_r && crc_valid_r && i_rst_n;`` (the claimed slot released at the CRC verdict, before its count is done)
+     - tb_calib by the release check alone (69 releases with a calibration read in flight). Every count, table and release count matched
+     - none
+   * - D43
+     - ks_cal_hold.sv:28
+     - ``assign keep   = i_load_end_valid && held_r && !ended_r && i_load_end_slot == held_slot_r;``, ``assign keep   = 1'b0;`` (the held slot released at its load end)
+     - tb_top_cal_full_slots by the slot probe (12 releases of a held slot), the counts, completions and data bytes, assertions cal_reads_held_slot, a_held_slot_kept, a_release_after_load_end and a_load_end_owned
+     - none
+   * - D44
+     - ks_slot_alloc.sv:131
+     - ``assign returnable = pending_r & ~i_write_busy;``, ``assign returnable = pending_r & {NUM_SLOTS{i_write_busy == '0}};`` (a released slot returns only while no data word of any slot is on its way to the macros)
+     - tb_top_cal_full_slots by the slot probe alone (a slot not back on the free list 14 cycles after its release)
+     - tb_top_stall_resume
+   * - D45
+     - ks_slot_alloc.sv:205
+     - the write check ``wr_ok_nxt[p] = int'(i_wr_xfer[p].slot) < NUM_SLOTS && allocated_nxt[s] && ...`` of lines 205 to 208, ``wr_ok_nxt[p] = 1'b1;`` (only the first beat of a packet checked)
+     - tb_top_stall_resume by DROPPED_PACKETS (4, expected 5) and assertion a_checked_slot_held. Every completion and data byte matched the model
+     - none
+   * - D46
+     - ks_dec_issue.sv:79
+     - ``assign handoff_ok = !first || handoff_wait_r < i_head_degree;``, ``assign handoff_ok = 1'b1;`` (a layer issued whether or not the write-phase register is free)
+     - tb_dec_core in its case "short layers after long ones" by decoded bits (254 columns), assertions a_handoff_free and a_rebuild_layer. Its case "row degrees 4 and 64" and the commit counts passed
+     - tb_dec_stop_in_flight
 
 The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held were written for them. These four bugs were planted again on copies in the same way, and the runs of the new tests (both forms each) were made on each copy under the simulator, on the soft buffer of the first runs for the first two tests and again on the soft buffer with port registers for all three. The rows D1 to D9 on ks_soft_buffer.sv give the lines of the soft buffer before the port registers and were not planted again on it. Every bug except D12 is now caught by at least one test.
 
@@ -706,6 +745,8 @@ The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/
 * D11 needs a beat that needs the write register right behind a beat that loads it. tb_ingest_rate_limits cuts a packet only on the last beat of a column, which loads the register once, and tb_top_backpressure sends whole packets. tb_ingest_back_to_back cuts packets on the first beat of a column and sends one-beat packets right after a packet end at one beat a cycle, and with the bug planted reports went missing or carried wrong zero counts and delivered columns read back wrong.
 * D12 escapes because, by the ingest rules of the design, every beat that pushes into the hard queue also loads the write register, so the beat behind it is held a cycle (the hold that D11 removes) and never sees a count without the push ahead of it. The queue fills but never overflows, also in tb_ingest_back_to_back on the codes of 8 and 16 circulants a column, whose queue is full, and in the sweeps of tb_ingest_end_reject on the code of 8 circulants. The bug removes a spare entry without changing any result in these runs, which has not been proved.
 * D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and with the bug planted the runs whose close rejected the last word of a whole packet, or the end word of a cut or one-beat packet, counted neither a report nor a drop.
+
+D40 to D46 were planted in the same way, each in its own copy of the repository outside it, and each ran only the tests named in its row, under the simulator (``make test-one ... SIMULATORS=sim``). They show that the commit counts of the decoder tests (D40, D41), the release check of tb_calib (D42) and the slot probe of the top-level tests (D43, D44) can fail, and which tests see the faults of findings 2 and 5 of the design review (D46, D45). The files of D40, D41 and D46 are in rtl/dec, and those of D42 and D43 in rtl/calib.
 
 D17 to D25 are deliberate test bugs like the others, planted in the same way on copies of the soft buffer with one read port and a SOFT_READ_LATENCY of 8, and each ran the five read-port runs: tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small. The ingest runs were not made on them. The small build has one read group, the first of its only side, so D20 cannot show there, and the read sweeps never present a load while another waits, so the skid entry never fills in them (D23).
 
