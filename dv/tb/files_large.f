@@ -1,3 +1,4 @@
 -f rtl/ks_large.f
 -f dv/tb/bench.f
 dv/tb/ks_load_bind.sv
+dv/tb/ks_status_bind.sv

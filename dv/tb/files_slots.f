@@ -1,6 +1,7 @@
 -f rtl/ks_large.f
 -f dv/tb/bench.f
 dv/tb/ks_load_bind.sv
+dv/tb/ks_status_bind.sv
 dv/tb/tests/tb_top_large_slots2.sv
 dv/tb/tests/tb_top_large_slots4.sv
 dv/tb/tests/tb_top_large_slots6.sv

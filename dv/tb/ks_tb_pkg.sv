@@ -235,6 +235,20 @@ package ks_tb_pkg;
   cal_read_t cal_reads[$];
   longint unsigned probe_period;
 
+  // Antecedents of the completion checkers of ks_status_bind.sv, counted by name. The netlist
+  // simulation binds no checker and leaves status_checkers_bound clear.
+  bit status_checkers_bound = 0;
+  int unsigned status_checks[string];
+
+  function automatic void count_status_check(string name);
+    if (status_checks.exists(name)) status_checks[name]++;
+    else status_checks[name] = 1;
+  endfunction
+
+  function automatic int unsigned status_check_count(string name);
+    return status_checks.exists(name) ? status_checks[name] : 0;
+  endfunction
+
   // soft-buffer read latency L of the interface specification (section "Soft-buffer reads")
   localparam int READ_LATENCY = 8;
 
