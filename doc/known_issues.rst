@@ -30,6 +30,8 @@ Verification gaps
 - tb_dec_stop_in_flight stops frames in mid-iteration with the next codeword started, but its data checks do not find a commit of the slices squashed one cycle late, or one more register on the flip bits, both tried as deliberate test bugs on copies of the RTL. tb_dec_core finds both by data, and the assertion that the slices' copies of the commit agree finds the first. A dropped Z mask in the spine's OR of the slices' parity bits, with the OR kept, is not visible at the ports, because at Z of 128 the upper lanes repeat the lower ones.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - The proof helpers (h\_) have no simulator form.
+- The invariant that a corrected completion was decoded to a zero syndrome and passed its CRC is asserted only in simulation, by the completion checkers of the top-level tests, and is not proved. The stop checker takes each layer's parity verdict from the write stage of the core (syndrome_bad5_r), so a fault in the slices' parity bits or their reduction ahead of that register is left to the comparisons with the model. The result checker sees the beats as they enter the CRC unit, so a fault in forming beats from the unloaded columns is likewise left to the data comparison. The done queue of the spine, which carries a stop to the writeback, is checked only through the model comparisons. The netlist simulation binds no checker.
+- The assertion a_finish_once of ks_dec_write can never fail, because its disable iff names i_flush, which the spine raises in exactly the cycle after every stop, the cycle that the assertion checks. a_commit_unsquashed names i_flush in the same way, so neither checks that cycle. A copy of the RTL that no longer squashed the commit of an edge in the cycle of the stop failed tb_top_single by a_commit_unsquashed, while a_finish_once never failed, and it passed tb_top_many.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts, now split over two cycles, is checked by reading only.
 - The load tests decode every frame at one budget, so the cores keep fixed phases and a claimed frame's CRC read, which calibration's reads follow, never meets a load of another core. tb_top_large_load_cal gives one job in 16 a budget of 12 iterations to move the phases, so its throughput is taken at a mean above 8 iterations and is no longer the run of tb_top_large_load_long with calibration enabled. Even so, few loads meet calibration reads: none in the short form on seed 1 (make test-one TB=tb_top_large_load_cal) and 4 of 448 in the long form (make load, tb_top_large_load_cal_long), one of which met all 128 reads of a claimed frame. Only the long form is required to reach one.
 - Every frame of the load tests fails at its budget, so a load that delivered wrong LLRs would still end in the model's completion. The loads of tb_top_large_load_cal_long that meet calibration reads are therefore checked for their timing only. Loads that met calibration reads and whose frames' data is compared with the model occur only on the test code, in tb_top_large_cal_full_slots (5 loads) and tb_top_large_cal_held_frames (1 load). No test of the small build reached such a load.

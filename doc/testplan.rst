@@ -1,7 +1,7 @@
 Top-level test plan
 ===================
 
-The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. Only the load probes (section "Load probes") look inside the block. The end-to-end tests are written for the small build (ks_small), because a single core is enough for their paths and keeps the runs short, and most of them also run on the large build (ks_large) with four cores, four ports, 16 slots and 128 tags. The load tests measure the throughput of both builds at the top level.
+The top-level tests drive the block only through its ports, as the section "Top-level ports" of the interface specification defines them, and take every expected value from the C reference model over DPI. Only the completion checkers and the load probes (sections "Completion checkers" and "Load probes") look inside the block. The end-to-end tests are written for the small build (ks_small), because a single core is enough for their paths and keeps the runs short, and most of them also run on the large build (ks_large) with four cores, four ports, 16 slots and 128 tags. The load tests measure the throughput of both builds at the top level.
 
 Testbench
 ---------
@@ -42,7 +42,85 @@ A replica that a pass does not sense must lie on a die blocked by an earlier exp
 Assertions
 ~~~~~~~~~~
 
-The harness asserts that every ready and valid output and o_irq are low while i_rst_n is low, that o_m_rready, o_m_bready and o_fresp_ready are high outside reset, that the payload of every valid output is stable until its handshake, and that handshake outputs are never unknown outside reset. The completion interrupt must be seen within 16 cycles of each completion write response while it is enabled.
+The harness asserts that every ready and valid output and o_irq are low while i_rst_n is low, that o_m_rready, o_m_bready and o_fresp_ready are high outside reset, that the payload of every valid output is stable until its handshake, and that handshake outputs are never unknown outside reset. The completion interrupt must be seen within 16 cycles of each completion write response while it is enabled. The invariants of the completion path are asserted inside the design by the completion checkers below.
+
+Completion checkers
+~~~~~~~~~~~~~~~~~~~
+
+Three checkers are bound into the design by module name (``dv/tb/ks_status_bind.sv``) and state the completion path's invariants as concurrent assertions on the RTL's own signals, each where its decision is made. The stop checker in every ks_dec_write counts consecutive clean layers by the rule of the design document (section "Early stop and iteration count"), a layer being clean when the write stage reports no parity failure for it and no slice below Z flips a hard decision in any of its edges. The result checker in ks_writeback keeps the done handshakes in order and computes the CRC-32C of the data bytes of each CRC pass bit by bit, from the beats that enter the CRC unit, by the section "CRC-32C" of the design document rather than by the unit's residue. The status checker in ks_seq_engine looks at the last stage of the event pipeline, where the completion and its status are formed, and compares each pass result event with the last result that the writeback reported for the tag. Together they check the block's central invariant in three steps. A job completes as corrected or corrected-single-replica only on a pass result, as the writeback reported it, with a converged decode and a good CRC. The writeback reports a good CRC only for information bytes that carry their own CRC-32C, and a converged decode only for a done that the core reported converged. A decoder core stops converged only after a run of Mb clean layers, which implies a zero syndrome. The done queue of the spine between the stop and the writeback is not checked by them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - assertion
+     - bound into
+     - property
+   * - a_converged_clean_run
+     - ks_dec_write
+     - a converged stop comes exactly after the layer that completes a run of Mb clean layers
+   * - a_stop_on_clean_run
+     - ks_dec_write
+     - a layer that completes a run of Mb clean layers is followed in the next cycle by a converged stop
+   * - a_stop_iterations
+     - ks_dec_write
+     - the iterations of a stop are the layers processed since the codeword started, divided by Mb and rounded up
+   * - a_verdict_of_done
+     - ks_writeback
+     - each CRC verdict belongs to the oldest done not yet checked, with its tag and its converged flag
+   * - a_verdict_crc
+     - ks_writeback
+     - the CRC pass covers exactly K bits, and crc_ok is set exactly when the CRC-32C of data bytes 0 to K/8 - 5 equals the last four bytes
+   * - a_data_only_corrected
+     - ks_writeback
+     - a data pass is queued exactly for a converged decode with a good CRC
+   * - a_result_of_verdict
+     - ks_writeback
+     - each pass result carries the tag, converged flag and CRC verdict of the oldest verdict not yet reported
+   * - a_result_corrected_flags
+     - ks_writeback
+     - host_error and calibrated are set only on a converged decode with a good CRC
+   * - a_corrected_verdict
+     - ks_seq_engine
+     - a completion as CORRECTED or CORRECTED_SINGLE is decided only on a pass result that converged, passed its CRC and had no host error
+   * - a_corrected_single_rule
+     - ks_seq_engine
+     - a corrected completion is CORRECTED_SINGLE exactly when a replica is excluded, and never with both excluded
+   * - a_good_result_completes
+     - ks_seq_engine
+     - a corrected pass completes the job at once as CORRECTED or CORRECTED_SINGLE
+   * - a_host_error_status
+     - ks_seq_engine
+     - a pass result with a host error completes the job as HOST_ERROR
+   * - a_host_error_result
+     - ks_seq_engine
+     - HOST_ERROR is decided only on a pass result with a host error
+   * - a_failed_pass
+     - ks_seq_engine
+     - a failed pass result starts the next pass while passes remain, and completes the job as UNCORRECTABLE after the last
+   * - a_miscorrection
+     - ks_seq_engine
+     - a converged decode with a failing CRC counts a miscorrection and sets CRC_FAIL
+   * - a_uncorrectable_passes
+     - ks_seq_engine
+     - UNCORRECTABLE is decided only in the job's last pass
+   * - a_erased_status
+     - ks_seq_engine
+     - ERASED is decided only when both replicas of a pass are delivered erased, with no replica excluded and ERASED_A and ERASED_B set
+   * - a_erased_completes
+     - ks_seq_engine
+     - two erased replicas complete the job as ERASED
+   * - a_decode_fields
+     - ks_seq_engine
+     - a completion on a pass result carries that result's iterations and its calibrated bit as CALIBRATED
+   * - a_status_known
+     - ks_seq_engine
+     - the sequencer decides no status other than CORRECTED, CORRECTED_SINGLE, ERASED, UNCORRECTABLE and HOST_ERROR
+   * - a_result_as_reported
+     - ks_seq_engine
+     - every pass result event carries the converged, CRC and host error bits that the writeback last reported for its tag
+
+A failed checker assertion reports through the testbench's error count, so the test ends with FAIL and names the assertion. The checkers count the completions that they see decided, by status, the pass results, those with a corrected and those with a miscorrected decode, and the converged stops. At the end of every top-level test each count of decided completions must be at least the number of completions of that status in the ring, the corrected results and the converged stops at least the completions of status 0, 1 and 5, and the miscorrected results at least the completions that carry CRC_FAIL. A test therefore fails when a completion of the ring was never met by its checker. A reset may drop completions that were decided, so the counts may be higher. The test prints one line with the counts (``status checks: ...``). Each checker waits for the first reset, as the load probes do. The netlist simulation (``make netsim``) reads ``dv/tb/bench.f`` and not the file lists of the tests, so it binds no checker, and the test's end then skips these counts.
 
 Load probes
 ~~~~~~~~~~~
@@ -699,6 +777,101 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ``!(held_req_r[p].data_en && reading[slot_index(held_req_r[p].xfer.slot)]);``, the same term for a waiting load of the slot (a word held in its port register while a load of its slot waits)
      - the five read-port runs by the replay, the o_write_busy check and read data, no assertion
      - none
+   * - D26
+     - ks_seq_engine.sv:537
+     - ``end else if (s3_r.event_data.result.converged && s3_r.event_data.result.crc_ok) begin``, ``end else if (s3_r.event_data.result.converged) begin`` (a miscorrection completes as corrected)
+     - tb_top_crc_fail by assertions a_corrected_verdict, a_failed_pass and a_miscorrection, and by the status, passes and flag checks
+     - none
+   * - D27
+     - ks_seq_engine.sv:539
+     - ``next.excluded != 2'b00 ?``, ``next.excluded == 2'b11 ?`` (a pass with one replica excluded completes as CORRECTED)
+     - tb_top_dup_short by assertion a_corrected_single_rule (3 completions) and the status check
+     - none
+   * - D28
+     - ks_seq_engine.sv:572
+     - ``if (next.pass + 1'b1 < next.passes) begin``, ``if (next.pass + 2'd2 < next.passes) begin`` (the last pass is never run)
+     - tb_top_crc_fail by assertions a_failed_pass and a_uncorrectable_passes, and by the passes and flash port checks
+     - none
+   * - D29
+     - ks_seq_engine.sv:558
+     - ``next.excluded = 2'b00;``, ``next.excluded = 2'b11;`` (an erased job reports both replicas excluded)
+     - tb_top_erased by assertion a_erased_status and the excluded check
+     - none
+   * - D30
+     - ks_writeback.sv:402
+     - ``crc_ok: crc_match,``, ``crc_ok: converged_r,`` (every converged decode reported with a good CRC)
+     - tb_top_crc_fail by assertions a_verdict_crc and a_result_of_verdict, and by the status check
+     - none
+   * - D31
+     - ks_dec_write.sv:108
+     - ``clean_run_nxt == i_mb;``, ``clean_run_nxt == i_mb - 1'b1;`` (stop after Mb - 1 clean layers)
+     - tb_top_single by assertion a_converged_clean_run only, every comparison with the model passed
+     - none
+   * - D32
+     - ks_dec_write.sv:106
+     - ``assign clean = !syndrome_bad5_r && !layer_flip;``, ``assign clean = !layer_flip;`` (parity failures ignored by the stop verdict)
+     - tb_top_many by assertion a_converged_clean_run (4 stops), and by the iterations and CRC_FAIL checks
+     - tb_top_single, tb_top_crc_fail, tb_top_misdirected
+   * - D33
+     - ks_writeback.sv:401
+     - ``converged: converged_r,``, ``converged: 1'b1,`` (every decode reported converged)
+     - tb_top_many by assertions a_verdict_of_done and a_result_of_verdict (4 decodes that did not converge), and by the CRC_FAIL check
+     - none
+   * - D34
+     - ks_dec_write.sv:108
+     - ``clean_run_nxt == i_mb;``, ``clean_run_nxt == i_mb + 1'b1;`` (stop after Mb + 1 clean layers)
+     - tb_top_single by assertions a_converged_clean_run and a_stop_on_clean_run only, every comparison with the model passed
+     - none
+   * - D35
+     - ks_dec_write.sv:162
+     - ``assign o_finish_iterations = iteration6_r + 1'b1;``, ``assign o_finish_iterations = iteration6_r;``
+     - tb_top_single by assertion a_stop_iterations and the iterations check
+     - none
+   * - D36
+     - ks_writeback.sv:404
+     - ``dma: converged_r && crc_match,``, ``dma: converged_r,`` (a data pass queued for a miscorrection)
+     - tb_top_crc_fail by assertion a_data_only_corrected, then by the check of jobs outstanding (the result waits for a data pass that never runs)
+     - none
+   * - D37
+     - ks_seq_engine.sv:536
+     - ``status = STATUS_HOST_ERROR;``, ``status = STATUS_CORRECTED;``
+     - tb_top_host_errors by assertions a_corrected_verdict and a_host_error_status, and by the status check
+     - none
+   * - D38
+     - ks_seq_engine.sv:538
+     - ``finish = 1'b1;``, ``finish = 1'b0;`` (a corrected pass does not complete its job)
+     - tb_top_single by assertion a_good_result_completes, then by the check of jobs outstanding
+     - none
+   * - D39
+     - ks_seq_engine.sv:561
+     - ``status = STATUS_ERASED;``, ``status = STATUS_UNCORRECTABLE;``
+     - tb_top_erased by assertions a_erased_completes and a_uncorrectable_passes, and by the status check
+     - none
+   * - D40
+     - ks_seq_engine.sv:473
+     - ``status       = STATUS_UNCORRECTABLE;``, ``status       = STATUS_REJECTED;`` (a failed job completes as rejected)
+     - tb_top_crc_fail by assertions a_failed_pass and a_status_known, and by the rejection check and the check of jobs outstanding
+     - none
+   * - D41
+     - ks_seq_engine.sv:532
+     - ``next.iterations = s3_r.event_data.result.iterations;``, ``next.iterations = s3_r.budget;``
+     - tb_top_single by assertion a_decode_fields and the iterations check
+     - none
+   * - D42
+     - ks_seq_engine.sv:539
+     - ``? STATUS_CORRECTED_SINGLE``, ``? STATUS_HOST_ERROR``
+     - tb_top_dup_short by assertions a_good_result_completes and a_host_error_result (3 completions), and by the status check
+     - none
+   * - D43
+     - ks_top.sv:468
+     - ``.i_result          (result),``, the same with converged and crc_ok swapped in an assignment pattern
+     - tb_top_crc_fail by assertion a_result_as_reported (2 events), and by the CRC_FAIL and MISCORRECTIONS checks
+     - none
+   * - D44
+     - ks_writeback.sv:405
+     - ``calibrated: i_cal_claimed && converged_r && crc_match``, ``calibrated: i_cal_claimed`` (a claimed frame flagged counted whatever its outcome)
+     - tb_top_cal_crc_fail by assertion a_result_corrected_flags (4 results) and the CALIBRATED check
+     - none
 
 The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held were written for them. These four bugs were planted again on copies in the same way, and the runs of the new tests (both forms each) were made on each copy under the simulator, on the soft buffer of the first runs for the first two tests and again on the soft buffer with port registers for all three. The rows D1 to D9 on ks_soft_buffer.sv give the lines of the soft buffer before the port registers and were not planted again on it. Every bug except D12 is now caught by at least one test.
 
@@ -708,6 +881,8 @@ The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/
 * D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and with the bug planted the runs whose close rejected the last word of a whole packet, or the end word of a cut or one-beat packet, counted neither a report nor a drop.
 
 D17 to D25 are deliberate test bugs like the others, planted in the same way on copies of the soft buffer with one read port and a SOFT_READ_LATENCY of 8, and each ran the five read-port runs: tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small. The ingest runs were not made on them. The small build has one read group, the first of its only side, so D20 cannot show there, and the read sweeps never present a load while another waits, so the skid entry never fills in them (D23).
+
+D26 to D44 are deliberate test bugs in the completion path (rtl/seq, rtl/wb, rtl/dec and ks_top.sv in rtl/top), planted to show that every assertion of the completion checkers (section "Completion checkers" of the top-level tests) can fail. Each was planted in a copy of the repository outside the source tree, and ``make test-one TB=<test> SIMULATORS=sim JOBS=1`` was run in the copy on the one test named, which exercises the outcome that the bug changes. D32 was also run on the three tests of its last column, which passed. Every assertion of the checkers failed on at least one of them. D31 and D34 are caught by the stop checker alone, because the frame of tb_top_single is clean from its first layer, so a stop one layer early or late leaves its data and its iteration count as the model has them. D32 needs a decode that runs Mb layers without a flip while a check still fails, which the low-SNR frames of tb_top_many give and the frames of the other three tests do not.
 
 The escapes of caught bugs in other runs have plain causes. With two ports a port cannot request in the cycle of its answer, so the other port wins the next grant under fixed priority as under round robin (D1, D2 on the small build). The ingest runs bound no channel wait and show their words at most once every 6 cycles, which four ports fit under any order. In tb_ingest_closed_word the reads of the slot start before the word arrives and the transfer is closed only while the reads hold the word, so the request is blocked whatever the read rule and the transfer check (D3, D5). The small soft buffer run drew no close at a word that no read held (D5). At full rate the channel answers each word before the next word of its port is complete, so the write register hold acts only while reads hold a word (D10 on the small build, D14).
 

@@ -16,6 +16,8 @@ ks_<unit>_bind.sv, bind.f  binds the property module into the unit for the simul
 
 The proofs read the RTL with SYNTHESIS and FORMAL defined, so the RTL's own assertions are left out and each property is stated as an immediate assertion. Without FORMAL the same module states every property as a concurrent assertion and every input assumption as a concurrent assumption, and the bind file places it inside the unit. The simulator and Verilator run the unit testbenches with it as the tests tb_front_end_props, tb_sense_path_props, tb_sense_path_small_props and tb_seq_props, where an assumption checks the rest of the design and the testbench. The helpers are lemmas about FIFO pointers, skid registers and tables that let the induction close. They are proved with the properties but have no simulator form, because they name RTL internals.
 
+The invariant that a corrected completion was decoded to a zero syndrome and passed its CRC is not proved. It is asserted in simulation, in every top-level test, by the completion checkers of the testbench (test plan, section "Completion checkers").
+
 Reset is free after the first cycle, so every proof also covers a reset in mid-traffic. A task that fails, stays undecided, has a process that runs past 1,800 s of processor time (``FORMAL_CPU_SECONDS`` of the Makefile) or stops with an error fails ``make formal``, and so does a cover that is not reached. The target reads the status of every task listed in each .sby file, so a task that leaves no status fails too. It also fails when a property or assumption of a property module has no simulator form, or when no test of ``dv/tests.list`` runs the folder's bind file. Every folder with a .sby file is run. The folders run in parallel within the make job slots (``JOBS``), and the proof tasks take their slots from the same job server, so a machine with few cores runs them in turn rather than all at once. ``make formal JOBS=2`` passed every task in 6.5 minutes on a machine loaded by other work. The target runs in CI.
 
 Tag table

@@ -129,6 +129,8 @@ a_grant_free              ks_seq_dies    dies are granted only while free and no
 a_first_unique            ks_seq_dies    at most one waiting pass carries the first flag
 ========================= ============== ================================================================================
 
+The status rules of the sections "Replica classification" and "Pass result and status" are asserted at the top level rather than in the unit: the testbench binds a checker into ks_seq_engine that holds every completion decided in the last stage of the event pipeline to the pass result or classification behind it, and checkers into ks_writeback and ks_dec_write that hold each pass result to its CRC and its stop (test plan, section "Completion checkers").
+
 Verification
 ------------
 

@@ -66,7 +66,7 @@ Calibration sees the CRC pass through the o_cal ports: the start pulse with the 
 Verification
 ------------
 
-tb_writeback drives four core models with two buffers each. They finish decodes at random times, or together on a common cycle grid, and answer column reads in order with a random latency and random data in the unused upper lanes when Z is 128. The decoded words are random, with the CRC from the C reference model over DPI, and a quarter of them have one bit flipped. Eight code shapes are used, among them Z of 128 with an odd Kb of 1, 33 and 157, and Kb of 158. Destinations sit just below, at and away from 4 KiB boundaries. The host model takes addresses and data with random back-pressure, returns responses after random delays of up to 300 cycles and injects SLVERR or DECERR on the first or the last burst of some jobs. The testbench checks the order and content of every result, including the calibrated bit for a claim signal that follows the tag of the frame being read, that only converged decodes with a good CRC write, every byte and strobe in host memory, burst length, 4 KiB boundaries and address order, that a result follows the last write response of its job, that reads hit only done buffers and that a release follows the last read. It also resets the unit during traffic and offers a done in the first cycle after reset. It passes under the simulator and under Verilator, also from a random initial state of the unit, and under Verilator it reaches every line of the unit except the default arm of the read engine.
+tb_writeback drives four core models with two buffers each. They finish decodes at random times, or together on a common cycle grid, and answer column reads in order with a random latency and random data in the unused upper lanes when Z is 128. The decoded words are random, with the CRC from the C reference model over DPI, and a quarter of them have one bit flipped. Eight code shapes are used, among them Z of 128 with an odd Kb of 1, 33 and 157, and Kb of 158. Destinations sit just below, at and away from 4 KiB boundaries. The host model takes addresses and data with random back-pressure, returns responses after random delays of up to 300 cycles and injects SLVERR or DECERR on the first or the last burst of some jobs. The testbench checks the order and content of every result, including the calibrated bit for a claim signal that follows the tag of the frame being read, that only converged decodes with a good CRC write, every byte and strobe in host memory, burst length, 4 KiB boundaries and address order, that a result follows the last write response of its job, that reads hit only done buffers and that a release follows the last read. It also resets the unit during traffic and offers a done in the first cycle after reset. It passes under the simulator and under Verilator, also from a random initial state of the unit, and under Verilator it reaches every line of the unit except the default arm of the read engine. In the top-level tests a checker bound into the unit computes the CRC-32C of every CRC pass bit by bit and holds each verdict, data flag and pass result to it (test plan, section "Completion checkers").
 
 Synthesis
 ---------
