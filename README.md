@@ -54,7 +54,7 @@ This is the command that CI runs (`.ci/run`), and `-k` lets every target run and
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`) |
+| `make lint` | the register header against the register tables of the specification, and Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`) |
 | `make test` | every test of `dv/tests.list` under the simulator and under Verilator, except the large build's tests of `dv/tests_verilator_only.list`, which run under Verilator alone (the test plan gives the reason) |
 | `make elab` | the synthesis lint on both builds |
 | `make mutants` | the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests |
