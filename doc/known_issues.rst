@@ -42,7 +42,7 @@ Verification gaps
 - cal_held_frames runs a stream of frames through three derivations on each build, and each derivation held exactly one frame, because a held frame stays claimed until it is added (make test-one TB="tb_top_cal_held_frames tb_top_large_cal_held_frames"). Its derivations pass no class, because a load of the stream may fall on either side of the swap. More than one frame held by one derivation is not reached.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
-- The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them. M018, M020 and M021 were proved again on the changed front end, allocator and syndrome accumulator. The proof of M047 was run to its end on the register-file wrapper that packs two entries to a word (``dv/mutants/equiv/prove.py --jobs 2 M047``, 1,470 of 1,470 partitions proved in 13 minutes). ``make mutant-proofs`` has not been run as a whole since, and M018 and M020 were not proved again on the current RTL.
+- The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them, about 70 minutes on 2 jobs, so it runs outside CI, and a change to one of their modules needs it run again (it passed on the release RTL, document "Mutants").
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed. At the top level, tb_top_cq_error has three failed completion writes written again back to back.
 - ``make test`` runs the 21 tests of ``dv/tests_verilator_only.list``, the large build's calibration and expiry-window tests, under Verilator alone, so CI runs them in two states only. Their small-build forms run under both simulators in CI, and ``make test-full`` runs them under both (test plan, section "Regression run time").
 - ``.ci/run`` took 59 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 120 minutes that a CI run may take but above the half hour that CI aims at. The test target takes 54 of them. The large top-level Verilator build takes its first 8 minutes, and the large build's tests more than half of its job slots' time. The largest share of that goes to the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).

@@ -384,21 +384,23 @@ M018, M020, M021, M047 and M060 cannot be seen at the ports of the modules that 
      - proof
    * - M018
      - The reset value of ``base_high_next_r`` in ks_front_post reaches the ring addresses only in the first two cycles after a reset, and no completion write can be issued before CQ_ENABLE is set in the fourth.
-     - On ks_front_end, with both sides starting from their state after one reset cycle. abc pdr proves 1,801 partitions in about 70 minutes on 2 jobs.
+     - On ks_front_end, with both sides starting from their state after one reset cycle. abc pdr proves 1,801 partitions in 20 minutes on 2 jobs.
    * - M020
      - The extra loop iteration in ks_slot_alloc writes only to elements outside its arrays.
-     - The sat strategy proves 2,219 partitions in 1 hour 44 minutes on 2 jobs.
+     - The sat strategy proves 2,597 partitions in 17 minutes on 2 jobs.
    * - M021
      - The extra popcount instance in ks_ingest_syndrome drives an element outside its array, so its output reaches nothing.
-     - The sat strategy proves 7,192 partitions in about 63 minutes on 2 jobs.
+     - The sat strategy proves 7,196 partitions in 21 minutes on 2 jobs.
    * - M047
      - The extra loop iteration in ks_dec_slice reads and writes only outside its vectors.
-     - The sat strategy proves 1,470 partitions in 13 minutes on 2 jobs, on the register-file wrapper that packs two entries to a word (1,501 in about 21 minutes on 3 jobs before it).
+     - The sat strategy proves 1,470 partitions in 10 minutes on 2 jobs, on the register-file wrapper that packs two entries to a word (1,501 in about 21 minutes on 3 jobs before it).
    * - M060
      - The code table's operation registers are read only in the states after an access, in which the register bus holds the request and the image address does not change, so loading them in every cycle without an access gives them the same values.
-     - On the code table inside an environment that holds each request until its acknowledge, with the RAMs as ports. Yosys's equivalence passes prove 2,797 matched pairs in about 8 minutes.
+     - On the code table inside an environment that holds each request until its acknowledge, with the RAMs as ports. Yosys's equivalence passes prove 2,797 matched pairs in 15 s.
 
 M047's proof compares ks_dec_slice with its mutated copy, with ports, registers and memories matched by name. With each register in a partition of its own, the slice gave about 18,000 partitions, too many for the machine the proof was run on, so the matched nets are collected into one partition. eqy then proved all 1,501 partitions in about 21 minutes on 3 jobs.
+
+``make mutant-proofs JOBS=2`` was run as a whole on the release RTL, on a machine whose other cores ran layouts and simulations, and proved all five mutants equivalent, every partition of each eqy proof and every matched pair of M060's, in 68 minutes of wall time. The times in the table above are from that run. M020 and M021 have more partitions than in the earlier runs below, which were made on earlier forms of the allocator and the syndrome accumulator.
 
 ``make mutant-proofs JOBS=2`` was rerun before M047 was added, with two jobs on a machine shared with other work, and proved the first three again with every partition. It took 2 hours 13 minutes in all.
 
