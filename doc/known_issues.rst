@@ -45,7 +45,7 @@ Verification gaps
 - The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them, about 70 minutes on 2 jobs, so it runs outside CI, and a change to one of their modules needs it run again (it passed on the release RTL, document "Mutants").
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed. At the top level, tb_top_cq_error has three failed completion writes written again back to back.
 - ``make test`` runs the 21 tests of ``dv/tests_verilator_only.list``, the large build's calibration and expiry-window tests, under Verilator alone, so CI runs them in two states only. Their small-build forms run under both simulators in CI, and ``make test-full`` runs them under both (test plan, section "Regression run time").
-- ``.ci/run`` took 59 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 120 minutes that a CI run may take but above the half hour that CI aims at. The test target takes 54 of them. The large top-level Verilator build takes its first 8 minutes, and the large build's tests more than half of its job slots' time. The largest share of that goes to the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).
+- ``.ci/run`` took 51 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 90 minutes that a run on two cores may take but above the half hour that CI aims at. The test target takes about 47 of them. In the earlier run whose targets were timed one by one, the large top-level Verilator build took the first 8 minutes, and the large build's tests more than half of the job slots' time, most of it in the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
 
 Implementation
@@ -60,7 +60,7 @@ Implementation
 - Every unit but the lane slice (20 ps) and ks_cal_hold (10 ps) repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. The flow's hold repair ends on the parasitics of the global route, and in an earlier layout the routed wires moved a path of the lane slice by 9.6 ps, to -8.2 ps of hold slack at WC, before it took its margin. In the sign-off run of ``make pnr`` the least hold slack is 2.8 ps at BC (ks_host_master) and 19.3 ps at WC (ks_soft_buffer) (design document, section "Sign-off run" of the implementation).
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
-- The block is not released. A release needs every unit of both builds laid out by ``make pnr`` and proved by ``make equiv`` in one run on the same RTL, both synthesis estimates at zero or more, ``make netsim`` passing on ks_small and ``.ci/run`` green. The soft buffer is laid out only at the small build's size, which the requirements allow for a block past 40,000 cells, and ``make pnr`` and ``make equiv`` have each passed every unit of PNR_UNITS in one run only before the soft buffer joined them. ``make pnr`` has not been run as a whole on the current RTL under the present check (items above). On the current RTL both synthesis estimates meet the clock (1 ps to spare in ks_large and 47 ps in ks_small, ``make synth`` and ``make synth-unit UNIT=ks_small``), and ``make netsim`` passes on ks_small (the job completed in 19,933 cycles, control outputs known on all 19,923 cycles out of reset). ``make mutant-proofs`` has not been run as a whole on it (item on mutant proofs above), so not every step of a release has been taken on one commit. The ks_large and ks_small tops themselves are not assembled, as the architecture has it.
+- Release 1.0 is signed off unit by unit. The ks_large and ks_small tops are not assembled, as the architecture has it, so the balance of the top's clock tree to every unit's registers, on which the port budgets of every unit rest, and the nets between units are not laid out or timed, and no routed netlist of a whole build exists to check or simulate.
 
 Figures
 -------

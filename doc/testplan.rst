@@ -996,7 +996,7 @@ The escapes of caught bugs in other runs have plain causes. With two ports a por
 Regression run time
 -------------------
 
-CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` on a clean clone, with an empty HOME. The times below were measured on one such run of commit f847352, held to two cores by ``taskset -c 0,1`` (so ``JOBS`` was 2), while the machine's other six cores ran other work. The load average of the machine lay between 14 and 33 for most of the run and fell to between 2 and 8 for two spells of about five minutes, and in the last 20 minutes a ``make test-full`` ran on the other six cores. Each time runs from the end of the target before it, or from the start for lint, to the target's last line.
+CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` on a clean clone, with an empty HOME. The last such run, of the release's testbench, was held to two cores by ``taskset -c 0,1`` (so ``JOBS`` was 2) while the machine's other cores ran layouts, proofs and simulations, and passed in 50.4 minutes of wall time (``.ci/run`` reported 51) and 99.8 minutes of processor time. The test target took about 47.5 minutes of it, for 31 Verilator builds and 257 runs: all 139 tests under Verilator and 118 under the simulator, 257 passed. lint, elab, mutants, coverage and formal took about 3 minutes together: the register check and the Verilator and slang lint of the three builds, the synthesis lint of the three builds, 46 mutants under the simulator (5 equivalent, 40 killed, 1 waived), coverage from the Verilator runs of the test target (99.8% of lines and 99.2% of branches, every cover point of the test plan reached) and the 8 proof tasks of the sequencer, slot and tag folders. These times are read from the run's output, sampled every 20 s. The table below is from an earlier run of commit f847352 on two cores, with the time of each target.
 
 .. list-table::
    :header-rows: 1

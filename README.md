@@ -50,7 +50,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make -k lint test elab mutants coverage formal
 ```
 
-This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. On a clean clone held to two cores it took 59 minutes, and the test plan's section "Regression run time" gives the time of each target. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores.
+This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. On a clean clone held to two cores it took 51 minutes, and the test plan's section "Regression run time" gives the times of its targets. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores.
 
 | target | what it runs |
 | --- | --- |
@@ -76,6 +76,23 @@ The other targets run outside CI.
 | `make netsim` | the synthesized ks_small in one top-level test |
 
 Which tool runs each step, and the versions used, are listed in [tools/README.rst](tools/README.rst).
+
+## Release 1.0
+
+Release 1.0 is the commit tagged v1.0. Each sign-off step below ran as one command on the RTL, constraints, layout settings and scripts of commit a684765, which the tagged commit keeps unchanged. The commits between them add testbench checks and tests, let `.ci/run` install the C compiler that the register check calls, and change documents and comments, so `make netsim`, the large build's Verilator-only tests under the simulator and `.ci/run` were run again on the later testbench.
+
+| step | result | target | command (outside CI unless named) |
+| --- | --- | --- | --- |
+| layout of every unit of PNR_UNITS at its full size, ks_dec_core and ks_soft_buffer from their leaf blocks | 16 units and both leaf blocks passed `make pnr-check`: setup and hold met at WC and at BC, no router violation or open, least setup slack 16.5 ps (ks_dec_core at WC), least hold slack 2.8 ps (ks_host_master at BC), in 36 minutes | every slack 0 or more, no violation | `make -j3 pnr PNR_CORES=3` |
+| equivalence of every routed netlist with its RTL, x free | 18 of 18 proved equal (exit 0), in 281 s | every netlist proved | `make -j3 equiv EQUIV_THREADS=2` |
+| block insertion delay, latest register of a unit (ks_soft_buffer) | 806.8 ps at WC, 527.1 ps at BC | none (interface specification, section "Timing") | `make -j3 pnr PNR_CORES=3` |
+| setup slack of ks_large and ks_small at the slow corner, synthesis estimate | 1 ps and 47 ps | 0 or more at 600 MHz | `make synth`, `make synth-unit UNIT=ks_small` |
+| ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` |
+| equivalence proofs of the mutants that no test can catch | 5 of 5 proved, every partition, in 68 minutes | every proof | `make mutant-proofs JOBS=2` |
+| frame-error figures | 4 of 4 passed | the requirements' figures (table below) | `make fer` |
+| CI on a clean clone with an empty HOME, held to two cores | passed in 51 minutes: 257 test runs passed and 0 failed, lint, elab and formal passed, mutants 5 equivalent, 40 killed and 1 waived, 99.8% of lines and 99.2% of branches | pass within 90 minutes on two cores | `.ci/run` (CI) |
+
+The release is signed off unit by unit, as the tops ks_large and ks_small are not assembled. The soft buffer's layout keeps 917 pins above the library's largest transition, which the layout check does not limit and which must be repaired before tape-out, and the figures of `make load` were measured on an earlier RTL. [doc/known_issues.rst](doc/known_issues.rst) lists these and every other open item.
 
 ## Measured results
 
@@ -114,7 +131,7 @@ Every figure names the make target that measured it. Targets are the requirement
 
 The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and have not been measured again. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
 
-`make pnr` lays out the block unit by unit, every unit of PNR_UNITS at its full size, and `make equiv` checks the equivalence of each routed netlist with its RTL. ks_dec_core and ks_soft_buffer are laid out after their leaf blocks (a lane slice and a slot slice). The design document's section on implementation gives the layout figures of each unit (section "Results" under "Layout"): setup and hold slack at WC and at BC, router violations and clock arrival. The block's clock insertion delay is given in the interface specification, section "Timing".
+`make pnr` lays out the block unit by unit, every unit of PNR_UNITS at its full size, and `make equiv` checks the equivalence of each routed netlist with its RTL. ks_dec_core and ks_soft_buffer are laid out after their leaf blocks (a lane slice and a slot slice). The design document's section on implementation gives the layout figures of each unit (section "Sign-off run" under "Layout"): setup and hold slack at WC and at BC, router violations and clock arrival. The block's clock insertion delay is given in the interface specification, section "Timing".
 
 Every other figure is given with its run. The test plan describes the load tests (section "Load tests") and gives the time of each CI target (section "Regression run time"). [doc/mutants.rst](doc/mutants.rst) gives the verdict of each mutant, and [doc/coverage.rst](doc/coverage.rst) the coverage of each unit. The design document gives the synthesis figures of each unit (section "Results" under "Synthesis" of the implementation), the frame-error curves (section "Frame-error rates") and the proofs of `make formal` (section "Formal proofs"). Open items and missed targets are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
