@@ -79,7 +79,7 @@ Which tool runs each step, and the versions used, are listed in [tools/README.rs
 
 ## Release 1.0
 
-Release 1.0 is the commit tagged v1.0. Each sign-off step below ran as one command on the RTL, constraints, layout settings and scripts of commit a684765, which the tagged commit keeps unchanged. The commits between them add testbench checks and tests, let `.ci/run` install the C compiler that the register check calls, and change documents and comments, so `make netsim`, the large build's Verilator-only tests under the simulator and `.ci/run` were run again on the later testbench.
+Release 1.0 is the RTL of commit a684765. Each sign-off step below ran as one command on the RTL, constraints, layout settings and scripts of that commit, which stay unchanged up to commit 302801e, where the release's figures were written. The commits between them add testbench checks and tests, let `.ci/run` install the C compiler that the register check calls, and change documents and comments, so `make netsim`, the large build's Verilator-only tests under the simulator and `.ci/run` were run again on the later testbench.
 
 | step | result | target | command (outside CI unless named) |
 | --- | --- | --- | --- |
