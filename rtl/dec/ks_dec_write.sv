@@ -202,16 +202,18 @@ module ks_dec_write
   a_early_pops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) credit_r >= -3);
 
-  a_finish_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_finish_valid |=> !o_commit_valid);
-
   a_commit_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_slice_commit == {SLICES{o_commit_valid}});
 
+  // The spine flushes in exactly the cycle after a stop, which is the cycle that these two check,
+  // so the flush must not disable them.
+  a_finish_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_finish_valid |=> !o_commit_valid);
+
   a_commit_unsquashed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_commit_valid == (valid6_r && !squash_r));
 `endif
 
