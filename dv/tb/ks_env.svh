@@ -249,33 +249,34 @@ class ks_env;
   // decode behind one, must have met its checker, so that no checker passes a test unexercised.
   // A reset can drop decided completions, so the checkers may count more than the ring holds.
   function void check_status_checks();
-    int statuses[5] = '{ST_CORRECTED, ST_CORRECTED_SINGLE, ST_ERASED, ST_UNCORRECTABLE,
-                        ST_HOST_ERROR};
-    string decisions[5] = '{"decided corrected", "decided corrected single", "decided erased",
-                            "decided uncorrectable", "decided host error"};
     int corrected = sb.hits("status 0") + sb.hits("status 1") + sb.hits("status 5");
     if (!status_checkers_bound) return;
-    foreach (statuses[i]) begin
-      int posted = sb.hits($sformatf("status %0d", statuses[i]));
-      if (status_check_count(decisions[i]) < posted)
+    foreach (DECIDED_STATUS[i]) begin
+      int posted = sb.hits($sformatf("status %0d", DECIDED_STATUS[i]));
+      if (status_check_count(status_check_e'(i)) < posted)
         tb_error($sformatf("the status checker saw %0d completions of status %0d, the ring holds %0d",
-                           status_check_count(decisions[i]), statuses[i], posted));
+                           status_check_count(status_check_e'(i)), DECIDED_STATUS[i], posted));
     end
-    if (status_check_count("corrected result") < corrected)
+    if (status_check_count(CHECK_CORRECTED_RESULT) < corrected)
       tb_error($sformatf("the result checker saw %0d corrected decodes, the ring holds %0d of them",
-                         status_check_count("corrected result"), corrected));
-    if (status_check_count("converged stop") < corrected)
+                         status_check_count(CHECK_CORRECTED_RESULT), corrected));
+    if (status_check_count(CHECK_CONVERGED_STOP) < corrected)
       tb_error($sformatf("the stop checkers saw %0d converged decodes, the ring holds %0d of them",
-                         status_check_count("converged stop"), corrected));
-    if (status_check_count("miscorrected result") < sb.hits("crc failure flagged"))
+                         status_check_count(CHECK_CONVERGED_STOP), corrected));
+    if (status_check_count(CHECK_MISCORRECTED_RESULT) < sb.hits("crc failure flagged"))
       tb_error($sformatf("the result checker saw %0d miscorrected decodes, %0d completions flag one",
-                         status_check_count("miscorrected result"), sb.hits("crc failure flagged")));
+                         status_check_count(CHECK_MISCORRECTED_RESULT),
+                         sb.hits("crc failure flagged")));
     $display("status checks: %0d corrected, %0d corrected single, %0d erased, %0d uncorrectable, %0d host error, %0d pass results (%0d corrected, %0d miscorrected), %0d converged stops",
-             status_check_count("decided corrected"), status_check_count("decided corrected single"),
-             status_check_count("decided erased"), status_check_count("decided uncorrectable"),
-             status_check_count("decided host error"), status_check_count("pass result"),
-             status_check_count("corrected result"), status_check_count("miscorrected result"),
-             status_check_count("converged stop"));
+             status_check_count(CHECK_DECIDED_CORRECTED),
+             status_check_count(CHECK_DECIDED_CORRECTED_SINGLE),
+             status_check_count(CHECK_DECIDED_ERASED),
+             status_check_count(CHECK_DECIDED_UNCORRECTABLE),
+             status_check_count(CHECK_DECIDED_HOST_ERROR),
+             status_check_count(CHECK_PASS_RESULT),
+             status_check_count(CHECK_CORRECTED_RESULT),
+             status_check_count(CHECK_MISCORRECTED_RESULT),
+             status_check_count(CHECK_CONVERGED_STOP));
   endfunction
 
   task finish();

@@ -63,7 +63,7 @@ module ks_stop_check
         layers <= layers + 1;
       end
       if (i_finish_valid) stopped <= 1;
-      if (armed && i_finish_valid && i_finish_converged) count_status_check("converged stop");
+      if (armed && i_finish_valid && i_finish_converged) count_status_check(CHECK_CONVERGED_STOP);
     end
   end
 
@@ -189,9 +189,9 @@ module ks_result_check
         reported_valid[i_result_tag%TAG_LIMIT] = 1;
         reported[i_result_tag%TAG_LIMIT] = '{i_result_converged, i_result_crc_ok,
                                               i_result_host_error};
-        count_status_check("pass result");
-        if (i_result_converged && i_result_crc_ok) count_status_check("corrected result");
-        if (i_result_converged && !i_result_crc_ok) count_status_check("miscorrected result");
+        count_status_check(CHECK_PASS_RESULT);
+        if (i_result_converged && i_result_crc_ok) count_status_check(CHECK_CORRECTED_RESULT);
+        if (i_result_converged && !i_result_crc_ok) count_status_check(CHECK_MISCORRECTED_RESULT);
         void'(verdict_queue.pop_front());
       end
       if (i_done_push)
@@ -285,14 +285,8 @@ module ks_status_check
   always @(posedge i_clk) begin
     if (!i_rst_n) armed <= 1;
     else if (armed && decided) begin
-      case (i_cpl_status)
-        CORRECTED: count_status_check("decided corrected");
-        CORRECTED_SINGLE: count_status_check("decided corrected single");
-        ERASED: count_status_check("decided erased");
-        UNCORRECTABLE: count_status_check("decided uncorrectable");
-        HOST_ERROR: count_status_check("decided host error");
-        default: ;
-      endcase
+      foreach (DECIDED_STATUS[i])
+        if (i_cpl_status == DECIDED_STATUS[i]) count_status_check(status_check_e'(i));
     end
   end
 

@@ -243,18 +243,40 @@ package ks_tb_pkg;
   int slot_returns = 0;
   int slot_return_longest = 0;
 
-  // Antecedents of the completion checkers of ks_status_bind.sv, counted by name. The netlist
-  // simulation binds no checker and leaves status_checkers_bound clear.
-  bit status_checkers_bound = 0;
-  int unsigned status_checks[string];
+  // Antecedents of the completion checkers of ks_status_bind.sv, one counter each. The first five
+  // count decided completions, in the order of DECIDED_STATUS. The netlist simulation binds no
+  // checker and leaves status_checkers_bound clear.
+  typedef enum int {
+    CHECK_DECIDED_CORRECTED,
+    CHECK_DECIDED_CORRECTED_SINGLE,
+    CHECK_DECIDED_ERASED,
+    CHECK_DECIDED_UNCORRECTABLE,
+    CHECK_DECIDED_HOST_ERROR,
+    CHECK_PASS_RESULT,
+    CHECK_CORRECTED_RESULT,
+    CHECK_MISCORRECTED_RESULT,
+    CHECK_CONVERGED_STOP
+  } status_check_e;
 
-  function automatic void count_status_check(string name);
-    if (status_checks.exists(name)) status_checks[name]++;
-    else status_checks[name] = 1;
+  localparam int DECIDED_STATUSES = 5;
+  localparam int DECIDED_STATUS[DECIDED_STATUSES] = '{
+      ST_CORRECTED,
+      ST_CORRECTED_SINGLE,
+      ST_ERASED,
+      ST_UNCORRECTABLE,
+      ST_HOST_ERROR
+  };
+
+  bit status_checkers_bound = 0;
+  int unsigned status_checks[status_check_e];
+
+  function automatic void count_status_check(status_check_e check);
+    if (status_checks.exists(check)) status_checks[check]++;
+    else status_checks[check] = 1;
   endfunction
 
-  function automatic int unsigned status_check_count(string name);
-    return status_checks.exists(name) ? status_checks[name] : 0;
+  function automatic int unsigned status_check_count(status_check_e check);
+    return status_checks.exists(check) ? status_checks[check] : 0;
   endfunction
 
   // soft-buffer read latency L of the interface specification (section "Soft-buffer reads")
