@@ -46,8 +46,9 @@ module ks_dec_scoreboard
   end
 
 `ifndef SYNTHESIS
+  // The flush follows the last commit of a decode, and a flush term here would skip that commit.
   a_clear_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_clear_valid |-> pending_r[i_clear_column]);
 
   a_columns_in_range :

@@ -206,8 +206,8 @@ module ks_dec_write
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_slice_commit == {SLICES{o_commit_valid}});
 
-  // The spine flushes in exactly the cycle after a stop, which is the cycle that these two check,
-  // so the flush must not disable them.
+  // Keep the flush out of these two. It rises in the cycle after every stop, and disable iff takes
+  // current values, so a flush term would cancel every attempt that starts in the stop cycle.
   a_finish_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_finish_valid |=> !o_commit_valid);
