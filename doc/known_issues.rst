@@ -34,7 +34,7 @@ Verification gaps
 - The proof helpers (h\_) have no simulator form.
 - The register check of ``make lint`` compares the header's registers, fields, reset values, code image fields and completion codes with the interface specification, but not its commit results, AXI4-Lite responses, descriptor and completion layouts, or flash request and transfer ids, nor the limits that the specification gives only in prose (test plan, section "Regression run time").
 - The invariant that a corrected completion was decoded to a zero syndrome and passed its CRC is asserted only in simulation, by the completion checkers of the top-level tests, and is not proved. The stop checker takes each layer's parity verdict from the write stage of the core (syndrome_bad5_r), so a fault in the slices' parity bits or their reduction ahead of that register is left to the comparisons with the model. The result checker sees the beats as they enter the CRC unit, so a fault in forming beats from the unloaded columns is likewise left to the data comparison. The done queue of the spine, which carries a stop to the writeback, is checked only through the model comparisons. The netlist simulation binds no checker.
-- The assertion a_finish_once of ks_dec_write can never fail, because its disable iff names i_flush, which the spine raises in exactly the cycle after every stop, the cycle that the assertion checks. a_commit_unsquashed names i_flush in the same way, so neither checks that cycle. A copy of the RTL that no longer squashed the commit of an edge in the cycle of the stop failed tb_top_single by a_commit_unsquashed, while a_finish_once never failed, and it passed tb_top_many.
+- Some assertions of the RTL restate a continuous assignment of their own module or of the module that drives them, so they fail only if that assignment is edited and check no behavior beyond it: a_one_outcome (ks_front_check), a_irq_level (ks_front_end), a_tasks_fit (ks_dispatcher), a_credit_held (ks_flash_port), a_grant_free (ks_seq_dies), a_granted_open, a_dropped_closed and a_load_wait_for_cal (ks_soft_buffer), a_no_underflow (ks_dec_qfifo), and the reset parts of the a_quiet_in_reset assertions whose outputs are ANDed with i_rst_n. They were found by reading (test plan, section "Assertions of the RTL") and were left as they are.
 - The stored calibration counts are never driven to saturation, because that takes 2^32 counted bits. tb_calib checks the saturated count in the derivation through preset counts only, and the saturating add of the stored counts, now split over two cycles, is checked by reading only.
 - The load tests decode every frame at one budget, so the cores keep fixed phases and a claimed frame's CRC read, which calibration's reads follow, never meets a load of another core. tb_top_large_load_cal gives one job in 16 a budget of 12 iterations to move the phases, so its throughput is taken at a mean above 8 iterations and is no longer the run of tb_top_large_load_long with calibration enabled. Even so, few loads meet calibration reads: none in the short form on seed 1 (make test-one TB=tb_top_large_load_cal) and 4 of 448 in the long form (make load, tb_top_large_load_cal_long), one of which met all 128 reads of a claimed frame. Only the long form is required to reach one.
 - Every frame of the load tests fails at its budget, so a load that delivered wrong LLRs would still end in the model's completion. The loads of tb_top_large_load_cal_long that meet calibration reads are therefore checked for their timing only. Loads that met calibration reads and whose frames' data is compared with the model occur only on the test code, in tb_top_large_cal_full_slots (5 loads) and tb_top_large_cal_held_frames (1 load). No test of the small build reached such a load.

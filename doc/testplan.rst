@@ -44,6 +44,41 @@ Assertions
 
 The harness asserts that every ready and valid output and o_irq are low while i_rst_n is low, that o_m_rready, o_m_bready and o_fresp_ready are high outside reset, that the payload of every valid output is stable until its handshake, and that handshake outputs are never unknown outside reset. The completion interrupt must be seen within 16 cycles of each completion write response while it is enabled. The invariants of the completion path are asserted inside the design by the completion checkers below.
 
+Assertions of the RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+Every module states its own invariants at its end, under ``ifndef SYNTHESIS``, and every test runs with them. The 317 assertions of the 45 modules that have any (315 concurrent, and two immediate assertions on the parameters of ks_dec_shifter) and the 6 cover properties of ks_calib were read for a disable iff or an antecedent that holds exactly in the cycle where the consequent is due, and for any other form that cannot fail. Each was read together with the continuous assignments of its own module that drive the signals it names. The register logic behind those signals was read only in ks_dec_write and ks_dec_scoreboard, and for the flush in ks_dec_spine and ks_dec_slice. The verdicts on the other assertions that name the flush rest on the order of the pipeline given in the decoder design document (section "Early stop and drain").
+
+The flush rises in the cycle after every stop. Because disable iff takes current values, which at the clock edge that ends the stop cycle already show the flush, a flush term in a disable cancels every attempt that starts in the stop cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - finding
+     - assertions
+     - outcome
+   * - the flush term cancelled the check of the cycle after a stop (a_finish_once) and of the stop cycle itself (a_commit_unsquashed)
+     - a_finish_once and a_commit_unsquashed of ks_dec_write
+     - disabled by reset alone, fail on D52 and D53
+   * - the flush term skipped the last commit of every decode
+     - a_clear_pending of ks_dec_scoreboard
+     - disabled by reset alone, fails on D54
+   * - the flush term cancels the stop cycle, in which every edge, pop, hand-off and forwarded read that they look at belongs to a layer after the stopping layer and is dropped by the flush
+     - a_rebuild_layer, a_handoff_free and a_early_pops of ks_dec_write, a_lane_copies and a_forward_w4 to a_forward_w6 of ks_dec_slice, a_forward_w4 to a_forward_w6 of ks_dec_spine, a_one_forward_source of ks_dec_issue, a_no_overflow and a_no_underflow of ks_dec_qfifo
+     - kept
+   * - the antecedent excludes a sampled flush in the cycle of the commit, where the source write must be squashed
+     - a_forward_w2 and a_forward_w3 of ks_dec_slice and ks_dec_spine
+     - kept
+   * - disabled until the slices' resets and the read pipeline have settled, or by the reset of the common domain
+     - 9 of ks_soft_buffer, cal_reads_held_slot of ks_top, response_one_hot of ks_top_glue
+     - kept
+   * - restate a continuous assignment of their own module or of the module that drives them, so they fail only if that assignment changes
+     - a_one_outcome of ks_front_check, a_irq_level of ks_front_end, a_tasks_fit of ks_dispatcher, a_credit_held of ks_flash_port, a_grant_free of ks_seq_dies, a_granted_open, a_dropped_closed and a_load_wait_for_cal of ks_soft_buffer, a_no_underflow of ks_dec_qfifo, and the reset parts of the a_quiet_in_reset assertions whose outputs are ANDed with i_rst_n
+     - kept, listed in the known issues
+
+No other assertion was found that holds whatever the design does. Apart from D52 to D54 (section "Deliberate test bugs on copies of the RTL" of the sense path and soft buffer tests), no deliberate test bug was planted for this reading.
+
 Completion checkers
 ~~~~~~~~~~~~~~~~~~~
 
@@ -977,6 +1012,21 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ``assign handoff_ok = !first || handoff_wait_r < i_head_degree;``, ``assign handoff_ok = 1'b1;`` (a layer issued whether or not the write-phase register is free)
      - tb_dec_core in its case "short layers after long ones" by decoded bits (254 columns), assertions a_handoff_free and a_rebuild_layer. Its case "row degrees 4 and 64" and the commit counts passed
      - tb_dec_stop_in_flight
+   * - D52
+     - ks_dec_write.sv:135
+     - ``assign commit_nxt = valid5_r && !squash_r && !o_finish_valid;``, ``assign commit_nxt = valid5_r && !squash_r;`` (the line of D45, planted again after the change of a_finish_once and a_commit_unsquashed)
+     - tb_dec_core and tb_dec_stop_in_flight by assertions a_finish_once and a_commit_unsquashed in the cycle after each stop with a write behind it (12 and 6 stops), and by the commit counts
+     - none
+   * - D53
+     - ks_dec_write.sv:135 and 142
+     - the change of D52, and ``final6_r <= tag5_r.last && (converged || tag5_r.final_layer);``, ``final6_r <= o_finish_valid || (tag5_r.last && (converged || tag5_r.final_layer));`` (the write that commits behind a stop finishes the decode a second time)
+     - tb_dec_core and tb_dec_stop_in_flight by assertions a_finish_once, a_commit_unsquashed and a_finish_while_decoding at the first stop, then by the commit counts, the buffer-state assertions of the spine and the cycle watchdog
+     - none
+   * - D54
+     - ks_dec_write.sv:138
+     - ``column6_r <= tag5_r.column;``, ``column6_r <= tag5_r.last && converged ? tag5_r.column ^ column_t'(1) : tag5_r.column;`` (the last write of a converged decode goes to the neighbouring column)
+     - tb_dec_stop_in_flight by decoded bits (one column in each of 30 frames), assertions a_clear_pending (27 stops), a_forward_w2 and a_read_after_commit
+     - none
 
 The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held were written for them. These four bugs were planted again on copies in the same way, and the runs of the new tests (both forms each) were made on each copy under the simulator, on the soft buffer of the first runs for the first two tests and again on the soft buffer with port registers for all three. The rows D1 to D9 on ks_soft_buffer.sv give the lines of the soft buffer before the port registers and were not planted again on it. Every bug except D12 is now caught by at least one test.
 
@@ -986,6 +1036,8 @@ The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/
 * D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and with the bug planted the runs whose close rejected the last word of a whole packet, or the end word of a cut or one-beat packet, counted neither a report nor a drop.
 
 D45 to D51 were planted in the same way, each in its own copy of the repository outside it, and each ran only the tests named in its row, under the simulator (``make test-one ... SIMULATORS=sim``). They show that the commit counts of the decoder tests (D45, D46), the release check of tb_calib (D47) and the slot probe of the top-level tests (D48, D49) can fail, and which tests see the faults of findings 2 and 5 of the design review (D51, D50). The files of D45, D46 and D51 are in rtl/dec, and those of D47 and D48 in rtl/calib.
+
+D52 to D54 are deliberate test bugs planted in the same way as D45 to D51, each in its own copy of the repository, and each ran the tests named in its row under the simulator. They show that a_finish_once, a_commit_unsquashed and a_clear_pending fail now that their disables name reset alone (section "Assertions of the RTL" of the top-level tests). D54 was also run on a copy whose a_clear_pending still named the flush, and there it failed by the same checks but for a_clear_pending, which never failed.
 
 D17 to D25 are deliberate test bugs like the others, planted in the same way on copies of the soft buffer with one read port and a SOFT_READ_LATENCY of 8, and each ran the five read-port runs: tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small. The ingest runs were not made on them. The small build has one read group, the first of its only side, so D20 cannot show there, and the read sweeps never present a load while another waits, so the skid entry never fills in them (D23).
 
