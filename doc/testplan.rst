@@ -47,7 +47,7 @@ The harness asserts that every ready and valid output and o_irq are low while i_
 Assertions of the RTL
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every module states its own invariants at its end, under ``ifndef SYNTHESIS``, and every test runs with them. The 317 assertions of the 45 modules that have any (315 concurrent, and two immediate assertions on the parameters of ks_dec_shifter) and the 6 cover properties of ks_calib were read for a disable iff or an antecedent that holds exactly in the cycle where the consequent is due, and for any other form that cannot fail. Each was read together with the continuous assignments of its own module that drive the signals it names. The register logic behind those signals was read only in ks_dec_write and ks_dec_scoreboard, and for the flush in ks_dec_spine and ks_dec_slice. The verdicts on the other assertions that name the flush rest on the order of the pipeline given in the decoder design document (section "Early stop and drain").
+The RTL states its invariants as assertions at the end of its modules, under ``ifndef SYNTHESIS``, and every test runs with them. The 317 assertions of the 45 modules that have any (315 concurrent, and two immediate assertions on the parameters of ks_dec_shifter) and the 6 cover properties of ks_calib were read for a disable iff or an antecedent that holds exactly in the cycle where the consequent is due, and for any other form that cannot fail. Each was read together with the continuous assignments of its own module that drive the signals it names. The register logic behind those signals was read only in ks_dec_write and ks_dec_scoreboard, and for the flush in ks_dec_spine and ks_dec_slice. The verdicts on the other assertions that name the flush rest on the order of the pipeline given in the decoder design document (section "Early stop and drain").
 
 The flush rises in the cycle after every stop. Because disable iff takes current values, which at the clock edge that ends the stop cycle already show the flush, a flush term in a disable cancels every attempt that starts in the stop cycle.
 
