@@ -25,6 +25,18 @@ module ks_fifo #(
   logic [COUNT_WIDTH-1:0] count_nxt;
   logic                   push_ready_r;
 
+  // A depth that leaves pointer values unused folds them inside the array, so that a pointer past
+  // the end, which only an arbitrary start state holds, reads and writes a real entry. The pointers
+  // wrap at the depth, so no reachable access changes, and a depth that fills its pointer keeps
+  // the plain index.
+  localparam int INDEX_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam bit FOLD = DEPTH < 2 ** INDEX_WIDTH;
+
+  function automatic logic [INDEX_WIDTH-1:0] in_range(logic [INDEX_WIDTH-1:0] index);
+    if (!FOLD) return index;
+    return INDEX_WIDTH'(ks_ram_pkg::index_in_range(32'(index), DEPTH, INDEX_WIDTH));
+  endfunction
+
   // Reset gates only the outputs. The fires leave it out, as reset clears the count and pointers
   // they move, which keeps i_rst_n off that logic.
   assign o_push_ready = push_ready_r && i_rst_n;
@@ -69,11 +81,11 @@ module ks_fifo #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (push_fire) entries[wr_ptr_r] <= i_push_data;
+      if (push_fire) entries[in_range(wr_ptr_r)] <= i_push_data;
     end
 
     assign pop_valid_nxt = count_nxt != '0;
-    assign o_pop_data    = entries[rd_ptr_r];
+    assign o_pop_data    = entries[in_range(rd_ptr_r)];
 
 `ifndef SYNTHESIS
     a_pop_valid_state :
@@ -107,10 +119,10 @@ module ks_fifo #(
     ) ram (
         .i_clk    (i_clk),
         .i_wr_en  (push_fire),
-        .i_wr_addr(wr_addr_r),
+        .i_wr_addr(in_range(wr_addr_r)),
         .i_wr_data(i_push_data),
         .i_rd_en  (read_issue),
-        .i_rd_addr(rd_addr_r),
+        .i_rd_addr(in_range(rd_addr_r)),
         .o_rd_data(ram_rd_data)
     );
 

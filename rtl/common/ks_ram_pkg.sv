@@ -164,4 +164,13 @@ package ks_ram_pkg;
     return width * depth <= FLOP_BITS_MAX;
   endfunction
 
+  // An index past the last entry reads with its top bit cleared, so that a flop array whose depth
+  // is no power of two gives a defined entry from any state, as the equivalence check with x free
+  // needs. The width must be the one that the depth needs, so that the folded index lies below the
+  // depth. An index below the depth passes unchanged.
+  function automatic int unsigned index_in_range(input int unsigned index, input int unsigned depth,
+                                                 input int unsigned width);
+    return (index >= depth) ? index & ~(32'd1 << (width - 1)) : index;
+  endfunction
+
 endpackage

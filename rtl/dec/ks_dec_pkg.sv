@@ -98,14 +98,10 @@ package ks_dec_pkg;
   localparam logic signed [POST_W:0] POST_HIGH = (POST_W + 1)'(POST_MAX);
   localparam logic signed [POST_W:0] POST_LOW = -(POST_W + 1)'(POST_MAX);
 
-  // A column past the last reads with its top bit cleared, so that a read of a flop array of
-  // NB_MAX entries is defined for every column value, as the equivalence check with x free needs.
-  // Columns of a loaded code stay below NB_MAX, so no reachable read changes.
+  // A column folds inside a flop array of NB_MAX entries. Columns of a loaded code stay below
+  // NB_MAX, so no reachable read changes.
   function automatic column_t column_in_range(column_t column);
-    column_t folded;
-    folded = column;
-    folded[COL_W-1] = 1'b0;
-    return (column > column_t'(NB_MAX - 1)) ? folded : column;
+    return column_t'(ks_ram_pkg::index_in_range(32'(column), NB_MAX, COL_W));
   endfunction
 
   // hard decision

@@ -57,10 +57,9 @@ module ks_dec_qfifo
     end
   end
 
-  // A pointer past the last entry reads with its top bit cleared, so that the read is defined for
-  // every pointer value, as the equivalence check with x free needs. The pointers wrap at the
-  // depth, so no reachable read changes.
-  assign read_address = (rd_addr_r > LAST_ENTRY) ? {1'b0, rd_addr_r[POINTER_W-2:0]} : rd_addr_r;
+  // The read pointer folds inside the array. The pointers wrap at the depth, so no reachable read
+  // changes.
+  assign read_address = POINTER_W'(ks_ram_pkg::index_in_range(32'(rd_addr_r), DEPTH, POINTER_W));
 
   assign o_nonempty = count_r != '0;
   assign o_push_pointer = write_pointer_r;
