@@ -24,12 +24,10 @@ module ks_ingest_syndrome
     output sweight_t o_result
 );
 
-  // queues of 8 entries, so that no pointer reads past the end, filled to HARD_DEPTH
   localparam int HARD_DEPTH = 6;
-  localparam int HARD_ENTRIES = 8;
   localparam int VIEW_DEPTH = 4;
   localparam int VIEW_COUNT_W = $clog2(VIEW_DEPTH + 1);
-  localparam int HARD_COUNT_W = $clog2(HARD_ENTRIES + 1);
+  localparam int HARD_COUNT_W = $clog2(HARD_DEPTH + 1);
   localparam int PAIRS = MB_MAX / 2;
   localparam int PAIR_W = $clog2(PAIRS);
   localparam int CHUNK = 32;
@@ -157,7 +155,7 @@ module ks_ingest_syndrome
 
   ks_fifo #(
       .WIDTH($bits(hard_entry_t)),
-      .DEPTH(HARD_ENTRIES)
+      .DEPTH(HARD_DEPTH)
   ) hard_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -183,7 +181,7 @@ module ks_ingest_syndrome
 
   ks_fifo #(
       .WIDTH($bits(packet_info_t)),
-      .DEPTH(HARD_ENTRIES)
+      .DEPTH(HARD_DEPTH)
   ) info_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
