@@ -1,9 +1,9 @@
 module tb_ks_fifo;
 
-  localparam int CASES = 6;
-  localparam int WIDTHS[CASES] = '{8, 12, 16, 16, 40, 72};
-  localparam int DEPTHS[CASES] = '{1, 4, 5, 37, 600, 64};
-  localparam bit RAMS[CASES] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
+  localparam int CASES = 7;
+  localparam int WIDTHS[CASES] = '{8, 12, 16, 20, 16, 40, 72};
+  localparam int DEPTHS[CASES] = '{1, 4, 5, 6, 37, 600, 64};
+  localparam bit RAMS[CASES] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
   localparam int PHASE_CYCLES = 1500;
   localparam int PHASES = 6;
   localparam int WATCHDOG = 40000;
