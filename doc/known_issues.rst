@@ -18,7 +18,7 @@ Weaknesses
 - Deliberate test bugs on copies of the RTL (test plan, section "Deliberate test bugs on copies of the RTL") show what the soft buffer, ingest and allocator tests miss. A syndrome queue held one entry late passes every test, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held included. It probably only loses a spare entry, because the beat behind every push is held a cycle for the write register, which is not proved. A slot returned to the free list while a checked word is still in flight (the allocator ignoring the write-busy mask) is caught only by tb_ingest_release_held, and only since the soft buffer keeps granted words in port registers. A transfer check against the slot table of the cycle before is caught only by an assertion of the allocator, fixed priority among the ports only by tb_soft_buffer with four ports, and a write granted while its slot is read only by the unit test of the soft buffer. Earlier, on copies of the allocator, an allocator that ignores a transfer close and one that returns a slot before its granted writes land both passed tb_top_stall_resume, tb_top_large_stall_resume and tb_sense_path.
 - The syndrome weight of a packet cut inside a column is zero (sense-path design, section "Ingest port"). tb_ingest_back_to_back and tb_ingest_end_reject accept either zero or the weight of its completed columns for such a packet, and tb_sense_path does not check it, so a wrong nonzero weight there would pass. The sequencer excludes a short replica whatever its weight, so no job outcome depends on it.
 - The slot proof assumes that a slot is never freed, nor its load ended, while a load read of it waits in the soft buffer's load queue (m_release_unread, design document, section on formal proofs). The soft buffer holds a load behind calibration reads of any slot, so without the assumption the proof finds a queued load of a released slot. The mapper gives the property, because it ends a load only after its last read has returned, but that is neither proved nor checked by an assertion, since the assumption names the soft buffer's queue and has no simulator form.
-- Synthesis lint (``make elab``) reports reads that can pass the end of an array, and none of them can be reached. In both builds it reports the flop form of ``ks_ram_1r1w`` in the spine's 80-entry write tag queue and 160-entry rotation memories, because it judges the wrapper alone. The spine folds both addresses inside the arrays before they reach the wrapper. In ks_small, with one core, ks_dispatcher reads its buffer states, and ks_writeback its done, job, unload valid and unload data inputs, at a one-bit index on arrays of one entry. The dispatcher's index and the writeback's done index come from the encoder of a one-input arbiter, which gives 0 in every state, and the writeback's core register is reset to 0 and loads only that index. The 100-entry ``ks_ram_1p`` of the common lint wrapper does read past its end at addresses 100 to 127 of the wrapper's address port. That wrapper is only linted and elaborated, and neither build has a flop ``ks_ram_1p`` of that shape. A read past the end gives x in the simulator and any value in the netlist, so a unit that gives either wrapper a depth that is not a power of two, or an array of one entry, must keep its indices inside the array. Verilator's lint reports only an index wider than its array needs, so it finds none of these reads. These verdicts come from reading the code, and no test or proof checks them.
+- Synthesis lint (``make elab``) reports reads that can pass the end of an array, and none of them can be reached. In both builds it reports the flop form of ``ks_ram_1r1w`` in the spine's 80-entry write tag queue and 160-entry rotation memories, because it judges the wrapper alone. The spine folds both addresses inside the arrays before they reach the wrapper. In both builds it also reports the read of the flop array of ``ks_fifo`` in the six-entry hard and packet queues of the ingest ports, whose index the FIFO folds inside the array in the same expression. Its check does not follow the fold, and tb_ks_fifo_fold reads every pointer value past the end of a six-entry queue at a real entry. In ks_small, with one core, ks_dispatcher reads its buffer states, and ks_writeback its done, job, unload valid and unload data inputs, at a one-bit index on arrays of one entry. The dispatcher's index and the writeback's done index come from the encoder of a one-input arbiter, which gives 0 in every state, and the writeback's core register is reset to 0 and loads only that index. The 100-entry ``ks_ram_1p`` of the common lint wrapper does read past its end at addresses 100 to 127 of the wrapper's address port. That wrapper is only linted and elaborated, and neither build has a flop ``ks_ram_1p`` of that shape. A read past the end gives x in the simulator and any value in the netlist, so a unit that gives either wrapper a depth that is not a power of two, or an array of one entry, must keep its indices inside the array. Verilator's lint reports only an index wider than its array needs, so it finds none of these reads. These verdicts come from reading the code, and no test or proof checks them.
 
 Verification gaps
 -----------------
@@ -55,8 +55,7 @@ Implementation
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps).
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized at its full size within ``make pnr``, the soft buffer meets the clock with 39 ps to spare by the estimate, and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.
-- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free, as ``make equiv`` checks every routed netlist of ``make pnr``. The routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. The flop forms of ``ks_ram_1r1w`` and ``ks_fifo`` still read x at an address past the end. A unit that gives such an array of a depth that is no power of two an address past its end would again end undecided with x free, so its addresses must stay inside the array, as the spine's do.
-- The ingest's hard and packet queues hold eight entries, of which the port fills six, only so that no pointer can read past their end. The two spare entries cost 570 registers a port, and the synthesized ks_ingest has 7,714 um2 of cells against 7,427 um2 with six entries (``make synth-unit UNIT=ks_ingest``). A read that clears the pointer's top bit inside ``ks_fifo``, as the spine does for its arrays, would keep six entries. It gave 7,402 um2 by the same target on a copy of the RTL with that change, which was not tested.
+- The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free, as ``make equiv`` checks every routed netlist of ``make pnr``. The routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. ``ks_fifo`` folds a pointer past its last entry inside the array, but the flop form of ``ks_ram_1r1w`` still reads x at an address past the end, so a unit that gives that wrapper a depth that is no power of two must keep its addresses inside the array, as the spine and ``ks_fifo`` do. tb_ks_fifo_fold forces pointers past the end only in the flop form of ``ks_fifo``. The fold of its RAM form is covered by no test and no proof, and no unit of either build has a RAM-form queue whose depth is no power of two.
 - Every unit but the lane slice (20 ps) and ks_cal_hold (10 ps) repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. The flow's hold repair ends on the parasitics of the global route, and in an earlier layout the routed wires moved a path of the lane slice by 9.6 ps, to -8.2 ps of hold slack at WC, before it took its margin. In the sign-off run of ``make pnr`` the least hold slack is 2.8 ps at BC (ks_host_master) and 19.3 ps at WC (ks_soft_buffer) (design document, section "Sign-off run" of the implementation).
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.

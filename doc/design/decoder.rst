@@ -107,7 +107,7 @@ Q FIFO tags        80 x 34                       1R1W   spine  column, shift, la
 
 The shapes of the slice memories are those of one slice. The Q FIFO pointers are kept in the spine, and each slice addresses its own entries with registered copies of them.
 
-The rotation state and the Q FIFO tags are flop arrays of 160 and 80 entries behind 8-bit and 7-bit addresses. The Q FIFO pointers wrap at 80, and the columns of a loaded code stay below 160, but a read at an address past the last entry would still give x in simulation and an arbitrary value in the netlist. Such an address is therefore read with its top bit cleared (columns 160 to 255 read entries 32 to 127, pointers 80 to 127 read entries 16 to 63), so that every address value reads a defined entry and the equivalence check can take x as free. No read of a decode or an unload changes. The memories that sit on macros read a macro word for every address and need no such clear.
+The rotation state and the Q FIFO tags are flop arrays of 160 and 80 entries behind 8-bit and 7-bit addresses. The Q FIFO pointers wrap at 80, and the columns of a loaded code stay below 160, but a read at an address past the last entry would still give x in simulation and an arbitrary value in the netlist. Such an address is therefore read with its top bit cleared (columns 160 to 255 read entries 32 to 127, pointers 80 to 127 read entries 16 to 63), so that every address value reads a defined entry and the equivalence check can take x as free. No read of a decode or an unload changes. The memories that sit on macros read a macro word for every address and need no such clear. The clear is the function index_in_range of ks_ram_pkg, which ks_fifo applies to its own pointers.
 
 A check-state entry holds min1 and min2 (5 bits each), the index (6 bits) and the sign product of each lane. Stored messages count as zero in the first iteration, so the sign and check-state memories are never cleared. A Q FIFO entry also keeps the hard decision of the posterior that was read, which the flip test needs.
 

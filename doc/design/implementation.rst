@@ -1149,7 +1149,19 @@ The netlist of ks_dec_slice is that of the ``make pnr`` run, the same layout as 
 
 These checks did not stall on the registers that synthesis joins. They stalled on reads of flop arrays whose depth is no power of two, at addresses past the last entry. The write tag queue of the spine (ks_dec_qfifo) holds 80 entries and the spine's two rotation memories 160, on ``ks_ram_1r1w`` with flops, and the hard-decision and packet-information queues of the ingest syndrome engine held 6, on ``ks_fifo`` with flops. Each pointer wraps at the depth, so no such read is made in operation, but the reference gives x for it and synthesis may give any value there. With x free the check needs an invariant that keeps each pointer below the depth, and the checker's search does not find one. For a time these three units were therefore checked with an x of the reference taken as don't care, which claims nothing for the values that the RTL leaves as x. The rows marked so in the table above are from that setting and from the RTL before the change below.
 
-The RTL now keeps these reads inside the arrays. The spine reads an address past the last entry of its tag queue or rotation memories with the address's top bit cleared, and the syndrome engine's two queues have eight entries, of which the port fills six (decoder design, section "Memories", and sense-path design, section "Syndrome accumulator"). Behaviour is unchanged: the logs of tb_dec_core, tb_dec_parity_slices, tb_dec_stop_in_flight, tb_sense_path, tb_sense_path_small, the twelve tb_ingest tests, tb_sense_path_props and tb_sense_path_small_props under the simulator are the same, line for line, as on the RTL before the change, and tb_dec_core still measures 4,662 cycles a codeword. The setting was removed, and every unit is checked with x free and from any state. No unit is checked from a reset.
+The RTL now keeps these reads inside the arrays. The spine reads an address past the last entry of its tag queue or rotation memories with the address's top bit cleared (decoder design, section "Memories"). The syndrome engine's two queues first gained two spare entries to the same end. Behaviour is unchanged: the logs of tb_dec_core, tb_dec_parity_slices, tb_dec_stop_in_flight, tb_sense_path, tb_sense_path_small, the twelve tb_ingest tests, tb_sense_path_props and tb_sense_path_small_props under the simulator are the same, line for line, as on the RTL before the change, and tb_dec_core still measures 4,662 cycles a codeword. The setting was removed, and every unit is checked with x free and from any state. No unit is checked from a reset.
+
+``ks_fifo`` now clears the top bit of a pointer past its last entry in the same way, with the same function of the RAM package as the spine, wherever its depth leaves pointer values unused, so the syndrome engine's two queues are back to six entries. A depth that fills its pointer keeps the plain index, and ``make synth-unit`` gives byte-identical netlists of ks_dec_spine and ks_writeback before and after the change. ks_ingest was then synthesized and laid out by ``make pnr-unit UNIT=ks_ingest PNR_CORES=2 SYNTH_THREADS=2`` on two threads of a machine at a load average of about 40 on its eight cores, and passed its sign-off check. The synthesized row is from the ``make synth-unit UNIT=ks_ingest`` that it runs first. Its flow time was 902 s, the sum of the stages' own times. ``make equiv-unit UNIT=ks_ingest EQUIV_THREADS=2`` proved the routed netlist equal to its RTL with x free (exit 0, about 150 s of wall time with the reference).
+
+============ ======= ========= ========== ======== ======== ======== ======== ==========
+ks_ingest    cells   registers cells      setup WC hold BC  setup BC hold WC  DRC, opens
+                               (um2)
+============ ======= ========= ========== ======== ======== ======== ======== ==========
+synthesized  49,998  12,877    7,395      28
+routed       57,753  12,877    8,108      285.2    12.2     453.6    67.9     0, 0
+============ ======= ========= ========== ======== ======== ======== ======== ==========
+
+The setup slack of the synthesized netlist is the estimate of the layout, and cells after layout are counted without tap and filler cells. The die is 19,036 um2. On the eight-entry queues synthesis gave 7,714 um2 of cells, and the sign-off run gave 13,447 flip-flops, 8,394 um2 of cells and a die of 19,844 um2 (section "Sign-off run"), so the six-entry queues save 570 registers in the port.
 
 The last four rows of the first table are the routed netlists of the current RTL, each checked with x free on two threads (``EQUIV_THREADS=2``). They are the slice and the core of the third run of ``make pnr-unit UNIT=ks_dec_core``, on the ideal edge (section "Results"), then the core laid out again under the port clock and ks_ingest under the port clock (section "Results under the port clock"). Both netlists of the core have 20,319 registers against 21,133 in the reference, as before.
 

@@ -46,7 +46,7 @@ A packet whose TLAST comes on the last beat of an earlier column is counted over
 
 A column of k circulants takes k cycles. With 12 beats a column for Z of 256 and 6 for Z of 128, columns of up to 12 (Z of 256) or 6 (Z of 128) circulants keep up with one beat a cycle, and full rate is stated only for such codes. Since neither the count nor the prefetch leaves a gap between packets, this holds for packets back to back. The hard queue absorbs the wait for the first entries of a packet and the change from a code of Z of 256 to one of Z of 128 at these limits, where a column of 12 cycles is followed by columns of 6. The port holds the beat that completes a column, or ends a packet, while the queue has fewer than two free entries, so a hard plane is never pushed before the accumulator has room for it. A code with heavier columns throughout (8 circulants a column at Z of 128, or 13 to 16 at Z of 256) therefore slows the port to the accumulator's rate of one circulant a cycle and never loses a hard plane. Assertions check that no hard plane is pushed into a full queue, that such a beat is held, and that every packet takes exactly its own entries from the column view.
 
-The hard queue and the queue of code bindings are built with eight entries each, of which the port fills at most six, because a flop array of six entries behind a 3-bit pointer would give x in simulation, and an arbitrary value in the netlist, for a pointer of 6 or 7. With eight entries every pointer value reads a defined entry, so the equivalence check can take x as free. The limit of six stays where it was, in the count that holds the port, so the port holds and the accumulator takes entries in the same cycles as with six.
+The hard queue and the queue of code bindings hold six entries each. Their 3-bit pointers wrap at six, and only an arbitrary start state holds a pointer of 6 or 7. ks_fifo reads and writes such a pointer at the entry that it names with its top bit cleared (2 or 3), so every pointer value reads a defined entry and the equivalence check can take x as free.
 
 Slot allocator
 --------------
