@@ -42,7 +42,7 @@ Verification gaps
 - cal_held_frames runs a stream of frames through three derivations on each build, and each derivation held exactly one frame, because a held frame stays claimed until it is added (make test-one TB="tb_top_cal_held_frames tb_top_large_cal_held_frames"). Its derivations pass no class, because a load of the stream may fall on either side of the swap. More than one frame held by one derivation is not reached.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
-- The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them, about 70 minutes on 2 jobs, so it runs outside CI, and a change to one of their modules needs it run again (it passed on the release RTL, document "Mutants").
+- The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them, about 70 minutes on 2 jobs, so it runs outside CI, and a change to one of their modules needs it run again (it passed on the release RTL, document "Mutants"). ks_ingest_syndrome has changed since, with its hard and packet queues back to six entries, and the proof of M021 has not been run to its end on it. A run on one job was stopped after 129 of 7,196 partitions had passed, at a rate that would have taken over two hours, so ``make mutants`` counts M021 as equivalent on the proof of the eight-entry queues.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed. At the top level, tb_top_cq_error has three failed completion writes written again back to back.
 - ``make test`` runs the 21 tests of ``dv/tests_verilator_only.list``, the large build's calibration and expiry-window tests, under Verilator alone, so CI runs them in two states only. Their small-build forms run under both simulators in CI, and ``make test-full`` runs them under both (test plan, section "Regression run time").
 - ``.ci/run`` took 51 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 90 minutes that a run on two cores may take but above the half hour that CI aims at. The test target takes about 47 of them. In the earlier run whose targets were timed one by one, the large top-level Verilator build took the first 8 minutes, and the large build's tests more than half of the job slots' time, most of it in the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).

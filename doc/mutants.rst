@@ -19,6 +19,8 @@ The soft buffer's shared write channel and the accumulator that counts one packe
 
 The soft buffer's single read port changed the files of rows M015, M036 to M039, M064 and M065 and the units that tb_sense_path, tb_calib and tb_mapper run. It moved the lines of M036 and M037 in ks_cal_count from 100 and 110 to 114 and 124, of M038 and M039 in ks_calib from 388 and 374 to 390 and 376, and of M064 from 37 to 38, and left their text unchanged. ``dv/scripts/mutants.py run --ids M005 M014 M015 M020 M021 M035 M036 M037 M038 M039 M064 M065 --jobs 2``, every row whose file changed or whose test is one of these three, with the simulator commands of the make include in tools/, then gave ``2 equivalent, 9 killed, 1 waived``. M020 and M021 are counted as equivalent by their committed proofs, which were not run again because their modules did not change. M064 still changes nothing at 4 or 16 slots, and M065 is killed by tb_sense_path. The table gives the verdicts of this run for these rows and those of the last run of ``.ci/run`` for the others, which were not run again.
 
+The fold of pointers past the end in ``ks_fifo`` and the return of the syndrome accumulator's hard and packet queues to six entries moved the line of M028 in ks_fifo from 67 to 79, and those of M014 and M021 in ks_ingest_syndrome from 320 and 398 to 318 and 396, and left their text unchanged. ``dv/scripts/mutants.py run --ids M005 M014 M020 M021 M028 M064 M065 --jobs 1``, the rows of the two changed files and every row of tb_sense_path, with the simulator commands of the make include in tools/, then gave ``2 equivalent, 4 killed, 1 waived`` with the same verdict for every row as before. M020 and M021 are counted by their committed proofs. The proof of M021 has not been run to its end on the six-entry queues (``dv/mutants/equiv/M021/README.rst``).
+
 .. list-table::
    :header-rows: 1
    :widths: 6 6 18 28 28 8 6
@@ -116,7 +118,7 @@ The soft buffer's single read port changed the files of rows M015, M036 to M039,
      - killed
    * - M014
      - ingest
-     - rtl/ingest/ks_ingest_syndrome.sv:320
+     - rtl/ingest/ks_ingest_syndrome.sv:318
      - ``r2_valid_r <= 1'b0;``
      - ``r2_valid_r <= 1'b1;``
      - tb_sense_path
@@ -165,7 +167,7 @@ The soft buffer's single read port changed the files of rows M015, M036 to M039,
      - equivalent
    * - M021
      - ingest
-     - rtl/ingest/ks_ingest_syndrome.sv:398
+     - rtl/ingest/ks_ingest_syndrome.sv:396
      - ``for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk``
      - ``for (genvar k = 0; k <= CHUNKS; k++) begin : g_chunk``
      - tb_sense_path
@@ -193,7 +195,7 @@ The soft buffer's single read port changed the files of rows M015, M036 to M039,
      - killed
    * - M028
      - common
-     - rtl/common/ks_fifo.sv:67
+     - rtl/common/ks_fifo.sv:79
      - ``if (pop_fire) rd_ptr_r <= (rd_ptr_r == PTR_WIDTH'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;``
      - ``if (pop_fire) rd_ptr_r <= (rd_ptr_r == PTR_WIDTH'(DEPTH - 1)) ? '1 : rd_ptr_r + 1'b1;``
      - tb_ks_fifo
