@@ -34,7 +34,7 @@ module tb_ks_fifo_fold;
     logic [  COUNT_WIDTH-1:0] count;
     logic                     full;
     logic                     empty;
-    logic [        WIDTH-1:0] stored     [DEPTH];
+    logic [        WIDTH-1:0] stored            [DEPTH];
     logic [POINTER_WIDTH-1:0] saved;
     logic [POINTER_WIDTH-1:0] forced;
     logic [        WIDTH-1:0] written;
@@ -67,7 +67,7 @@ module tb_ks_fifo_fold;
 
       // fill every entry with its own value
       for (int i = 0; i < DEPTH; i++) begin
-        stored[i] = {8'($urandom), 8'(i)};
+        stored[i]  = {8'($urandom), 8'(i)};
         push_valid = 1'b1;
         push_data  = stored[i];
         @(negedge clk);
@@ -108,7 +108,7 @@ module tb_ks_fifo_fold;
         $error("depth %0d: count %0d after draining", DEPTH, count);
         errors++;
       end
-      saved = dut.g_flops.wr_ptr_r;
+      saved  = dut.g_flops.wr_ptr_r;
       forced = POINTER_WIDTH'(DEPTH);
       force dut.g_flops.wr_ptr_r = forced;
       written = ~stored[folded(DEPTH)];
@@ -117,7 +117,7 @@ module tb_ks_fifo_fold;
       @(negedge clk) push_valid = 1'b0;
       force dut.g_flops.wr_ptr_r = saved;
       release dut.g_flops.wr_ptr_r;
-      saved = dut.g_flops.rd_ptr_r;
+      saved  = dut.g_flops.rd_ptr_r;
       forced = POINTER_WIDTH'(folded(DEPTH));
       force dut.g_flops.rd_ptr_r = forced;
       #1;
