@@ -396,36 +396,38 @@ Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 
 
 A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2, each signed). The block passes the offsets unchanged, and their unit is that of the channel controller. The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
 
-The block accepts responses at any time from the second cycle after reset. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES, and so is an OK response to a transfer. A response status of 2 or 3 counts as FAIL. Sequence counts restart at 0 for every tag after reset.
+A response is taken in a cycle in which i_fresp_valid and o_fresp_ready are both high, and the controller must hold i_fresp_valid, i_fresp_id and i_fresp_status unchanged until then. Responses and packet ends share one lookup, which takes one of them a cycle and serves them in turn when both wait. o_fresp_ready is low only in a cycle in which the block takes a packet end ahead of a waiting response, and never in two cycles in a row, so a response is taken no later than the cycle after it is first offered. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES, and so is an OK response to a transfer. A response status of 2 or 3 counts as FAIL. Sequence counts restart at 0 for every tag after reset.
 
 Timeouts
 ~~~~~~~~
 
-A sense expires if its response has not arrived, and a transfer if its packet has not ended and no FAIL response has arrived, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. A write that changes TIMEOUT restarts the tick, and requests already outstanding age at the new rate from then on. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
+A sense expires if its response has not been taken, and a transfer if its packet has not ended and no FAIL response has been taken, between 1 and 1.25 TIMEOUT cycles after its issue. The requests age on a common tick whose period is TIMEOUT / 4 rounded up, so with a TIMEOUT that is not a multiple of 4 the expiry can come up to 4 cycles after 1.25 TIMEOUT. A write that changes TIMEOUT restarts the tick, and requests already outstanding age at the new rate from then on. The expiry counts as a failure of that replica for the pass (TIMEOUT flag). A response or packet may be late by at most 4 TIMEOUT cycles after the issue of its request, and the channel controllers must never deliver one later. After an expiry the die is blocked until 5 to 5.25 TIMEOUT cycles after the issue of the expired request, or until firmware writes its number to DIE_UNBLOCK, so no later request to that die can meet a late answer. A pass that needs a blocked die treats that replica as failed at once (BLOCKED flag) and goes on with the other.
 
-A packet ends at its TLAST beat, or for a long packet at the beat that completes its length. Its end counts against the expiry of its transfer D cycles after that beat is taken (tvalid and tready high), once the port has counted the packet's syndrome weight and the sequencer has taken its report. The transfer is delivered if its end counts no later than the cycle in which the transfer expires, and has timed out otherwise. D is at least 19 + c and at most 19 + c + q + (NUM_PORTS - 1) + r cycles, with the terms below.
+A packet ends at its TLAST beat, or for a long packet at the beat that completes its length. Its end counts against the expiry of its transfer D cycles after that beat is taken (tvalid and tready high), once the port has counted the packet's syndrome weight and the sequencer has taken its report. The transfer is delivered if its end counts no later than the cycle in which the transfer expires, and has timed out otherwise. D is at least 19 + c and at most 19 + c + q + (NUM_PORTS - 1) + r cycles, with the terms below. The lookup serves responses and packet ends in turn (section "Flash request port"), so a packet end waits for at most one response at the lookup, and r bounds the delay that responses add to it and to the packet ends queued ahead of it.
 
 ===== ==============================================================================================
 term  meaning
 ===== ==============================================================================================
 c     circulants in the last base column of the code, 1 to 16 (2 for the default code)
 q     circulants that the port's syndrome count still holds ahead of the last column when the last beat is taken
-r     cycles with i_fresp_valid high from 64 cycles before the last beat until the end counts, because a response is always taken ahead of a packet end
+r     0 when i_fresp_valid is low from 64 cycles before the last beat until the end counts, and at most R = 4 x NUM_SLOTS + 2 x NUM_PORTS otherwise (72 in the large build, 20 in the small), whatever the responses do
 ===== ==============================================================================================
 
-NUM_PORTS - 1 stands for the packet ends of other ports that can be taken first. A packet is alone on its port if no other packet ended on that port in the 256 cycles before its first beat. For a packet alone on its port, q is 0 if every column of the code has at most 8 circulants when Z is 256 or at most 4 when Z is 128, as in the default code, and at most 4 for any other code that keeps one beat a cycle (section "Sense streams"). In every other case q is at most 5d + 14e, where d is the largest circulant count of the five columns that the port received before the last column and e is the number of packet ends among those five columns. A short packet (TLAST before its length) fails its replica with the PACKET flag instead of delivering it, its D can be as low as 10, and the upper bound holds with c taken as 16. For a packet of the right length, the upper bound of D, called D_max below, is:
+NUM_PORTS - 1 stands for the packet ends of other ports that can be taken first. A packet is alone on its port if no other packet ended on that port in the 256 cycles before its first beat. For a packet alone on its port, q is 0 if every column of the code has at most 8 circulants when Z is 256 or at most 4 when Z is 128, as in the default code, and at most 4 for any other code that keeps one beat a cycle (section "Sense streams"). In every other case q is at most 5d + 14e, where d is the largest circulant count of the five columns that the port received before the last column and e is the number of packet ends among those five columns. A short packet (TLAST before its length) fails its replica with the PACKET flag instead of delivering it, its D can be as low as 10, and the upper bound holds with c taken as 16. For a packet of the right length, the upper bound of D, called D_max below, is given for r = 0 (no response offered from 64 cycles before the last beat until the end counts) and for r = R (any responses, a response offered in every cycle included):
 
-=============================================================================== ===== =====
-code and case, with no response offered (r = 0)                                 large small
-=============================================================================== ===== =====
-default code, packet alone on its port                                          24    22
-12 circulants in every column at Z of 256, packet alone                         38    36
-6 circulants in every column at Z of 128, packet alone                          32    30
-16 circulants in every column (worst legal code), packet alone                  118   116
-16 circulants in every column, right after another packet on the port           132   130
-=============================================================================== ===== =====
+=============================================================================== ===== ===== ===== =====
+code and case                                                                   r = 0       r = R
+------------------------------------------------------------------------------- ----------- -----------
+\                                                                               large small large small
+=============================================================================== ===== ===== ===== =====
+default code, packet alone on its port                                          24    22    96    42
+12 circulants in every column at Z of 256, packet alone                         38    36    110   56
+6 circulants in every column at Z of 128, packet alone                          32    30    104   50
+16 circulants in every column (worst legal code), packet alone                  118   116   190   136
+16 circulants in every column, right after another packet on the port           132   130   204   150
+=============================================================================== ===== ===== ===== =====
 
-The expiry falls later than 1 TIMEOUT and no later than 1.25 TIMEOUT + 4 cycles after the issue of the transfer (the cycle in which its request is accepted). A transfer is therefore delivered if its last beat is taken at least D_max + r cycles before 1 TIMEOUT after its issue. It has timed out if its last beat is taken later than 1.25 TIMEOUT + 4 - (19 + c) cycles after its issue, or never. In between, either outcome is allowed, and the completion and TIMEOUTS say which.
+The expiry falls later than 1 TIMEOUT and no later than 1.25 TIMEOUT + 4 cycles after the issue of the transfer (the cycle in which its request is accepted). A transfer is therefore delivered if its last beat is taken at least D_max cycles before 1 TIMEOUT after its issue, with D_max for the r that applies. It has timed out if its last beat is taken later than 1.25 TIMEOUT + 4 - (19 + c) cycles after its issue, or never, whatever the responses do. In between, either outcome is allowed, and the completion and TIMEOUTS say which.
 
 An expiry closes the transfer in the slot table. A packet whose words have all been written before the close takes effect is received in full, but its replica still counts as timed out and its data is not used. Once the close has taken effect, the next word of the packet is refused, the rest of the packet is drained, and the packet is counted once in DROPPED_PACKETS. The close takes effect for words checked from 10 cycles after the expiry on. It can take effect up to s = 7 + 8n cycles later while the sequencer applies other events, where n is the number of other requests, of any job, that expire in the TIMEOUT / 4 cycles up to and including this expiry. For a job alone in the block whose other replica has settled, s is 0. The last word of a packet is checked 3 to 2 + NUM_PORTS + w cycles after its last beat is taken, where w is 0 for a packet alone on its port on a code that keeps one beat a cycle, and at most q + 16 otherwise. A packet of a transfer that timed out is therefore not counted in DROPPED_PACKETS if its last beat is taken no later than 1 TIMEOUT + 8 - NUM_PORTS - w cycles after its issue, and counted once if its last beat is taken later than 1.25 TIMEOUT + 10 + s cycles after its issue. In between, it may be counted or not. A delivered packet is never counted in DROPPED_PACKETS.
 
@@ -494,12 +496,13 @@ recipe or die-class write and jobs in flight    taken by passes whose senses are
 threshold register write and jobs in flight     taken by passes classified after the write
 a packet end and the expiry of its transfer     delivered or timed out, and counted in DROPPED_PACKETS or not, within the windows of section "Timeouts", and the completion says which
 two ports starting one transfer                 the lower port wins
+a response and a packet end at the lookup       taken in turn, so o_fresp_ready is low for one cycle while the packet end is taken (section "Flash request port")
 a late response and a new request of the tag    the sequence count differs, so the late response is dropped
 =============================================== ===========================================================
 
 Reset
 -----
 
-i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, and o_m_rready, o_m_bready and o_fresp_ready are high from that cycle on. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
+i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, o_m_rready and o_m_bready are high from that cycle on, and so is o_fresp_ready, except in the cycles of section "Flash request port" in which a packet end is taken ahead of a response. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
 
 The flash channel controllers must be reset with the block, so that no response or packet from before a reset arrives after it. The same holds for the host side: the interconnect in front of the AXI4 master must reset with i_rst_n, dropping open bursts and every response to a request issued before the reset, because the block issues no write data or response handshake for transactions from before the reset. The AXI4-Lite slave must likewise be reset together with its master or see no transaction open across the reset.
