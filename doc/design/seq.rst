@@ -73,7 +73,7 @@ Flash request port
 
 The engine pushes requests into two queues, one per replica, each NUM_TAGS deep. A request leaves the queues only while a credit is held, alternating between the replicas, at most one every two cycles. The issue stage reads the sequence count of the tag from a ks_ram_1r1w, forms the request id and writes the count back incremented. A tag whose count was never written since reset starts at zero. The request table (one ks_ram_1r1w word per tag and replica) records kind, sequence count, die, slot and generation, and an outstanding bit per entry is set when the request is taken by the controller.
 
-Responses and packet ends share one lookup pipeline of two stages. A response always goes first, so o_report_ready is low in a cycle with a response. A response matches when its entry is outstanding, its kind and sequence count agree, its die has no expiry waiting to be served, and it is either a sense response or a transfer failure. A packet end matches an outstanding transfer with the same slot and generation. Anything else is dropped, and a dropped response is counted in LATE_RESPONSES. A transfer answered OK matches nothing.
+Responses and packet ends share one lookup pipeline of two stages, which takes one of them a cycle. When both wait they are taken in turn. A turn flag is set when a response is taken and cleared when a packet end is taken, and while it is set a waiting packet end goes first and o_fresp_ready is low. o_fresp_ready is therefore never low in two cycles in a row, a packet end waits at most one cycle at the lookup, and o_fresp_ready depends only on the turn flag and the registered valid of the report queue, so the response port has no combinational path to it. Every response takes the lookup, an unknown tag included, so that every dropped response is counted in the second stage and two in a row give two counts. A response matches when its entry is outstanding, its kind and sequence count agree, its die has no expiry waiting to be served, and it is either a sense response or a transfer failure. A packet end matches an outstanding transfer with the same slot and generation. Anything else is dropped, and a dropped response is counted in LATE_RESPONSES. A transfer answered OK matches nothing.
 
 Each die has a five-bit age counter, which is enough because a die carries at most one outstanding request. The counter is cleared when the request is taken by the controller, and it advances on a common tick whose period is TIMEOUT / 4 rounded up, so four ticks never span less than TIMEOUT. The tick counter counts up to the period and starts again at zero. The TIMEOUT setting is registered twice on its way to the period, and a change of the setting clears the counter in the cycle the new period arrives, so the first tick after a write comes one new period later and requests already outstanding age at the new rate. A write of the value already held does not restart the tick. When an age reaches 5 the request expires, unless it completes in the same cycle. The die becomes blocked, its ownership ends and an expiry is marked pending. Pending expiries are served one every two cycles, lowest die first, into the timeout queue, which also clears the outstanding bit of the request. The age of a blocked die keeps counting, and the block ends once it reaches 21 and the expiry has been served. This puts the end of the block between 5 and 5.25 TIMEOUT after the issue.
 
@@ -123,6 +123,8 @@ a_settle_once             ks_seq_engine  a response, packet end or expiry settle
 a_one_request_per_die     ks_flash_port  a request is issued only to a die with no outstanding request and no block
 a_one_request_per_replica ks_flash_port  a tag and replica never have two requests outstanding
 a_credit_held             ks_flash_port  a request leaves the queues only with a credit
+a_report_wait             ks_flash_port  a packet end that is not taken when offered is taken in the next cycle
+a_fresp_ready_gap         ks_flash_port  o_fresp_ready is never low in two cycles in a row
 a_request_die_owned       ks_seq         a request on the flash port is for a die owned by a pass
 a_owned_not_blocked       ks_seq         no die is both owned and blocked
 a_grant_free              ks_seq_dies    dies are granted only while free and not blocked
@@ -149,6 +151,7 @@ expiry race                  32 requests expire together and their responses arr
 dead die                     one die never answers under load, and jobs on other dies finish well inside one timeout
 die contention               six passes on one die get it in arrival order, interleaved contenders never overtake the oldest, 24 passes share one die with four slots
 credits                      credits held back until all 32 are out, then returned
+response flood               24 random jobs with responses offered in every cycle, alternately of an unknown tag and of a tag with no request outstanding, each packet end taken within one cycle of its offer and LATE_RESPONSES exact
 random                       500 jobs in three runs on fixed seeds with random outcomes, delays and backpressure, one of them on three channels for heavy die contention
 reset                        reset with 40 jobs in flight, then a job, a response and a register read in the first cycle after reset
 ============================ ==========================================================================================

@@ -208,12 +208,17 @@ module ks_flash_port
       .o_rd_data(lookup_entry)
   );
 
-  // response and packet end lookup, responses first because they cannot wait
+  // response and packet end lookup, served in turn
   req_id_t                    fresp_id;
   logic                       fresp_known;
+  logic                       report_turn_r;
+  logic                       report_first;
+  logic                       fresp_take;
+  logic                       report_take;
   logic                       lookup_take;
   logic                       lookup_valid_r;
   logic                       lookup_report_r;
+  logic                       lookup_known_r;
   entry_index_t               lookup_index_r;
   req_kind_e                  lookup_kind_r;
   logic           [SEQ_W-1:0] lookup_seq_r;
@@ -231,20 +236,34 @@ module ks_flash_port
 
   assign fresp_id = i_fresp_id;
   assign fresp_known = fresp_id.tag < TAG_LIMIT;
-  assign o_fresp_ready = i_rst_n;
-  assign o_report_ready = i_rst_n && !i_fresp_valid;
-  assign lookup_take = i_fresp_valid ? fresp_known : i_report_valid;
-  assign lookup_index   = i_fresp_valid ? {TAG_INDEX_W'(fresp_id.tag), fresp_id.replica}
-                                        : {TAG_INDEX_W'(i_report.tag), i_report.replica};
+
+  // o_fresp_ready comes from flops only, so the response port has no path through to it
+  assign report_first = i_report_valid && report_turn_r;
+  assign o_fresp_ready = i_rst_n && !report_first;
+  assign o_report_ready = i_rst_n && (report_turn_r || !i_fresp_valid);
+  assign fresp_take = i_fresp_valid && !report_first;
+  assign report_take = i_report_valid && !fresp_take;
+  assign lookup_take = fresp_take || report_take;
+  assign lookup_index   = fresp_take ? {TAG_INDEX_W'(fresp_id.tag), fresp_id.replica}
+                                     : {TAG_INDEX_W'(i_report.tag), i_report.replica};
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lookup_valid_r <= 1'b0;
-    else lookup_valid_r <= lookup_take;
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+      report_turn_r  <= 1'b0;
+    end else begin
+      lookup_valid_r <= lookup_take;
+      if (fresp_take) report_turn_r <= 1'b1;
+      else if (report_take) report_turn_r <= 1'b0;
+    end
   end
 
+  // An unknown tag still takes the lookup, so that its drop is counted in the same stage as
+  // every other late response and two late responses in a row give two counts.
   always_ff @(posedge i_clk) begin
     if (lookup_take) begin
-      lookup_report_r  <= !i_fresp_valid;
+      lookup_report_r  <= !fresp_take;
+      lookup_known_r   <= !fresp_take || fresp_known;
       lookup_index_r   <= lookup_index;
       lookup_kind_r    <= fresp_id.kind;
       lookup_seq_r     <= fresp_id.seq;
@@ -275,15 +294,14 @@ module ks_flash_port
             && lookup_entry.gen == lookup_gen_r;
         release_die = match;
       end else begin
-        match = lookup_entry.kind == lookup_kind_r && lookup_entry.seq == lookup_seq_r
-            && (lookup_kind_r == KIND_SENSE || lookup_fail_r);
+        match = lookup_known_r && lookup_entry.kind == lookup_kind_r
+            && lookup_entry.seq == lookup_seq_r && (lookup_kind_r == KIND_SENSE || lookup_fail_r);
         release_die = match && lookup_fail_r;
       end
     end
   end
 
-  assign late_now = (i_fresp_valid && !fresp_known && i_rst_n)
-      || (lookup_valid_r && !lookup_report_r && !match);
+  assign late_now = lookup_valid_r && !lookup_report_r && !match;
 
   always_comb begin
     done_push_data.tag     = tag_t'(lookup_index_r[INDEX_W-1:1]);
@@ -533,6 +551,11 @@ module ks_flash_port
       serve_valid_r |-> pending_r[serve_die_r]);
   a_expire_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (expire & blocked_r) == '0);
+  a_report_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_report_valid && !o_report_ready |=> i_report_valid && o_report_ready);
+  a_fresp_ready_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fresp_ready |=> o_fresp_ready);
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_freq_valid && !o_fresp_ready && !o_report_ready);

@@ -8,6 +8,8 @@ module tb_seq;
   localparam int WATCHDOG = 1_500_000;
   localparam int ENTRIES = 2 * NUM_TAGS;
   localparam int EXPIRY_SLACK = 40;
+  localparam int REPORT_WAIT_LIMIT = 1;
+  localparam int FILLER_TAG = NUM_TAGS - 1;
 
   // region 0x3
   localparam logic [15:0] RECIPE_VALID = 16'h3000;
@@ -447,6 +449,14 @@ module tb_seq;
   int                   credits_withheld = 0;
   int                   freq_ready_percent = 100;
   int                   sense_delay_max = 300;
+  bit                   flood_responses = 1'b0;
+  logic                 fresp_filler = 1'b0;
+  bit                   filler_unknown = 1'b0;
+  int                   fillers_taken = 0;
+  int                   flood_gaps = 0;
+  int                   report_wait = 0;
+  int                   report_wait_max = 0;
+  int                   reports_taken = 0;
   int                   xfer_delay_max = 400;
   bit                   seq_seen                     [ NUM_TAGS];
   logic          [13:0] seq_last                     [ NUM_TAGS];
@@ -863,6 +873,11 @@ module tb_seq;
     end else begin
       if (job_valid && job_ready) on_job_accept();
       if (freq_valid && freq_ready) on_flash_request();
+      if (flood_responses && !fresp_valid) flood_gaps++;
+      if (fresp_valid && fresp_ready && fresp_filler) begin
+        expected_late++;
+        fillers_taken++;
+      end
       if (fresp_valid && fresp_ready) begin
         req_id_t id;
         id = fresp_id;
@@ -872,8 +887,16 @@ module tb_seq;
           if (die_holder[d] == replica_index(int'(id.tag), int'(id.replica))) die_holder[d] = -1;
         end
       end
+      if (report_valid && !report_ready) begin
+        report_wait++;
+        if (report_wait > REPORT_WAIT_LIMIT)
+          fail($sformatf("packet end of tag %0d held %0d cycles", report.tag, report_wait));
+      end
       if (report_valid && report_ready) begin
         int d;
+        if (report_wait > report_wait_max) report_wait_max = report_wait;
+        reports_taken++;
+        report_wait = 0;
         d = die_of(locator_of(int'(report.tag), int'(report.replica)));
         if (die_holder[d] == replica_index(int'(report.tag), int'(report.replica)))
           die_holder[d] = -1;
@@ -891,7 +914,7 @@ module tb_seq;
     // next inputs
     fcredit <= 1'b0;
     slot_grant_valid <= 1'b0;
-    fresp_valid <= 1'b0;
+    if (fresp_ready) fresp_valid <= 1'b0;
     if (rst_n) begin
       // jobs
       if (!presenting && submit_q.size() != 0) begin
@@ -916,19 +939,25 @@ module tb_seq;
         credits_held++;
       end
 
-      // responses in due order, one a cycle
-      begin
+      // responses in due order, one a cycle, each held until it is taken
+      if (!fresp_valid || fresp_ready) begin
         int best;
         best = -1;
         for (int i = 0; i < responses.size(); i++) begin
           if (responses[i].due <= cycle && (best < 0 || responses[i].due < responses[best].due))
             best = i;
         end
+        fresp_filler <= 1'b0;
         if (best >= 0) begin
           fresp_valid <= 1'b1;
           fresp_id <= responses[best].id;
           fresp_status <= responses[best].status;
           responses.delete(best);
+        end else if (flood_responses) begin
+          fresp_valid <= 1'b1;
+          fresp_id <= filler_id();
+          fresp_status <= 2'(pick(0, 3));
+          fresp_filler <= 1'b1;
         end
       end
 
@@ -986,6 +1015,8 @@ module tb_seq;
       job_valid <= 1'b0;
       report_valid <= 1'b0;
       result_valid <= 1'b0;
+      fresp_valid <= 1'b0;
+      fresp_filler <= 1'b0;
     end
   end
 
@@ -1121,6 +1152,15 @@ module tb_seq;
     return job_plan;
   endfunction
 
+  // A filler alternates between an unknown tag and a tag with no request outstanding, so both
+  // kinds of dropped response meet in back-to-back cycles.
+  function automatic logic [23:0] filler_id();
+    logic [7:0] tag;
+    filler_unknown = !filler_unknown;
+    tag = filler_unknown ? 8'(pick(NUM_TAGS, 255)) : 8'(FILLER_TAG);
+    return {tag, 1'(pick(0, 1)), 1'(pick(0, 1)), 14'(pick(0, 16383))};
+  endfunction
+
   function automatic int free_tag();
     bit taken[NUM_TAGS];
     for (int t = 0; t < NUM_TAGS; t++) taken[t] = busy[t];
@@ -1165,6 +1205,7 @@ module tb_seq;
     run_dead_die();
     run_die_contention();
     run_credits();
+    run_response_flood();
     run_random(1, 200, 16);
     run_random(3, 150, 3);
     run_reset_mid_traffic();
@@ -1513,6 +1554,32 @@ module tb_seq;
     csr_expect(LATE_RESPONSES, 32'(expected_late), "LATE_RESPONSES after the expiry race");
     csr_expect(TIMEOUTS, 32'(expected_timeouts), "TIMEOUTS after the expiry race");
     wait_cycles(6 * TIMEOUT);
+  endtask
+
+  // flash responses offered in every cycle while packet ends are reported
+  task automatic run_response_flood();
+    int fillers_before;
+    int reports_before;
+    int start;
+    fillers_before = fillers_taken;
+    reports_before = reports_taken;
+    report_wait_max = 0;
+    flood_gaps = 0;
+    xfer_delay_max = 40;
+    flood_responses = 1'b1;
+    start = cycle;
+    for (int tag = 0; tag < 24; tag++) submit(random_plan(tag, 2, 16));
+    wait_idle(100000);
+    flood_responses = 1'b0;
+    xfer_delay_max = 400;
+    wait_cycles(4);
+    $display("tb_seq: flood of %0d cycles, %0d dropped responses, %0d packet ends, longest wait %0d",
+             cycle - start, fillers_taken - fillers_before, reports_taken - reports_before,
+             report_wait_max);
+    if (flood_gaps > 1) fail($sformatf("%0d cycles without a response in the flood", flood_gaps));
+    if (reports_taken - reports_before < 24) fail("too few packet ends in the flood");
+    if (report_wait_max != REPORT_WAIT_LIMIT) fail("no packet end waited behind a response");
+    csr_expect(LATE_RESPONSES, 32'(expected_late), "LATE_RESPONSES after the flood");
   endtask
 
   // one dead die under load delays only the passes that use it
