@@ -68,26 +68,28 @@ static int held_circulants(const ks_code_t *code, int alone) {
   return 5 * largest + 14 * ((earlier + 2) / 3);
 }
 
-int ks_expiry_bound(int code_slot, int timeout, int ports, int alone, int responses,
+int ks_expiry_bound(int code_slot, int timeout, int ports, int slots, int alone, int responses,
                     int close_delay, int which) {
   const ks_code_t *code;
   int last_column;
   int held;
   int word_delay;
+  int response_delay;
   int latest_expiry = 5 * timeout / 4;
-  if (code_slot < 0 || code_slot >= KS_CODE_SLOTS || timeout < 64 || ports < 1 || responses < 0 ||
-      close_delay < 0)
+  if (code_slot < 0 || code_slot >= KS_CODE_SLOTS || timeout < 64 || ports < 1 || slots < 1 ||
+      responses < 0 || close_delay < 0)
     return -1;
   code = ks_code_get(code_slot);
   if (!code->valid) return -1;
   last_column = column_degree(code, code->nb - 1);
   held = held_circulants(code, alone);
   word_delay = alone && held <= 4 ? 0 : held + 16;
+  response_delay = responses > 0 ? 4 * slots + 2 * ports : 0;
 
   switch (which) {
     case KS_EB_DELAY_MIN: return 19 + last_column;
-    case KS_EB_DELAY_MAX: return 19 + last_column + held + ports - 1 + responses;
-    case KS_EB_DELIVERED: return timeout - (19 + last_column + held + ports - 1 + responses);
+    case KS_EB_DELAY_MAX: return 19 + last_column + held + ports - 1 + response_delay;
+    case KS_EB_DELIVERED: return timeout - (19 + last_column + held + ports - 1 + response_delay);
     case KS_EB_TIMED_OUT: return latest_expiry + 4 - (19 + last_column);
     case KS_EB_NOT_COUNTED: return timeout + 7 - (ports - 1) - word_delay;
     case KS_EB_COUNTED: return latest_expiry + 10 + close_delay;

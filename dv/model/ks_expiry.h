@@ -25,11 +25,13 @@ int ks_expiry_outcome(int code_slot, int frame, int descriptor_iterations, int r
 #define KS_EB_NOT_COUNTED 4 /* a timed-out packet whose last beat is up to here is not dropped */
 #define KS_EB_COUNTED 5     /* a timed-out packet whose last beat is after here is dropped once */
 
-/* The rule of section "Timeouts" for a packet of the code in code_slot. alone says that no other
-   packet ended on its port in the 256 cycles before its first beat, responses is the number of
-   cycles with a response offered from 64 cycles before the last beat until the end counts, and
-   close_delay is the delay of the close that the rule calls s. -1 on a bad argument. */
-int ks_expiry_bound(int code_slot, int timeout, int ports, int alone, int responses,
+/* The rule of section "Timeouts" for a packet of the code in code_slot on a build of ports stream
+   ports and slots soft-buffer slots. alone says that no other packet ended on its port in the 256
+   cycles before its first beat, responses is the number of cycles with a response offered from 64
+   cycles before the last beat until the end counts, and close_delay is the delay of the close that
+   the rule calls s. Any response in that span gives r its bound 4 x slots + 2 x ports. -1 on a
+   bad argument. */
+int ks_expiry_bound(int code_slot, int timeout, int ports, int slots, int alone, int responses,
                     int close_delay, int which);
 
 #ifdef __cplusplus

@@ -79,5 +79,5 @@ import "DPI-C" function int ks_expiry_outcome(int code_slot, int frame, int desc
                                               int other_outcome, int status, int passes, int iterations,
                                               int excluded, int sweight_a, int sweight_b, int flags,
                                               int zcount_a, int zcount_b);
-import "DPI-C" function int ks_expiry_bound(int code_slot, int timeout, int ports, int alone, int responses,
-                                            int close_delay, int which);
+import "DPI-C" function int ks_expiry_bound(int code_slot, int timeout, int ports, int slots, int alone,
+                                            int responses, int close_delay, int which);

@@ -62,7 +62,6 @@ class ks_flash_backend;
   int timeout = 600000;
   int late_delay_percent = 250;
   int margin = 16;
-  int response_allowance = 16;
   int die_sense_delay[int];
   int skew_min[2];
   int skew_max[2];
@@ -656,12 +655,12 @@ class ks_flash_backend;
 
   // Every predicted outcome lies outside the windows of the timeout rule, where the order is
   // free. The back end cannot know whether a packet will be alone on its port, so it takes the
-  // bound for a packet behind another, and it allows for a number of responses offered near the
-  // end, which is checked once the end has counted.
+  // bound for a packet behind another, and it takes responses as offered near the end, which
+  // gives the bound of r whatever their number.
   function longint unsigned delivered_by(ks_packet packet);
     if (packet.bound_timeout != timeout) begin
       packet.bound_timeout = timeout;
-      packet.delivered_bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, 0, response_allowance, 0,
+      packet.delivered_bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, build.slots, 0, 1, 0,
                                                KS_EB_DELIVERED);
     end
     return packet.request_cycle + longint'(packet.delivered_bound);
@@ -678,7 +677,7 @@ class ks_flash_backend;
           expiry_issues[i] + longint'(timeout) / 2 + 8 >= packet.request_cycle &&
           expiry_issues[i] <= packet.request_cycle + longint'(timeout) / 4 + 8)
         others++;
-    bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, 0, 0, 7 + 8 * others, KS_EB_COUNTED);
+    bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, build.slots, 0, 0, 7 + 8 * others, KS_EB_COUNTED);
     return packet.request_cycle + longint'(bound) + 1;
   endfunction
 
@@ -690,8 +689,8 @@ class ks_flash_backend;
     if (vif.fresp_valid) response_offers.push_back(cycle);
   endfunction
 
-  // A packet's end counts up to the end delay after its last beat, and each cycle with a response
-  // offered from 64 cycles before the beat until then adds one to that delay.
+  // A packet's end counts up to the end delay after its last beat, which grows by the bound of r
+  // if a response is offered from 64 cycles before the beat until then.
   function void check_ends();
     for (int i = ends_to_check.size() - 1; i >= 0; i--) begin
       ks_packet packet = ends_to_check[i];
@@ -699,7 +698,7 @@ class ks_flash_backend;
       int delay;
       foreach (response_offers[k])
         if (response_offers[k] + 64 >= packet.end_cycle && response_offers[k] <= cycle) offered++;
-      delay = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, 0, offered, 0, KS_EB_DELAY_MAX);
+      delay = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, build.slots, 0, offered, 0, KS_EB_DELAY_MAX);
       if (cycle < packet.end_cycle + longint'(delay)) continue;
       if (packet.end_cycle + longint'(delay) > packet.request_cycle + longint'(timeout))
         tb_error($sformatf("%s replica %0d: packet ended %0d cycles after its transfer with %0d responses offered near its end, where the transfer may expire first",

@@ -159,8 +159,16 @@ module ks_tb_harness #(
 
   // responses and read data are taken from the second cycle after reset
   a_always_ready: assert property (@(posedge clk)
-    bus.rst_n && $past(bus.rst_n) |-> bus.m_rready && bus.m_bready && bus.fresp_ready)
-    else tb_error("rready, bready or fresp_ready low outside reset");
+    bus.rst_n && $past(bus.rst_n) |-> bus.m_rready && bus.m_bready)
+    else tb_error("rready or bready low outside reset");
+  a_fresp_ready_first: assert property (@(posedge clk)
+    bus.rst_n && $past(bus.rst_n) && !$past(bus.rst_n, 2) |-> bus.fresp_ready)
+    else tb_error("fresp_ready low in the second cycle after reset");
+
+  // a flash response waits at most one cycle behind a packet end
+  a_fresp_ready_gap: assert property (@(posedge clk)
+    bus.rst_n && $past(bus.rst_n) && $past(bus.rst_n, 2) |-> bus.fresp_ready || $past(bus.fresp_ready))
+    else tb_error("fresp_ready low in two cycles in a row");
 
   // payloads hold while valid waits for ready
   a_aw_stable: assert property (@(posedge clk) disable iff (!bus.rst_n)

@@ -243,8 +243,9 @@ class ks_tests_order extends ks_tests_cal;
   endfunction
 
   // The rule of section "Timeouts" for the window packet of a job, from what the ports showed: r
-  // counts the responses offered from 64 cycles before the last beat until the end can count, and
-  // the close waits at most 7 cycles unless the other replica's end counted before 1 TIMEOUT.
+  // takes its bound if a response is offered from 64 cycles before the last beat until the end can
+  // count, and the close waits at most 7 cycles unless the other replica's end counted before 1
+  // TIMEOUT.
   function void window_bounds(ks_job job, int timeout, output int bounds[6], output bit alone, output int offered,
                               output int close_delay);
     int replica = job.window_replica;
@@ -257,17 +258,17 @@ class ks_tests_order extends ks_tests_cal;
         alone = 0;
     offered = 0;
     do begin
-      delay = ks_expiry_bound(job.code_slot, timeout, env.build.ports, alone, offered, 0, KS_EB_DELAY_MAX);
+      delay = ks_expiry_bound(job.code_slot, timeout, env.build.ports, env.build.slots, alone, offered, 0, KS_EB_DELAY_MAX);
       if (offers_between(job.window_end - 64, job.window_end + longint'(delay)) == offered) break;
       offered = offers_between(job.window_end - 64, job.window_end + longint'(delay));
     end while (1);
-    other_delay = ks_expiry_bound(job.code_slot, timeout, env.build.ports, 0,
+    other_delay = ks_expiry_bound(job.code_slot, timeout, env.build.ports, env.build.slots, 0,
                                   offers_between(job.end_cycle[other] - 64, job.end_cycle[other] + 256), 0,
                                   KS_EB_DELAY_MAX);
     close_delay = job.end_cycle[other] != 0 &&
                   job.end_cycle[other] + longint'(other_delay) < job.transfer_cycle[replica] + longint'(timeout) ? 0 : 7;
     for (int which = 0; which < 6; which++)
-      bounds[which] = ks_expiry_bound(job.code_slot, timeout, env.build.ports, alone, offered, close_delay, which);
+      bounds[which] = ks_expiry_bound(job.code_slot, timeout, env.build.ports, env.build.slots, alone, offered, close_delay, which);
   endfunction
 
   // Packet ends swept from below the bound up to which a packet is delivered to above the one
@@ -296,8 +297,8 @@ class ks_tests_order extends ks_tests_cal;
     foreach (timeouts[t]) begin
       int timeout = timeouts[t];
       int code_slot = sb.code_slot[1];
-      int first = ks_expiry_bound(code_slot, timeout, env.build.ports, 1, 0, 0, KS_EB_DELIVERED) - 8;
-      int last = ks_expiry_bound(code_slot, timeout, env.build.ports, 1, 0, 0, KS_EB_COUNTED) + 8;
+      int first = ks_expiry_bound(code_slot, timeout, env.build.ports, env.build.slots, 1, 0, 0, KS_EB_DELIVERED) - 8;
+      int last = ks_expiry_bound(code_slot, timeout, env.build.ports, env.build.slots, 1, 0, 0, KS_EB_COUNTED) + 8;
       int latest_delivered = -1;
       int earliest_expired = -1;
       int latest_kept = -1;
