@@ -396,7 +396,7 @@ Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 
 
 A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2, each signed). The block passes the offsets unchanged, and their unit is that of the channel controller. The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
 
-A response is taken in a cycle in which i_fresp_valid and o_fresp_ready are both high, and the controller must hold i_fresp_valid, i_fresp_id and i_fresp_status unchanged until then. Responses and packet ends share one lookup, which takes one of them a cycle and serves them in turn when both wait. o_fresp_ready is low only in a cycle in which the block takes a packet end ahead of a waiting response, and never in two cycles in a row, so a response is taken no later than the cycle after it is first offered. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES, and so is an OK response to a transfer. A response status of 2 or 3 counts as FAIL. Sequence counts restart at 0 for every tag after reset.
+A response is taken in a cycle in which i_fresp_valid and o_fresp_ready are both high, and the controller must hold i_fresp_valid, i_fresp_id and i_fresp_status unchanged until then. Responses and packet ends share one lookup, which takes one of them a cycle. Once it has taken a response, the next packet end goes first, and o_fresp_ready is low in the cycle in which that packet end is taken, whether or not a response is offered. o_fresp_ready is therefore low only in a cycle in which the block takes a packet end and never in two cycles in a row, so a response is taken no later than the cycle after it is first offered. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES, and so is an OK response to a transfer. A response status of 2 or 3 counts as FAIL. Sequence counts restart at 0 for every tag after reset.
 
 Timeouts
 ~~~~~~~~
@@ -503,6 +503,6 @@ a late response and a new request of the tag    the sequence count differs, so t
 Reset
 -----
 
-i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, o_m_rready and o_m_bready are high from that cycle on, and so is o_fresp_ready, except in the cycles of section "Flash request port" in which a packet end is taken ahead of a response. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
+i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, o_m_rready and o_m_bready are high from that cycle on, and so is o_fresp_ready, except for the single cycles of section "Flash request port" in which a packet end goes first. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
 
 The flash channel controllers must be reset with the block, so that no response or packet from before a reset arrives after it. The same holds for the host side: the interconnect in front of the AXI4 master must reset with i_rst_n, dropping open bursts and every response to a request issued before the reset, because the block issues no write data or response handshake for transactions from before the reset. The AXI4-Lite slave must likewise be reset together with its master or see no transaction open across the reset.
