@@ -870,6 +870,7 @@ module tb_seq;
           || dispatch_valid || result_ready || csr_rsp.ack || slot_close_valid || slot_free_valid) begin
         fail("handshake signal high in reset");
       end
+      report_wait = 0;
     end else begin
       if (job_valid && job_ready) on_job_accept();
       if (freq_valid && freq_ready) on_flash_request();
