@@ -1,0 +1,3 @@
+-f dv/unit/mapper/files.f
+dv/formal/mapper/ks_mapper_props.sv
+dv/formal/mapper/ks_mapper_bind.sv
