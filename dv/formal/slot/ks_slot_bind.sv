@@ -30,6 +30,7 @@ bind ks_sense_path ks_slot_props #(
     .cal_rd_slot    (i_cal_rd_slot),
     .load_rd_fire   (i_load_rd_valid && o_load_rd_ready),
     .load_rd_slot   (i_load_rd_slot),
+    .load_rd_answer (o_load_rd_data_valid),
     .free_count     (free_count),
     .return_valid   (allocator.return_valid),
     .return_slot    (allocator.return_slot)

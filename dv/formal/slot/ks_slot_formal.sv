@@ -183,6 +183,7 @@ module ks_slot_formal
       .cal_rd_slot    (i_cal_rd_slot),
       .load_rd_fire   (i_load_rd_valid && load_rd_ready),
       .load_rd_slot   (i_load_rd_slot),
+      .load_rd_answer (load_rd_data_valid),
       .free_count     (free_count),
       .return_valid   (allocator.return_valid),
       .return_slot    (allocator.return_slot)
@@ -239,24 +240,29 @@ module ks_slot_formal
     end
   end
 
-  // The mapper ends a load only after its last read has returned, and a slot is freed only while
-  // no load runs on it, so no slot is released while a load read of it waits in the soft buffer.
-  // Loads wait behind calibration reads of every slot, so without this a queued load could read
-  // its slot long after the release.
-  logic [NUM_SLOTS-1:0] load_waiting;
+  // Every load read in the queue or the read path is in the reference list, so the release rules
+  // keep queued loads off released slots.
+  localparam int LOAD_INDEX_W = $clog2(SOFT_READ_LATENCY + 1);
 
-  always_comb begin
-    load_waiting = '0;
-    if (buffer.load_valid_r) load_waiting[LIST_W'(buffer.load_req_r.slot)] = 1'b1;
-    if (buffer.load_skid_valid_r) load_waiting[LIST_W'(buffer.load_skid_r.slot)] = 1'b1;
-    if (i_load_rd_valid && load_rd_ready) load_waiting[LIST_W'(i_load_rd_slot)] = 1'b1;
-  end
+  logic [LOAD_INDEX_W-1:0] load_head_index;
+  logic [LOAD_INDEX_W-1:0] load_skid_index;
+
+  assign load_skid_index = LOAD_INDEX_W'(props.load_count_r - 1'b1);
+  assign load_head_index = LOAD_INDEX_W'(props.load_count_r - 1'b1 -
+      LOAD_INDEX_W'(buffer.load_skid_valid_r));
 
   always_comb begin
     if (i_rst_n && !first_r) begin
-      m_release_unread :
-      assume (!(i_free_valid && load_waiting[LIST_W'(i_free_slot)]) &&
-          !(i_load_end_valid && load_waiting[LIST_W'(i_load_end_slot)]));
+      h_load_count :
+      assert (int'(props.load_count_r) == $countones(
+          buffer.load_stage_r
+      ) + int'(buffer.load_valid_r) + int'(buffer.load_skid_valid_r));
+      h_load_skid_behind_head : assert (!buffer.load_skid_valid_r || buffer.load_valid_r);
+      h_load_head :
+      assert (!buffer.load_valid_r || props.load_list_r[load_head_index] == buffer.load_req_r.slot);
+      h_load_skid :
+      assert (!buffer.load_skid_valid_r ||
+          props.load_list_r[load_skid_index] == buffer.load_skid_r.slot);
       h_load_read_owned :
       assert ((!buffer.load_valid_r || (int'(buffer.load_req_r.slot) < NUM_SLOTS &&
           props.owned_r[LIST_W'(buffer.load_req_r.slot)])) &&

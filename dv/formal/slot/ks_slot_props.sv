@@ -43,6 +43,7 @@ module ks_slot_props
     input slot_t                 cal_rd_slot,
     input logic                  load_rd_fire,
     input slot_t                 load_rd_slot,
+    input logic                  load_rd_answer,
 
     // free list
     input logic  [COUNT_W-1:0] free_count,
@@ -55,6 +56,10 @@ module ks_slot_props
   localparam int QUEUE_COUNT_W = $clog2(NUM_TAGS + 1);
   localparam int AGE_W = $clog2(RETURN_BOUND + 1);
   localparam int FLIGHT_W = $clog2(NUM_PORTS + 5);
+
+  // load reads in the queue's head and skid entry and in each stage of the read path
+  localparam int LOAD_READS = SOFT_READ_LATENCY + 1;
+  localparam int LOAD_COUNT_W = $clog2(LOAD_READS + 1);
 
   // A request queue held in RAM answers three cycles later than one held in flops.
   localparam int GRANT_WAIT = ks_ram_pkg::use_flops($bits(slot_request_t), NUM_TAGS) ? 1 : 3;
@@ -69,31 +74,36 @@ module ks_slot_props
   logic     [    NUM_SLOTS-1:0] owned_r;
   logic     [    NUM_SLOTS-1:0] owned;
   logic     [    NUM_SLOTS-1:0] released_r;
-  tag_t                         owner_r        [NUM_SLOTS];
-  tag_t                         owner          [NUM_SLOTS];
-  gen_t                         gen_r          [NUM_SLOTS];
-  gen_t                         gen            [NUM_SLOTS];
+  tag_t                         owner_r         [ NUM_SLOTS];
+  tag_t                         owner           [ NUM_SLOTS];
+  gen_t                         gen_r           [ NUM_SLOTS];
+  gen_t                         gen             [ NUM_SLOTS];
   logic     [    NUM_SLOTS-1:0] release_now;
-  logic     [     FLIGHT_W-1:0] in_flight_r    [NUM_SLOTS];
-  logic     [     FLIGHT_W-1:0] in_flight      [NUM_SLOTS];
+  logic     [     FLIGHT_W-1:0] in_flight_r     [ NUM_SLOTS];
+  logic     [     FLIGHT_W-1:0] in_flight       [ NUM_SLOTS];
   logic     [    NUM_SLOTS-1:0] counted;
   logic                         slices_ready_r;
   logic     [    NUM_SLOTS-1:0] checked;
-  xfer_id_t                     wr_xfer_r      [NUM_PORTS];
-  logic                         wr_ok_r        [NUM_PORTS];
-  logic     [        AGE_W-1:0] released_age_r [NUM_SLOTS];
+  xfer_id_t                     wr_xfer_r       [ NUM_PORTS];
+  logic                         wr_ok_r         [ NUM_PORTS];
+  logic     [        AGE_W-1:0] released_age_r  [ NUM_SLOTS];
 
   // transfers that passed the first-beat check, and the port that holds each
-  logic                         receiving_r    [NUM_SLOTS] [REPLICAS];
-  logic                         receiving      [NUM_SLOTS] [REPLICAS];
-  logic     [       PORT_W-1:0] holder_r       [NUM_SLOTS] [REPLICAS];
-  logic     [       PORT_W-1:0] holder         [NUM_SLOTS] [REPLICAS];
-  logic                         start_ok_r     [NUM_PORTS];
-  tag_t                         start_owner_r  [NUM_PORTS];
-  xfer_id_t                     start_xfer_r   [NUM_PORTS];
+  logic                         receiving_r     [ NUM_SLOTS] [REPLICAS];
+  logic                         receiving       [ NUM_SLOTS] [REPLICAS];
+  logic     [       PORT_W-1:0] holder_r        [ NUM_SLOTS] [REPLICAS];
+  logic     [       PORT_W-1:0] holder          [ NUM_SLOTS] [REPLICAS];
+  logic                         start_ok_r      [ NUM_PORTS];
+  tag_t                         start_owner_r   [ NUM_PORTS];
+  xfer_id_t                     start_xfer_r    [ NUM_PORTS];
+
+  // slots of the load reads taken and not yet answered, oldest first
+  slot_t                        load_list_r     [LOAD_READS];
+  logic     [ LOAD_COUNT_W-1:0] load_count_r;
+  logic     [    NUM_SLOTS-1:0] load_unanswered;
 
   // requests in arrival order
-  tag_t                         queue_r        [ NUM_TAGS];
+  tag_t                         queue_r         [  NUM_TAGS];
   logic     [QUEUE_INDEX_W-1:0] queue_head_r;
   logic     [QUEUE_COUNT_W-1:0] queue_count_r;
   logic                         req_fire;
@@ -132,6 +142,30 @@ module ks_slot_props
     for (int s = 0; s < NUM_SLOTS; s++) begin
       release_now[s] = (free_valid && int'(free_slot) == s) ||
           (load_end_valid && int'(load_end_slot) == s);
+    end
+
+    load_unanswered = '0;
+    for (int i = 0; i < LOAD_READS; i++) begin
+      if (i < int'(load_count_r) && in_range(load_list_r[i])) begin
+        load_unanswered[index_t'(load_list_r[i])] = 1'b1;
+      end
+    end
+    if (load_rd_fire && in_range(load_rd_slot)) load_unanswered[index_t'(load_rd_slot)] = 1'b1;
+  end
+
+  // The soft buffer answers load reads in the order it takes them, so each strobe answers the
+  // oldest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_count_r <= '0;
+    end else begin
+      load_count_r <= load_count_r + LOAD_COUNT_W'(load_rd_fire) - LOAD_COUNT_W'(load_rd_answer);
+      if (load_rd_answer) begin
+        for (int i = 0; i + 1 < LOAD_READS; i++) load_list_r[i] <= load_list_r[i+1];
+      end
+      if (load_rd_fire && int'(load_count_r) - int'(load_rd_answer) < LOAD_READS) begin
+        load_list_r[int'(load_count_r)-int'(load_rd_answer)] <= load_rd_slot;
+      end
     end
   end
 
@@ -224,6 +258,15 @@ module ks_slot_props
       assume (!cal_rd_fire || (in_range(cal_rd_slot) && owned[index_t'(cal_rd_slot)]));
       m_load_read_owned :
       assume (!load_rd_fire || (in_range(load_rd_slot) && owned[index_t'(load_rd_slot)]));
+      m_load_end_answered :
+      assume (!load_end_valid || !in_range(
+          load_end_slot
+      ) || !load_unanswered[index_t'(load_end_slot)]);
+      m_free_answered :
+      assume (!free_valid || !in_range(free_slot) || !load_unanswered[index_t'(free_slot)]);
+
+      a_load_data_requested : assert (!load_rd_answer || load_count_r != '0);
+      a_load_reads_bounded : assert (int'(load_count_r) <= LOAD_READS);
 
       a_grant_free :
       assert (!grant_valid || (in_range(
@@ -276,74 +319,92 @@ module ks_slot_props
   end
 `endif
 `else
+  // checks wait for the first reset, because the top's reset registers start at random values
+  bit armed = 0;
+
+  always @(posedge i_clk) if (!i_rst_n) armed <= 1;
+
   m_free_owned :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) free_valid |-> in_range(
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n) free_valid |-> in_range(
       free_slot
   ) && owned[index_t'(free_slot)]);
   m_load_end_owned :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) load_end_valid |-> in_range(
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n) load_end_valid |-> in_range(
       load_end_slot
   ) && owned[index_t'(load_end_slot)]);
   m_one_release :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
       !(free_valid && load_end_valid && free_slot == load_end_slot));
   m_close_owned :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) close_valid |-> in_range(
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n) close_valid |-> in_range(
       close_slot
   ) && owned[index_t'(close_slot)]);
   m_cal_read_owned :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) cal_rd_fire |-> in_range(
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n) cal_rd_fire |-> in_range(
       cal_rd_slot
   ) && owned[index_t'(cal_rd_slot)]);
   m_load_read_owned :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) load_rd_fire |-> in_range(
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n) load_rd_fire |-> in_range(
       load_rd_slot
   ) && owned[index_t'(load_rd_slot)]);
+  m_load_end_answered :
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n) load_end_valid && in_range(
+      load_end_slot
+  ) |-> !load_unanswered[index_t'(load_end_slot)]);
+  m_free_answered :
+  assume property (@(posedge i_clk) disable iff (!armed || !i_rst_n) free_valid && in_range(
+      free_slot
+  ) |-> !load_unanswered[index_t'(free_slot)]);
+
+  a_load_data_requested :
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n) load_rd_answer |-> load_count_r != '0);
+  a_load_reads_bounded :
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n) int'(load_count_r) <= LOAD_READS);
 
   a_grant_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> in_range(
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n) grant_valid |-> in_range(
       grant.slot
   ) && !owned_r[index_t'(grant.slot)] && !released_r[index_t'(grant.slot)]);
   a_grant_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
       grant_valid |-> queue_count_r != '0 && grant.tag == queue_r[queue_head_r]);
   a_grant_generation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
       grant_valid |-> grant.gen == gen_r[index_t'(grant.slot)] + 1'b1);
   a_return_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
       return_valid |-> released_r[index_t'(return_slot)] && in_flight[index_t'(return_slot)] == '0
       && !checked[index_t'(return_slot)]);
   a_slots_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_count) + $countones(
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n) int'(free_count) + $countones(
       owned
   ) + $countones(
       released_r
   ) == NUM_SLOTS);
   a_grant_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
       queue_count_r != '0 && free_count != '0 |-> ##[0:GRANT_WAIT] grant_valid);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_start_owner :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
         start_rsp_valid[p] && start_rsp[p].pass |-> start_ok_r[p]
         && start_rsp[p].tag == start_owner_r[p]);
     a_write_holder :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ok[p] |-> in_range(
+    assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n) wr_ok[p] |-> in_range(
         wr_xfer_r[p].slot
     ) && owned[index_t'(wr_xfer_r[p].slot)] && gen[index_t'(wr_xfer_r[p].slot)] ==
         wr_xfer_r[p].gen && receiving[index_t'(wr_xfer_r[p].slot)][wr_xfer_r[p].replica] &&
         int'(holder[index_t'(wr_xfer_r[p].slot)][wr_xfer_r[p].replica]) == p);
     a_grant_checked :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_grant[p] |-> wr_ok_r[p]);
+    assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n) wr_grant[p] |-> wr_ok_r[p]);
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     a_landed_granted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) counted[s] |-> in_flight[s] != '0);
+    assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n) counted[s] |-> in_flight[s] != '0);
     a_return_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
         released_r[s] |-> ##[0:RETURN_BOUND-1] !released_r[s]);
   end
 `endif

@@ -487,7 +487,9 @@ module tb_sense_path #(
     if (with_end) end_load(slot);
   endtask
 
+  // A load ends only once every read of it has returned its data, as the mapper ends it.
   task automatic end_load(input int slot);
+    while (rst_n && load_expect.size() != 0) @(negedge clk);
     repeat (4) @(negedge clk);
     load_end_valid = 1'b1;
     load_end_slot  = slot_t'(slot);
