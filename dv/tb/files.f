@@ -2,3 +2,5 @@
 -f dv/tb/bench.f
 dv/tb/ks_load_bind.sv
 dv/tb/ks_status_bind.sv
+dv/formal/mapper/ks_mapper_props.sv
+dv/formal/mapper/ks_mapper_bind.sv

@@ -319,7 +319,7 @@ module ks_slot_props
   end
 `endif
 `else
-  // checks wait for the first reset, because the top's reset registers start at random values
+  // checks wait for the first reset, before which the registers may hold random values
   bit armed = 0;
 
   always @(posedge i_clk) if (!i_rst_n) armed <= 1;
