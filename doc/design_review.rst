@@ -134,7 +134,7 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - Calibration expects the raw data a fixed three cycles after its read, and the read passes from the writeback through calibration into the soft buffer, which refuses the mapper and the ingest in the same cycle. Slot slices and registered boundaries move the return, so decoded columns are counted against other columns' data, and the chain across three units cannot meet the clock.
      - high
      - ks_calib registers the writeback's read at its port, and ks_soft_buffer registers every read request at its ports (a two-entry queue for loads, whose ready comes from a register), and the slot allocator answers each ingest write check from a register, against the slot table of the grant cycle. Calibration takes the read latency from SOFT_READ_LATENCY in ks_pkg, and the mapper pairs its data by the data-valid strobe. The latencies are given in the design document, section "Soft buffer" of the sense path. The two paths through ks_cal_hold are registered too: ks_calib drives the hold pulse from registers a cycle after the dispatch handshake, and ks_cal_hold drives the release to the slot allocator from registers.
-     - every tb_top_cal and tb_top_large_cal test and tb_top_large_load_cal under the simulator, bit-exact against the model; tb_calib, tb_sense_path, tb_sense_path_small, tb_mapper, tb_writeback and tb_sense_path_props; assertion a_count_pairs_column of ks_calib, active in every run, that the soft read answered by each data-valid strobe is of the slot and column of the decoded column being counted; assertions a_hold_before_release of ks_calib and a_held_slot_kept of ks_cal_hold, and make formal-slot, under the assumption that no slot is freed, nor its load ended, while a load read of it waits in the soft buffer's load queue (m_release_unread)
+     - every tb_top_cal and tb_top_large_cal test and tb_top_large_load_cal under the simulator, bit-exact against the model; tb_calib, tb_sense_path, tb_sense_path_small, tb_mapper, tb_writeback and tb_sense_path_props; assertion a_count_pairs_column of ks_calib, active in every run, that the soft read answered by each data-valid strobe is of the slot and column of the decoded column being counted; assertions a_hold_before_release of ks_calib and a_held_slot_kept of ks_cal_hold, and make formal-slot, under the assumption that no slot is freed, nor its load ended, while a load read of it has not been answered (m_load_end_answered, m_free_answered), whose load end half make formal-mapper proves at the mapper's ports (a_load_end_answered) and which every top-level test asserts at the mapper's ports
    * - 16
      - A unit built of slice blocks and itself placed as a block in the top needs the upper layers for its own grid and buses. Its abstract then blocks them, and the top can neither connect power to it nor route over it. Today's units already strap M6 and route to M7.
      - high

@@ -17,7 +17,8 @@ Weaknesses
 - Mutant M064 (the index width of ks_soft_buffer taken for one slot or more instead of more than one) is waived as equivalent at the shipped slot counts of 4 and 16, where both expressions give the same width. No eqy proof of the soft buffer was run, as its partitions would take hours. It is the only waiver.
 - Deliberate test bugs on copies of the RTL (test plan, section "Deliberate test bugs on copies of the RTL") show what the soft buffer, ingest and allocator tests miss. A syndrome queue held one entry late passes every test, tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held included. It probably only loses a spare entry, because the beat behind every push is held a cycle for the write register, which is not proved. A slot returned to the free list while a checked word is still in flight (the allocator ignoring the write-busy mask) is caught only by tb_ingest_release_held, and only since the soft buffer keeps granted words in port registers. A transfer check against the slot table of the cycle before is caught only by an assertion of the allocator, fixed priority among the ports only by tb_soft_buffer with four ports, and a write granted while its slot is read only by the unit test of the soft buffer. Earlier, on copies of the allocator, an allocator that ignores a transfer close and one that returns a slot before its granted writes land both passed tb_top_stall_resume, tb_top_large_stall_resume and tb_sense_path.
 - The syndrome weight of a packet cut inside a column is zero (sense-path design, section "Ingest port"). tb_ingest_back_to_back and tb_ingest_end_reject accept either zero or the weight of its completed columns for such a packet, and tb_sense_path does not check it, so a wrong nonzero weight there would pass. The sequencer excludes a short replica whatever its weight, so no job outcome depends on it.
-- The slot proof assumes that a slot is never freed, nor its load ended, while a load read of it waits in the soft buffer's load queue (m_release_unread, design document, section on formal proofs). The soft buffer holds a load behind calibration reads of any slot, so without the assumption the proof finds a queued load of a released slot. The mapper gives the property, because it ends a load only after its last read has returned, but that is neither proved nor checked by an assertion, since the assumption names the soft buffer's queue and has no simulator form.
+- The slot proof assumes that a slot is never freed, nor its load ended, while a load read of it that the soft buffer took has not been answered by its data-valid strobe (m_load_end_answered and m_free_answered, design document, section "Formal proofs"). The mapper proof proves the load end half at the mapper's ports (a_load_end_answered), but the load end reaches the allocator through ks_cal_hold one or two cycles later, or at calibration's release, and the mapper can read the next load's slot in between. The assumption then rests on that slot being another one, because a slot is dispatched once between its grant and its release, which no proof covers. The frees come from the sequencer, which frees only a slot whose pass it did not dispatch, and that is not proved either. Neither assumption is checked by an assertion in the top-level tests, which bind only the mapper's property module, so the read port between the mapper and the soft buffer, which no proof holds whole, is checked there only from the mapper's side.
+- The slot proof's property module, bound into ks_sense_path of tb_top_many to check m_load_end_answered and m_free_answered in the block, failed its assertion a_grant_order 16 times under the simulator, from the 17th slot request on. Each time the module's own queue of requests read an unknown value at entry 16 or above, while the test's completions and data matched the model. The module is sized for the 32 tags of the small build there, as in tb_sense_path_small_props, which passes. The cause was not found and the run was not made under Verilator, so the module is not bound into the top-level tests.
 - Synthesis lint (``make elab``) reports reads that can pass the end of an array, and none of them can be reached. In both builds it reports the flop form of ``ks_ram_1r1w`` in the spine's 80-entry write tag queue and 160-entry rotation memories, because it judges the wrapper alone. The spine folds both addresses inside the arrays before they reach the wrapper. In ks_small, with one core, ks_dispatcher reads its buffer states, and ks_writeback its done, job, unload valid and unload data inputs, at a one-bit index on arrays of one entry. The dispatcher's index and the writeback's done index come from the encoder of a one-input arbiter, which gives 0 in every state, and the writeback's core register is reset to 0 and loads only that index. The 100-entry ``ks_ram_1p`` of the common lint wrapper does read past its end at addresses 100 to 127 of the wrapper's address port. That wrapper is only linted and elaborated, and neither build has a flop ``ks_ram_1p`` of that shape. A read past the end gives x in the simulator and any value in the netlist, so a unit that gives either wrapper a depth that is not a power of two, or an array of one entry, must keep its indices inside the array. Verilator's lint reports only an index wider than its array needs, so it finds none of these reads. These verdicts come from reading the code, and no test or proof checks them.
 
 Verification gaps

@@ -129,6 +129,8 @@ Two probes are bound into the design by module name (``dv/tb/ks_load_bind.sv``),
 
 A third probe, bound into ks_top, follows the slots that loads and calibration release. A load end of a slot that calibration does not hold must reach the allocator's release input exactly one cycle after the mapper's o_load_end, or two cycles after it when calibration's release comes in the same cycle, and the slot that calibration holds must reach it one cycle after calibration's release and never at its load end (design document, section "Claim and slot hold" of calibration). Any other release on that input is an error. A slot so released must then leave the allocator's returning state, which puts it back on the free list, within NUM_SLOTS + 2 x NUM_PORTS + 6 cycles of its release, the return bound that the slot proof gives (design document, section "Formal proofs"). The test prints the number of such releases and the longest return. Releases of slots whose pass is not loaded come from the sequencer and are not followed. In the 87 top-level tests of ``dv/tests.list``, run under both simulators, every such slot was back on the free list one cycle after its release. The netlist simulation binds no probe and checks no load.
 
+The property module of the mapper proof is bound into ks_mapper in every top-level test as well, in its simulator form (design document, section "Formal proofs"). It asserts that a load ends only once every read it issued has returned its data-valid strobe, with no read request in that cycle, that its reads and its load end name its slot, and that loads do not overlap, and its assumptions check that the soft buffer answers only reads it took and that every load names a code of 2 to NB_MAX columns. It waits for the first reset, as the probes do.
+
 Tests
 -----
 
@@ -977,6 +979,16 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ``assign handoff_ok = !first || handoff_wait_r < i_head_degree;``, ``assign handoff_ok = 1'b1;`` (a layer issued whether or not the write-phase register is free)
      - tb_dec_core in its case "short layers after long ones" by decoded bits (254 columns), assertions a_handoff_free and a_rebuild_layer. Its case "row degrees 4 and 64" and the commit counts passed
      - tb_dec_stop_in_flight
+   * - D52
+     - ks_mapper.sv:93
+     - ``assign last_write = lanes_valid && write_column_r == last_column;``, ``assign last_write = lanes_valid && write_column_r == last_column - 1'b1;`` (a load ends one column write early)
+     - tb_top_single by assertion a_writes_in_load of ks_mapper and the load probe (144 reads, 144 words, the load 154 cycles long where the read rule gives 155). a_load_end_answered held, because every read had returned its data-valid strobe before the load end. The completion and data bytes matched the model
+     - none
+   * - D53
+     - ks_mapper.sv:118
+     - ``load_end_r <= state_r == LOAD_DRAIN && last_write;``, ``load_end_r <= read_fire && read_column_r == last_column;`` (a load ends at the take of its last read, before its reads return)
+     - tb_top_single by assertion a_load_end_answered of the mapper's property module at the load end, assertion a_end_after_last of ks_mapper in the same cycle, and the load probe (144 reads, 135 words, 145 cycles). The completion and data bytes matched the model
+     - none
 
 The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held were written for them. These four bugs were planted again on copies in the same way, and the runs of the new tests (both forms each) were made on each copy under the simulator, on the soft buffer of the first runs for the first two tests and again on the soft buffer with port registers for all three. The rows D1 to D9 on ks_soft_buffer.sv give the lines of the soft buffer before the port registers and were not planted again on it. Every bug except D12 is now caught by at least one test.
 
@@ -986,6 +998,8 @@ The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/
 * D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and with the bug planted the runs whose close rejected the last word of a whole packet, or the end word of a cut or one-beat packet, counted neither a report nor a drop.
 
 D45 to D51 were planted in the same way, each in its own copy of the repository outside it, and each ran only the tests named in its row, under the simulator (``make test-one ... SIMULATORS=sim``). They show that the commit counts of the decoder tests (D45, D46), the release check of tb_calib (D47) and the slot probe of the top-level tests (D48, D49) can fail, and which tests see the faults of findings 2 and 5 of the design review (D51, D50). The files of D45, D46 and D51 are in rtl/dec, and those of D47 and D48 in rtl/calib.
+
+D52 and D53 were planted in the same way, in build/plant/D52 and build/plant/D53, and each ran tb_top_single under the simulator with JOBS=1. They show that the mapper's property module, bound into every top-level test (section "Load probes"), fails on a load that ends before its reads have returned (D53), and that it does not see a load that ends early once every read has returned (D52), which the load probe sees. The mapper proof finds both, because its soft buffer may hold the last answer back (design document, section "Formal proofs").
 
 D17 to D25 are deliberate test bugs like the others, planted in the same way on copies of the soft buffer with one read port and a SOFT_READ_LATENCY of 8, and each ran the five read-port runs: tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small. The ingest runs were not made on them. The small build has one read group, the first of its only side, so D20 cannot show there, and the read sweeps never present a load while another waits, so the skid entry never fills in them (D23).
 

@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-SymbiYosys proves the tag table, the slot allocator and the pass bound of the sequencer at small sizes. Each unit has a folder in dv/formal with these parts:
+SymbiYosys proves the tag table, the slot allocator, the mapper's load end and the pass bound of the sequencer at small sizes. Each unit has a folder in dv/formal with these parts:
 
 ========================== =====================================================================
 file                       contents
@@ -14,11 +14,11 @@ ks_<unit>_formal.sv        proof top: the RTL wired as in its parent, reset in t
 ks_<unit>_bind.sv, bind.f  binds the property module into the unit for the simulator
 ========================== =====================================================================
 
-The proofs read the RTL with SYNTHESIS and FORMAL defined, so the RTL's own assertions are left out and each property is stated as an immediate assertion. Without FORMAL the same module states every property as a concurrent assertion and every input assumption as a concurrent assumption, and the bind file places it inside the unit. The simulator and Verilator run the unit testbenches with it as the tests tb_front_end_props, tb_sense_path_props, tb_sense_path_small_props and tb_seq_props, where an assumption checks the rest of the design and the testbench. The helpers are lemmas about FIFO pointers, skid registers and tables that let the induction close. They are proved with the properties but have no simulator form, because they name RTL internals.
+The proofs read the RTL with SYNTHESIS and FORMAL defined, so the RTL's own assertions are left out and each property is stated as an immediate assertion. Without FORMAL the same module states every property as a concurrent assertion and every input assumption as a concurrent assumption, and the bind file places it inside the unit. The simulator and Verilator run the unit testbenches with it as the tests tb_front_end_props, tb_mapper_props, tb_sense_path_props, tb_sense_path_small_props and tb_seq_props, where an assumption checks the rest of the design and the testbench. The mapper's property module is also bound into every top-level test (``dv/tb/files.f``, ``files_large.f`` and ``files_slots.f``), where its assumptions check the soft buffer and the dispatcher that drive the mapper in the block. The helpers are lemmas about FIFO pointers, skid registers and tables that let the induction close. They are proved with the properties but have no simulator form, because they name RTL internals.
 
 The invariant that a corrected completion was decoded to a zero syndrome and passed its CRC is not proved. It is asserted in simulation, in every top-level test, by the completion checkers of the testbench (test plan, section "Completion checkers").
 
-Reset is free after the first cycle, so every proof also covers a reset in mid-traffic. A task that fails, stays undecided, has a process that runs past 1,800 s of processor time (``FORMAL_CPU_SECONDS`` of the Makefile) or stops with an error fails ``make formal``, and so does a cover that is not reached. The target reads the status of every task listed in each .sby file, so a task that leaves no status fails too. It also fails when a property or assumption of a property module has no simulator form, or when no test of ``dv/tests.list`` runs the folder's bind file. Every folder with a .sby file is run. The folders run in parallel within the make job slots (``JOBS``), and the proof tasks take their slots from the same job server, so a machine with few cores runs them in turn rather than all at once. ``make formal JOBS=2`` passed every task in 6.5 minutes on a machine loaded by other work. The target runs in CI.
+Reset is free after the first cycle, so every proof also covers a reset in mid-traffic. A task that fails, stays undecided, has a process that runs past 1,800 s of processor time (``FORMAL_CPU_SECONDS`` of the Makefile) or stops with an error fails ``make formal``, and so does a cover that is not reached. The target reads the status of every task listed in each .sby file, so a task that leaves no status fails too. It also fails when a property or assumption of a property module has no simulator form, or when no test of ``dv/tests.list`` runs the folder's bind file. Every folder with a .sby file is run. The folders run in parallel within the make job slots (``JOBS``), and the proof tasks take their slots from the same job server, so a machine with few cores runs them in turn rather than all at once. ``make formal JOBS=2`` passed every task in 3 min 21 s on a machine loaded by other work. The target runs in CI.
 
 Tag table
 ---------
@@ -58,48 +58,83 @@ Slot allocator
 
 The proof top holds ks_slot_alloc and ks_soft_buffer with 4 slots, 2 ports and 4 tags, wired as in ks_sense_path. The bank macros are replaced by a stub (ks_ram_1p_stub.sv), because no property depends on buffer data. First-beat checks, port words, closes, frees, load ends and calibration and load reads are free inputs, so stale transfers and writes from any port are covered. The rules on them are that a port holds its word unchanged up to and including the cycle in which the soft buffer answers it, as the ingest does, and that a read names an owned slot, as the mapper and calibration do. A grant counts as ownership from the cycle it is presented.
 
-=================== =========================================================================
-property            statement
-=================== =========================================================================
-a_grant_free        a slot is granted only if it is neither owned nor waiting to return
-a_grant_order       grants follow the order of the requests
-a_grant_generation  every grant carries the slot's next generation
-a_start_owner       a first beat passes only for the current generation of an owned slot, and
-                    its answer names the owner
-a_write_holder      a write check passes only for the current generation of an owned slot,
-                    on a transfer in progress, from the port that started it, as the table
-                    stands in the cycle the result is given
-a_grant_checked     a word is granted into its port register only in a cycle whose check
-                    passed
-a_landed_granted    a data word is written at the macros of a slot only while a granted
-                    data word of the slot has not yet been written, so no word lands
-                    twice or without a grant
-a_return_released   a slot returns to the free list only after its release, and never while
-                    a word of it passes its check or a granted data word of it has not
-                    yet been written at its macros
-a_slots_conserved   free, owned and returning slots add up to NUM_SLOTS
-a_grant_wait        a waiting request is granted within 1 cycle while a slot is free (3
-                    cycles when the request queue is held in RAM, simulation only)
-a_return_bound      a released slot is back on the free list within NUM_SLOTS + 2 x
-                    NUM_PORTS + 6 (14) cycles, however long or short other slots are held
-=================== =========================================================================
+===================== =======================================================================
+property              statement
+===================== =======================================================================
+a_grant_free          a slot is granted only if it is neither owned nor waiting to return
+a_grant_order         grants follow the order of the requests
+a_grant_generation    every grant carries the slot's next generation
+a_start_owner         a first beat passes only for the current generation of an owned slot, and
+                      its answer names the owner
+a_write_holder        a write check passes only for the current generation of an owned slot,
+                      on a transfer in progress, from the port that started it, as the table
+                      stands in the cycle the result is given
+a_grant_checked       a word is granted into its port register only in a cycle whose check
+                      passed
+a_landed_granted      a data word is written at the macros of a slot only while a granted
+                      data word of the slot has not yet been written, so no word lands
+                      twice or without a grant
+a_return_released     a slot returns to the free list only after its release, and never while
+                      a word of it passes its check or a granted data word of it has not
+                      yet been written at its macros
+a_slots_conserved     free, owned and returning slots add up to NUM_SLOTS
+a_grant_wait          a waiting request is granted within 1 cycle while a slot is free (3
+                      cycles when the request queue is held in RAM, simulation only)
+a_return_bound        a released slot is back on the free list within NUM_SLOTS + 2 x
+                      NUM_PORTS + 6 (14) cycles, however long or short other slots are held
+a_load_data_requested a load data-valid strobe comes only while a load read that the soft
+                      buffer took has not been answered
+a_load_reads_bounded  at most SOFT_READ_LATENCY + 1 (9) load reads are taken and not yet
+                      answered
+===================== =======================================================================
 
-The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or once its granted data words have been written. A word granted in the release cycle can wait in its port register behind a calibration read of its slot handshaken before the release and behind the other port, and then takes four more cycles to its macros. No load read of the slot can still wait then, because a slot is released only while none waits (m_release_unread). The soft buffer holds a load behind calibration reads of any slot, so without that assumption a queued load could read its slot any time after the release, and the mapper, which ends a load only after its last read has returned, never releases a slot that way. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once. The reference counts the granted data words of each slot that have not yet been written, from o_wr_grant and the write enables of the slices. Writes in the first cycle after a reset are not counted, because the slices leave reset a cycle after i_rst_n and can still write a word granted before the reset.
+The proof of a_return_bound assumes nothing about how long slots are held, so it covers slots that are granted and released in the same cycle. A released slot can be returned from the cycle after its release, or once its granted data words have been written. A word granted in the release cycle can wait in its port register behind a calibration read of its slot handshaken before the release and behind the other port, and then takes four more cycles to its macros. No load read of the slot can still wait then, because a slot is released only once every load read of it has been answered (m_load_end_answered and m_free_answered). The soft buffer holds a load behind calibration reads of any slot, so without these assumptions a queued load could read its slot any time after the release. Returnable slots are taken back one a cycle in round-robin order, so each waits behind every other slot at most once. The reference counts the granted data words of each slot that have not yet been written, from o_wr_grant and the write enables of the slices. Writes in the first cycle after a reset are not counted, because the slices leave reset a cycle after i_rst_n and can still write a word granted before the reset.
 
-================= ============================================================================
-assumption        statement
-================= ============================================================================
-m_free_owned      a free names an owned slot
-m_load_end_owned  a load end names an owned slot
-m_one_release     a free and a load end never name the same slot in one cycle
-m_close_owned     a close names an owned slot
-m_cal_read_owned  a calibration read handshake names an owned slot
-m_load_read_owned a load read handshake names an owned slot
-m_release_unread  a free or a load end never names a slot whose load read waits in the soft
-                  buffer's queue or is handshaken in that cycle
-================= ============================================================================
+=================== ==========================================================================
+assumption          statement
+=================== ==========================================================================
+m_free_owned        a free names an owned slot
+m_load_end_owned    a load end names an owned slot
+m_one_release       a free and a load end never name the same slot in one cycle
+m_close_owned       a close names an owned slot
+m_cal_read_owned    a calibration read handshake names an owned slot
+m_load_read_owned   a load read handshake names an owned slot
+m_load_end_answered a load end never names a slot of which a load read has been taken and
+                    not yet answered by its data-valid strobe, or is taken in that cycle
+m_free_answered     a free never names such a slot
+=================== ==========================================================================
 
-m_release_unread names the soft buffer's load queue, so like the helpers it is stated in the proof top only and has no simulator form. A helper states that every load in the queue names an owned slot.
+m_load_end_answered is a_load_end_answered of the mapper proof (section "Mapper load end"), stated for each slot at the allocator's release input, and m_free_answered is the same rule for the sequencer's frees. Both are stated at the ports of the sense path. The reference keeps the slots of the load reads that the soft buffer has taken and not yet answered, oldest first, and takes each data-valid strobe as the answer to the oldest, because the soft buffer answers loads in order. The helpers state that this list holds one entry for each load in the queue's head and skid entry and in each stage of the read path, that the last entries name the slots of the head and the skid entry, and that every load in the queue names an owned slot. a_load_data_requested is the rule that the mapper proof assumes of the soft buffer (m_load_data_requested).
+
+Mapper load end
+---------------
+
+The proof top holds ks_mapper alone. The dispatcher's load commands, the soft buffer's read ready and data-valid strobe, calibration's table requests and the register bus are free inputs, and the soft data is held at zero, because no property reads it. The reference counts the load reads that the soft buffer has taken and not yet answered by its data-valid strobe, and keeps the slot of the load that runs from its command to its load end.
+
+===================== =======================================================================
+property              statement
+===================== =======================================================================
+a_load_end_answered   a load end comes only when every load read taken has been answered, and
+                      with no read request in that cycle
+a_load_end_slot       a load end ends a load that runs and names its slot
+a_read_in_load        a read request comes only while a load runs and names its slot
+a_load_one_at_a_time  a load command is taken only while no load runs, or in the cycle of the
+                      load end
+===================== =======================================================================
+
+===================== =======================================================================
+assumption            statement
+===================== =======================================================================
+m_load_data_requested a data-valid strobe comes only while a load read has been taken and not
+                      yet answered
+m_load_columns        a load command names a code of 2 to NB_MAX columns
+===================== =======================================================================
+
+The helpers state that the mapper's own count of outstanding reads equals the reference, that a load runs exactly while the mapper is not idle or shows its load end, and that every read taken is accounted once, as unanswered, in one of the two lane stages or as a column written. A load that is reading has read fewer columns than its code has, and a load that drains has read them all. With these the properties close by induction at depth 4. a_load_end_answered follows because the mapper ends a load one cycle after it writes the last of its columns, and each column written stands for one answered read.
+
+The two proofs meet at the soft buffer's load read port. The mapper proof assumes of the soft buffer what the slot proof proves (a_load_data_requested), and the slot proof assumes of the mapper, for each slot, what the mapper proof proves (a_load_end_answered with a_read_in_load and a_load_end_slot). The mapper's properties in a cycle depend only on the strobes of earlier cycles, so the two proofs do not argue in a circle, and together they hold without either assumption. The read port runs from the mapper to the sense path through ks_top as wires, and the sense path masks the data-valid strobe with its reset, which is the mapper's reset. No proof holds both units, so that link is checked in simulation only, by the mapper's property module in every top-level test, which sees the signals of the soft buffer's port apart from that mask.
+
+The load end does not reach the allocator as a wire. ks_cal_hold registers it, so it arrives one cycle after the mapper's o_load_end, or two when calibration's release comes in the same cycle, or at calibration's release for the slot that calibration holds. In that time the mapper can take the next load and read its slot. m_load_end_answered then still holds only if that slot is another one, which follows from a slot being dispatched once between its grant and its release. That is not proved. The frees come from the sequencer, which frees a slot only for a pass it has not dispatched, and no proof covers that either. m_load_end_answered and m_free_answered have a simulator form, which tb_sense_path_props and tb_sense_path_small_props check against their testbench, but the slot property module is not bound into the top-level tests (known issues), so no assertion checks them in the block. The slot probe of the top-level tests checks that every load end reaches the allocator at the time given above (test plan, section "Load probes").
 
 Sequencer
 ---------
@@ -149,25 +184,29 @@ tag table      a_acquire_free to a_job_once (8)          full proof by induction
                                                          depth 4
 tag table      a_release_bound                           full proof by induction,     pass
                                                          depth 4
-slot allocator a_grant_free to a_grant_wait (10)         full proof by induction,     pass
-                                                         depth 4
+slot allocator a_grant_free to a_grant_wait,             full proof by induction,     pass
+               a_load_data_requested and                 depth 4
+               a_load_reads_bounded (12)
 slot allocator a_return_bound                            full proof by induction,     pass
                                                          depth 8
+mapper         a_load_end_answered to                    full proof by induction,     pass
+               a_load_one_at_a_time (4)                  depth 4
 sequencer      a_pass_bound to a_dispatch_once (7)       full proof by induction,     pass
                                                          depth 4
 ============== ========================================= ============================ ======
 
-The last run of ``make formal`` passed in 7 min 24 s on 8 cores shared with other jobs (load average about 56). Each task ended this long after its folder started:
+The last run of ``make formal JOBS=2`` passed in 3 min 21 s (5 min 50 s of processor time) on 8 cores shared with other jobs (load average about 40). Each task ended this long after its folder started:
 
 =========== ======== ======== ========
 folder      prove    progress cover
 =========== ======== ======== ========
-tag         27 s     54 s     108 s
-slot        79 s     330 s    442 s
-seq         426 s             384 s
+mapper      5 s               6 s
+tag         7 s      13 s     26 s
+slot        44 s     139 s    193 s
+seq         93 s              151 s
 =========== ======== ======== ========
 
-Two earlier runs at load averages of about 50 and 65 failed, with the slot and sequencer folders past their limit while the tag folder passed (the first with the slot progress task at depth 10). No run on an idle machine has been made since the slot allocator's return order changed.
+A run before the mapper proof was added passed in 7 min 24 s at a load average of about 56, with the tag, slot and sequencer folders done 108 s, 442 s and 426 s after their start. Two earlier runs at load averages of about 50 and 65 failed, with the slot and sequencer folders past their limit while the tag folder passed (the first with the slot progress task at depth 10). No run on an idle machine has been made since the slot allocator's return order changed.
 
 The slot folder was run again alone (``make formal-slot JOBS=2``) after the soft buffer was rebuilt from slot slices with registered ports. It passed all three tasks in about 8.5 minutes at a load average of about 20 (prove 1.5 min, progress 6.8 min, cover 8.4 min after the start). A first run at a load average of about 70 proved the properties and failed the progress task by an induction counterexample of a_return_bound at the old bound of NUM_SLOTS + 2, and a second run at the same load passed the prove task and ran the two others past their limit. The sequencer and tag folders were not run again, since nothing they read changed.
 
@@ -179,12 +218,14 @@ The soft buffer's port registers and group copies changed the slot proof again. 
 
 The soft buffer's single read port changed the slot proof once more. A load now waits behind calibration reads of any slot, and the prove task failed by an induction counterexample that started from two queued loads of a released slot and held a word of that slot in its port register past the helper's bound. The proof top then gained m_release_unread and the helper on the slots of queued loads. ``make formal-slot JOBS=3`` passed all three tasks on that RTL at a load average of about 50 (prove 321 s, progress 476 s, cover 389 s). A run before it at a load average of about 90 passed the prove task and ran the progress and cover tasks past their limit.
 
-Every cover of the three proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The four simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled.
+The slot proof's release assumption was then restated at the sense path's ports, as m_load_end_answered and m_free_answered, and the mapper proof was added to prove the load end half of it. ``make formal-slot JOBS=2`` passed all three slot tasks with the new assumptions, helpers and properties in 2 min 52 s (3 min 12 s of processor time) at a load average of about 36, where the folder as it stood before, run the same way at about the same load, took 3 min 58 s (3 min 6 s of processor time). ``make formal-mapper`` takes about 10 s.
+
+Every cover of the four proof tops is reached (tag table by cycle 8, slot allocator by cycle 11, mapper by cycle 7, sequencer by cycle 13), so the assumptions leave the behavior above reachable. The mapper's covers include a load end in the cycle that takes the next load. The five simulation tests pass under the simulator and under Verilator with every concurrent assertion and assumption enabled. tb_mapper_props, tb_sense_path_props and tb_sense_path_small_props were run under both after this change.
 
 Planted faults
 --------------
 
-Each property was seen to fail on a planted fault. A fault was applied to a copy of the RTL outside the source tree and the proof run once as a bounded check from reset, with the helpers turned into covers so that the reported failure is a real trace from reset. The sequencer's a_one_completion run had the other properties turned into covers, because a_completion_passes fails on the same trace. The sequencer runs went to a depth of 22 (30 for a_slot_request_once, whose duplicate request leaves at cycle 22). A bounded run to 45 cycles did not finish in its 600 s, so the a_dispatch_once fault was seen to stop the induction from closing (the helper h_tokens fails first) and to fail the property in the simulator on tb_seq with the property module bound in. The two a_return_bound faults were run on the round-robin allocator with the first-beat, write, close and read inputs held idle, which the return order does not need, so that the bounded check stays short.
+Each property but a_load_data_requested and a_load_reads_bounded of the slot proof, which were not run on a planted fault, was seen to fail on one. A fault was applied to a copy of the RTL outside the source tree and the proof run once as a bounded check from reset, with the helpers turned into covers so that the reported failure is a real trace from reset. The sequencer's a_one_completion run had the other properties turned into covers, because a_completion_passes fails on the same trace. The sequencer runs went to a depth of 22 (30 for a_slot_request_once, whose duplicate request leaves at cycle 22). A bounded run to 45 cycles did not finish in its 600 s, so the a_dispatch_once fault was seen to stop the induction from closing (the helper h_tokens fails first) and to fail the property in the simulator on tb_seq with the property module bound in. The two a_return_bound faults were run on the round-robin allocator with the first-beat, write, close and read inputs held idle, which the return order does not need, so that the bounded check stays short. The mapper runs went to a depth of 24.
 
 ==================== ================== =================================================================
 property             file               fault
@@ -209,6 +250,12 @@ a_grant_wait         ks_slot_alloc.sv   allocation only with two or more free sl
 a_return_bound       ks_slot_alloc.sv   lowest-numbered returnable slot taken back first (return pick
                                         never advanced), fails at step 13 with slot 3 held back
 a_return_bound       ks_slot_alloc.sv   no return in a cycle with an allocation, fails at step 12
+a_load_end_answered  ks_mapper.sv       load end raised at the take of the last read, fails at step 4
+a_load_end_answered  ks_mapper.sv       load end one column write early, fails at step 6
+a_load_end_slot      ks_mapper.sv       load end names the slot of the command at the input, fails at
+                                        step 7
+a_read_in_load       ks_mapper.sv       reads name the slot of the command at the input, fails at step 2
+a_load_one_at_a_time ks_mapper.sv       a load taken while the last one drains, fails at step 4
 a_pass_bound         ks_seq_engine.sv   another pass allowed after the last
 a_one_completion     ks_seq_engine.sv   completion tag with its low bit flipped
 a_completion_passes  ks_seq_engine.sv   completion pass count one too high

@@ -59,7 +59,7 @@ This is the command that CI runs (`.ci/run`), and `-k` lets every target run and
 | `make elab` | the synthesis lint on both builds |
 | `make mutants` | the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)) |
-| `make formal` | the proofs of the tag table, the slot allocator and the sequencer's pass bound |
+| `make formal` | the proofs of the tag table, the slot allocator, the mapper's load end and the sequencer's pass bound |
 
 The other targets run outside CI.
 
