@@ -129,7 +129,7 @@ Two probes are bound into the design by module name (``dv/tb/ks_load_bind.sv``),
 
 A third probe, bound into ks_top, follows the slots that loads and calibration release. A load end of a slot that calibration does not hold must reach the allocator's release input exactly one cycle after the mapper's o_load_end, or two cycles after it when calibration's release comes in the same cycle, and the slot that calibration holds must reach it one cycle after calibration's release and never at its load end (design document, section "Claim and slot hold" of calibration). Any other release on that input is an error. A slot so released must then leave the allocator's returning state, which puts it back on the free list, within NUM_SLOTS + 2 x NUM_PORTS + 6 cycles of its release, the return bound that the slot proof gives (design document, section "Formal proofs"). The test prints the number of such releases and the longest return. Releases of slots whose pass is not loaded come from the sequencer and are not followed. In the 87 top-level tests of ``dv/tests.list``, run under both simulators, every such slot was back on the free list one cycle after its release. The netlist simulation binds no probe and checks no load.
 
-The property module of the mapper proof is bound into ks_mapper in every top-level test as well, in its simulator form (design document, section "Formal proofs"). It asserts that a load ends only once every read it issued has returned its data-valid strobe, with no read request in that cycle, that its reads and its load end name its slot, and that loads do not overlap, and its assumptions check that the soft buffer answers only reads it took and that every load names a code of 2 to NB_MAX columns. It waits for the first reset, as the probes do.
+The property module of the mapper proof is bound into ks_mapper in every top-level test as well, in its simulator form (design document, section "Formal proofs"). It asserts that a load ends only once every read it issued has returned its data-valid strobe, with no read request in that cycle, that its reads and its load end name its slot, and that loads do not overlap, and its assumptions check that the soft buffer answers only reads it took and that every load names a code of 2 to NB_MAX columns. It waits for the first reset, as the probes do. With it bound, tb_top_single, tb_top_many, tb_top_cal_full_slots, tb_top_large_smoke and tb_top_large_cal_full_slots passed under the simulator. Their Verilator runs were started and stopped before their builds finished, so no top-level test has run with it under Verilator.
 
 Tests
 -----

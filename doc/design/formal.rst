@@ -132,7 +132,7 @@ m_load_columns        a load command names a code of 2 to NB_MAX columns
 
 The helpers state that the mapper's own count of outstanding reads equals the reference, that a load runs exactly while the mapper is not idle or shows its load end, and that every read taken is accounted once, as unanswered, in one of the two lane stages or as a column written. A load that is reading has read fewer columns than its code has, and a load that drains has read them all. With these the properties close by induction at depth 4. a_load_end_answered follows because the mapper ends a load one cycle after it writes the last of its columns, and each column written stands for one answered read.
 
-The two proofs meet at the soft buffer's load read port. The mapper proof assumes of the soft buffer what the slot proof proves (a_load_data_requested), and the slot proof assumes of the mapper, for each slot, what the mapper proof proves (a_load_end_answered with a_read_in_load and a_load_end_slot). The mapper's properties in a cycle depend only on the strobes of earlier cycles, so the two proofs do not argue in a circle, and together they hold without either assumption. The read port runs from the mapper to the sense path through ks_top as wires, and the sense path masks the data-valid strobe with its reset, which is the mapper's reset. No proof holds both units, so that link is checked in simulation only, by the mapper's property module in every top-level test, which sees the signals of the soft buffer's port apart from that mask.
+The two proofs meet at the soft buffer's load read port. The mapper proof assumes of the soft buffer what the slot proof proves (a_load_data_requested), and the slot proof assumes of the mapper, for each slot, what the mapper proof proves (a_load_end_answered with a_read_in_load and a_load_end_slot). The mapper's properties in a cycle depend only on the strobes of earlier cycles, so the two proofs do not argue in a circle. The read port runs from the mapper to the sense path through ks_top as wires, and the sense path masks the data-valid strobe with its reset, an equal copy of the mapper's reset. No proof holds both units, so that link is checked in simulation only, by the mapper's property module in every top-level test, which sees the signals of the soft buffer's port apart from that mask.
 
 The load end does not reach the allocator as a wire. ks_cal_hold registers it, so it arrives one cycle after the mapper's o_load_end, or two when calibration's release comes in the same cycle, or at calibration's release for the slot that calibration holds. In that time the mapper can take the next load and read its slot. m_load_end_answered then still holds only if that slot is another one, which follows from a slot being dispatched once between its grant and its release. That is not proved. The frees come from the sequencer, which frees a slot only for a pass it has not dispatched, and no proof covers that either. m_load_end_answered and m_free_answered have a simulator form, which tb_sense_path_props and tb_sense_path_small_props check against their testbench, but the slot property module is not bound into the top-level tests (known issues), so no assertion checks them in the block. The slot probe of the top-level tests checks that every load end reaches the allocator at the time given above (test plan, section "Load probes").
 
