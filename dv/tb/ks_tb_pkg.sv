@@ -5,6 +5,8 @@ package ks_tb_pkg;
 
   // model constants
   localparam int KS_TEST_SMALL = 0;
+  localparam int KS_TEST_LARGEST = 6;
+  localparam int KS_TEST_Z256 = 'h100;
   localparam int KS_P_VALID = 0;
   localparam int KS_P_Z = 1;
   localparam int KS_P_MB = 2;
@@ -293,5 +295,6 @@ package ks_tb_pkg;
   `include "ks_tests_backpressure.svh"
   `include "ks_tests_rings.svh"
   `include "ks_tests_channel.svh"
+  `include "ks_tests_largest.svh"
 
 endpackage
