@@ -43,6 +43,7 @@ class ks_largest_tests extends ks_channel_tests;
     ks_job jobs[$];
     int expected[$];
     int no_decode[$];
+    bit later[$];
     int loads = 0;
 
     env.bring_up(0, 0);
@@ -60,9 +61,11 @@ class ks_largest_tests extends ks_channel_tests;
     jobs.push_back(largest_job(3, 0, 3000, 1, 12));
     expected.push_back(ST_CORRECTED);
     no_decode.push_back(0);
+    later.push_back(0);
     jobs.push_back(largest_job(4, 1, 3000, 1, 12));
     expected.push_back(ST_CORRECTED);
     no_decode.push_back(0);
+    later.push_back(0);
 
     // both senses of pass 0 fail, so pass 1 decodes with the recipe's offsets
     jobs.push_back(largest_job(5, 0, 3000, 2, 12));
@@ -70,26 +73,38 @@ class ks_largest_tests extends ks_channel_tests;
     jobs[$].plan[0][1] = PLAN_SENSE_FAIL;
     expected.push_back(ST_CORRECTED);
     no_decode.push_back(1);
+    later.push_back(1);
+
+    // replica B alone fails pass 0, and both replicas correct in pass 1
+    jobs.push_back(largest_job(6, 1, 2800, 2, 12));
+    jobs[$].plan[0][0] = PLAN_ERASED;
+    expected.push_back(ST_CORRECTED);
+    no_decode.push_back(0);
+    later.push_back(1);
 
     // every pass runs its whole budget
-    jobs.push_back(largest_job(6, 1, 0, 2, 4));
+    jobs.push_back(largest_job(7, 1, 0, 2, 4));
     expected.push_back(ST_UNCORRECTABLE);
     no_decode.push_back(0);
+    later.push_back(0);
 
     // one replica excluded
-    jobs.push_back(largest_job(7, 0, 6000, 1, 12));
+    jobs.push_back(largest_job(8, 0, 6000, 1, 12));
     jobs[$].plan[0][1] = PLAN_MISDIRECTED;
     expected.push_back(ST_CORRECTED_SINGLE);
     no_decode.push_back(0);
-    jobs.push_back(largest_job(8, 1, 6000, 1, 12));
+    later.push_back(0);
+    jobs.push_back(largest_job(9, 1, 6000, 1, 12));
     jobs[$].plan[0][0] = PLAN_ERASED;
     expected.push_back(ST_CORRECTED_SINGLE);
     no_decode.push_back(0);
+    later.push_back(0);
 
     // near the two-replica threshold, where the model decides the outcome
-    jobs.push_back(largest_job(9, 0, 1500, 2, 20));
+    jobs.push_back(largest_job(10, 0, 1500, 2, 20));
     expected.push_back(-1);
     no_decode.push_back(0);
+    later.push_back(0);
 
     fw.submit(jobs);
     env.wait_done(1000000);
@@ -98,6 +113,9 @@ class ks_largest_tests extends ks_channel_tests;
       int model = jobs[i].model;
       if (expected[i] >= 0) expect_status(jobs[i], expected[i]);
       if (!jobs[i].completed || model < 0) continue;
+      if (later[i] && ks_job_field(model, KS_JF_PASSES) != 2)
+        tb_error($sformatf("%s: the model ends it after %0d passes, the test was built for 2", jobs[i].name(),
+                           ks_job_field(model, KS_JF_PASSES)));
       loads += ks_job_field(model, KS_JF_PASSES) - no_decode[i];
       $display("largest job %0d: code %0d, %0d mdB, status %0d after %0d passes, %0d iterations, syndrome weights %0d and %0d, excluded %0d",
                i, jobs[i].code_id, jobs[i].snr_mdb, ks_job_field(model, KS_JF_STATUS),
