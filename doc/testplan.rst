@@ -207,6 +207,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - burst
      - Twelve jobs on the burst-column channel, submitted together, at 9 dB on the test code and 8 dB on the default code, each of one pass except the one noted. On the test code: one, two and three columns of A (the last three in the parity part), two columns of B, the same two columns of both replicas over two passes, different columns of both, bursts of A and B that start inside a column and cross into the next, and six columns of A. On the default code: half a column of A, one column of A, the last two columns of B, and one column of each replica in different places. The bursts move the two syndrome weights apart, so the replicas take each of the four weights, and on the default code a burst of a column or more on one replica alone excludes that replica. Each job's bursts, status, iterations, syndrome weights and excluded replicas are printed.
      - sense with a burst, burst replica weight 0, burst replica weight 1, burst replica weight 2, burst replica weight 3, status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
+   * - largest
+     - Eight jobs, submitted together, on the largest code that the specification allows: the model's test code of Mb 16 and Nb 160 with 640 circulants (information columns of degree 4 and 5 and the dual-diagonal parity of the other test codes), committed through the code window as code 0 at Z of 256 (4,608 data bytes, packets of 1,920 beats) and as code 1 at Z of 128 (2,304 data bytes, packets of 960 beats). The testbench checks that each code has exactly these sizes. At 3 dB one job on each code corrects in pass 0, and a job on code 0 whose senses of pass 0 both fail corrects in pass 1 with the offsets of recipe 1. A job on code 1 at 2.8 dB with replica A erased in pass 0 fails that pass on replica B alone and corrects in pass 1 on both replicas, and the model must end it after 2 passes. A job on code 1 at 0 dB runs its whole budget of 4 iterations in both passes and ends uncorrectable. At 6 dB a misdirected replica B on code 0 and an erased replica A on code 1 are excluded, and the other replica corrects alone. A job on code 0 at 1.5 dB with 2 passes and a budget of 20 iterations ends as the model decides. Each job's status, passes, iterations, syndrome weights and excluded replica are printed. Every load must write 160 columns, and the number of loads and the number of the writeback's pass results must each equal the passes that the model decoded.
+     - status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
    * - large_smoke
      - The large build, six jobs with tags above 100.
      - none
@@ -270,6 +273,9 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - large_burst
      - The test burst on the large build.
      - sense with a burst, burst replica weight 0, burst replica weight 1, burst replica weight 2, burst replica weight 3, status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
+   * - large_largest
+     - The test largest on the large build, whose four cores decode the jobs in parallel.
+     - status 0, status 1, status 3, excluded 1, excluded 2, sense of a later pass, data compared with the model
    * - large_tags_full
      - A completion ring of 8 entries that firmware leaves full, 128 jobs on every tag, and then a job on each tag freed by the 7 completions in the ring, so that all 128 tags are busy while the ring is full. A descriptor for a busy tag follows. JOBS_ACCEPTED, CQ_TAIL and STATUS are read in that state, then firmware frees the ring and every job must complete.
      - all tags in flight with the completion ring full, reject cause 2, completion ring wrap
@@ -636,7 +642,72 @@ The OR without the mask cannot be seen at the ports, because every upper lane at
 Largest code
 ~~~~~~~~~~~~
 
-tb_dec_core_largest decodes the largest code in the core alone, not through the code table and the block, because that runs the whole decoder on it (160-column loads, 640-entry schedules, layers of 40 circulants, both buffers, stop and unload) at a quarter of the cost of a top-level run and shares its Verilator build with the other two tests of tb_dec_findings. Four jobs of the largest code took 20 s under the simulator on the small build and 47 s on the large build in a top-level probe outside the suite. It passes under the simulator and under Verilator, in 5 s and 10 s of run. The code table commits an image of this size in tb_code_table, but no test sends a job on such a code through the block (known issues). Two deliberate test bugs in a copy of the testbench outside the repository made it fail under the simulator: the channel LLRs of the last column negated after the model had decoded each frame (1,729 errors in decoded bits), and one expected bit of the last column inverted at the unload (12 errors, one for each frame).
+tb_dec_core_largest decodes the largest code in the core alone, not through the code table and the block, because that runs the whole decoder on it (160-column loads, 640-entry schedules, layers of 40 circulants, both buffers, stop and unload) at a fraction of the cost of a top-level run and shares its Verilator build with the other two tests of tb_dec_findings. It passes under the simulator and under Verilator, in 5 s and 10 s of run. Two deliberate test bugs in a copy of the testbench outside the repository made it fail under the simulator: the channel LLRs of the last column negated after the model had decoded each frame (1,729 errors in decoded bits), and one expected bit of the last column inverted at the unload (12 errors, one for each frame).
+
+The top-level tests tb_top_largest and tb_top_large_largest (section "Tests", test largest) send the same code at Z of 256 and at Z of 128 through the whole block: its commit through the code window, the ingest of packets of 1,920 and 960 beats, loads of 160 columns from the soft buffer, the dispatcher's copy of a 640-entry schedule and the writeback of 4,608 data bytes, which cross a 4 KiB boundary. Two deliberate test bugs in a copy of the testbench made tb_top_largest fail under the simulator: one bit of the data written past the first 4,096 bytes of each destination inverted in the host memory (4 errors, one in each corrected job on the code at Z of 256), and one hard bit of the last column of every packet of replica A inverted after the model had read it (14 errors in syndrome weights and zero counts).
+
+Both tests passed under the simulator on seeds 1 and 2 (``make test-one TB="tb_top_largest tb_top_large_largest" SIMULATORS=sim`` for seed 1, and the same runs with +tb_seed=2). On seed 1 every job had the outcome below on both builds, in 84,718 cycles on the small build and 60,748 on the large one, with 10 loads of 160 columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 10 14 10 50
+
+   * - job
+     - code
+     - SNR (dB)
+     - status
+     - passes
+     - remark
+   * - 0
+     - 0
+     - 3.0
+     - 0
+     - 1
+     - 3 iterations
+   * - 1
+     - 1
+     - 3.0
+     - 0
+     - 1
+     - 3 iterations
+   * - 2
+     - 0
+     - 3.0
+     - 0
+     - 2
+     - both senses of pass 0 fail
+   * - 3
+     - 1
+     - 2.8
+     - 0
+     - 2
+     - replica A erased in pass 0, replica B alone fails it
+   * - 4
+     - 1
+     - 0.0
+     - 3
+     - 2
+     - 4 iterations in each pass
+   * - 5
+     - 0
+     - 6.0
+     - 1
+     - 1
+     - replica B misdirected, syndrome weights 526 and 2,042
+   * - 6
+     - 1
+     - 6.0
+     - 1
+     - 1
+     - replica A erased
+   * - 7
+     - 0
+     - 1.5
+     - 0
+     - 1
+     - 7 iterations
+
+Under the simulator one run of tb_top_largest took 29.5 s of processor time, and the seed 1 runs of both tests took 111.8 s together, so tb_top_large_largest takes about 82 s. The large build's test therefore runs in ``make test`` under Verilator alone (section "Regression run time").
 
 Sense path and soft buffer tests
 --------------------------------
@@ -1031,7 +1102,7 @@ Since that run, ``make lint`` also checks the register header ``sw/include/ks_re
 
 The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target.
 
-``make test`` runs the tests of ``dv/tests_verilator_only.list`` under Verilator alone, and every other test under both simulators. These are the large build's calibration tests and its expiry-window test: tb_top_large_cal_swap, tb_top_large_cal_lock, tb_top_large_cal_crc_fail, tb_top_large_cal_excluded, tb_top_large_cal_code_swap, tb_top_large_cal_reset_count, tb_top_large_cal_reset_derive, tb_top_large_cal_full_slots, tb_top_large_cal_threshold, tb_top_large_cal_during_derive, tb_top_large_cal_clear, tb_top_large_cal_busy_settings, tb_top_large_cal_wait_threshold, tb_top_large_cal_held_frames, tb_top_large_cal_clear_count_edge, tb_top_large_cal_take_edge, tb_top_large_cal_enable_edge, tb_top_large_cal_derive_end_edge, tb_top_large_cal_derive_start_edge, tb_top_large_cal_threshold_edge, tb_top_large_expiry_window. Each repeats, on four cores, ports and 16 slots, a test of the small build of the same name without ``large_`` that runs under both simulators on the same calibration and timeout RTL, while under the simulator the large build's runs took 3.4 times as long as the small build's (15 pairs, measured in an earlier two-core run that still ran them under both). Their Verilator runs stay in CI, so their line coverage and cover points are counted as before. ``make test-full`` runs every test of the list under both simulators.
+``make test`` runs the tests of ``dv/tests_verilator_only.list`` under Verilator alone, and every other test under both simulators. These are the large build's calibration tests, its expiry-window test and its test of the largest code: tb_top_large_cal_swap, tb_top_large_cal_lock, tb_top_large_cal_crc_fail, tb_top_large_cal_excluded, tb_top_large_cal_code_swap, tb_top_large_cal_reset_count, tb_top_large_cal_reset_derive, tb_top_large_cal_full_slots, tb_top_large_cal_threshold, tb_top_large_cal_during_derive, tb_top_large_cal_clear, tb_top_large_cal_busy_settings, tb_top_large_cal_wait_threshold, tb_top_large_cal_held_frames, tb_top_large_cal_clear_count_edge, tb_top_large_cal_take_edge, tb_top_large_cal_enable_edge, tb_top_large_cal_derive_end_edge, tb_top_large_cal_derive_start_edge, tb_top_large_cal_threshold_edge, tb_top_large_expiry_window, tb_top_large_largest. Each repeats, on four cores, ports and 16 slots, a test of the small build of the same name without ``large_`` that runs under both simulators on the same RTL, while under the simulator the large build's runs took 3.4 times as long as the small build's (15 pairs, measured in an earlier two-core run that still ran them under both). tb_top_large_largest takes about twice the processor time of tb_top_largest under the simulator (section "Largest code"). Their Verilator runs stay in CI, so their line coverage and cover points are counted as before. ``make test-full`` runs every test of the list under both simulators.
 
 A Verilator build may take 3,600 s of processor time in each of its processes, and a proof 1,800 s in each of its processes (``FORMAL_CPU_SECONDS``). These limits are in processor time because a loaded machine stretches wall time without any fault. The runs of ``dv/tests.list`` keep their wall-clock timeouts, and a build or run that passes its limit is ended with every process that it started.
 
