@@ -646,7 +646,7 @@ tb_dec_core_largest decodes the largest code in the core alone, not through the 
 
 The top-level tests tb_top_largest and tb_top_large_largest (section "Tests", test largest) send the same code at Z of 256 and at Z of 128 through the whole block: its commit through the code window, the ingest of packets of 1,920 and 960 beats, loads of 160 columns from the soft buffer, the dispatcher's copy of a 640-entry schedule and the writeback of 4,608 data bytes, which cross a 4 KiB boundary. Two deliberate test bugs in a copy of the testbench made tb_top_largest fail under the simulator: one bit of the data written past the first 4,096 bytes of each destination inverted in the host memory (4 errors, one in each corrected job on the code at Z of 256), and one hard bit of the last column of every packet of replica A inverted after the model had read it (14 errors in syndrome weights and zero counts).
 
-Both tests passed under the simulator on seeds 1 and 2 (``make test-one TB="tb_top_largest tb_top_large_largest" SIMULATORS=sim`` for seed 1, and the same runs with +tb_seed=2). On seed 1 every job had the outcome below on both builds, in 84,718 cycles on the small build and 60,748 on the large one, with 10 loads of 160 columns.
+Both tests passed under the simulator on seed 1 (``make test-one TB="tb_top_largest tb_top_large_largest" SIMULATORS=sim``), and tb_top_largest also on seed 2 (+tb_seed=2), where job 7 corrected in pass 0 after 9 iterations. tb_top_large_largest passed on seed 2 only in an earlier form without job 3. Neither test has been run under Verilator, because their Verilator builds had not finished when these runs ended, so their Verilator run times are not known. On seed 1 every job had the outcome below on both builds, in 84,718 cycles on the small build and 60,748 on the large one, with 10 loads of 160 columns.
 
 .. list-table::
    :header-rows: 1
@@ -707,7 +707,7 @@ Both tests passed under the simulator on seeds 1 and 2 (``make test-one TB="tb_t
      - 1
      - 7 iterations
 
-Under the simulator one run of tb_top_largest took 29.5 s of processor time, and the seed 1 runs of both tests took 111.8 s together, so tb_top_large_largest takes about 82 s. The large build's test therefore runs in ``make test`` under Verilator alone (section "Regression run time").
+Under the simulator one run of tb_top_largest took 29.5 s of processor time, and the seed 1 runs of both tests took 111.8 s together, so tb_top_large_largest takes about 82 s. Under the simulator tb_top_largest passed on seed 2 in 28.9 s of processor time. The large build's test therefore runs in ``make test`` under Verilator alone (section "Regression run time").
 
 Sense path and soft buffer tests
 --------------------------------
@@ -1102,7 +1102,7 @@ Since that run, ``make lint`` also checks the register header ``sw/include/ks_re
 
 The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target.
 
-``make test`` runs the tests of ``dv/tests_verilator_only.list`` under Verilator alone, and every other test under both simulators. These are the large build's calibration tests, its expiry-window test and its test of the largest code: tb_top_large_cal_swap, tb_top_large_cal_lock, tb_top_large_cal_crc_fail, tb_top_large_cal_excluded, tb_top_large_cal_code_swap, tb_top_large_cal_reset_count, tb_top_large_cal_reset_derive, tb_top_large_cal_full_slots, tb_top_large_cal_threshold, tb_top_large_cal_during_derive, tb_top_large_cal_clear, tb_top_large_cal_busy_settings, tb_top_large_cal_wait_threshold, tb_top_large_cal_held_frames, tb_top_large_cal_clear_count_edge, tb_top_large_cal_take_edge, tb_top_large_cal_enable_edge, tb_top_large_cal_derive_end_edge, tb_top_large_cal_derive_start_edge, tb_top_large_cal_threshold_edge, tb_top_large_expiry_window, tb_top_large_largest. Each repeats, on four cores, ports and 16 slots, a test of the small build of the same name without ``large_`` that runs under both simulators on the same RTL, while under the simulator the large build's runs took 3.4 times as long as the small build's (15 pairs, measured in an earlier two-core run that still ran them under both). tb_top_large_largest takes about twice the processor time of tb_top_largest under the simulator (section "Largest code"). Their Verilator runs stay in CI, so their line coverage and cover points are counted as before. ``make test-full`` runs every test of the list under both simulators.
+``make test`` runs the tests of ``dv/tests_verilator_only.list`` under Verilator alone, and every other test under both simulators. These are the large build's calibration tests, its expiry-window test and its test of the largest code: tb_top_large_cal_swap, tb_top_large_cal_lock, tb_top_large_cal_crc_fail, tb_top_large_cal_excluded, tb_top_large_cal_code_swap, tb_top_large_cal_reset_count, tb_top_large_cal_reset_derive, tb_top_large_cal_full_slots, tb_top_large_cal_threshold, tb_top_large_cal_during_derive, tb_top_large_cal_clear, tb_top_large_cal_busy_settings, tb_top_large_cal_wait_threshold, tb_top_large_cal_held_frames, tb_top_large_cal_clear_count_edge, tb_top_large_cal_take_edge, tb_top_large_cal_enable_edge, tb_top_large_cal_derive_end_edge, tb_top_large_cal_derive_start_edge, tb_top_large_cal_threshold_edge, tb_top_large_expiry_window, tb_top_large_largest. Each repeats, on four cores, ports and 16 slots, a test of the small build of the same name without ``large_`` that runs under both simulators on the same RTL, while under the simulator the large build's runs took 3.4 times as long as the small build's (15 pairs, measured in an earlier two-core run that still ran them under both). tb_top_large_largest takes nearly three times the processor time of tb_top_largest under the simulator (section "Largest code"). Their Verilator runs stay in CI, so their line coverage and cover points are counted as before. ``make test-full`` runs every test of the list under both simulators.
 
 A Verilator build may take 3,600 s of processor time in each of its processes, and a proof 1,800 s in each of its processes (``FORMAL_CPU_SECONDS``). These limits are in processor time because a loaded machine stretches wall time without any fault. The runs of ``dv/tests.list`` keep their wall-clock timeouts, and a build or run that passes its limit is ended with every process that it started.
 
