@@ -29,7 +29,7 @@ Verification gaps
 - Every slot stays held in every load run, because the flash back end fills slots faster than the cores empty them. The large parameter set keeps the cores' rate with 8, 6, 4 and even 2 slots (make load, tb_top_large_slots2_load_full_rate_long and the others). Where the rate falls with 1 slot or slower streams is not measured.
 - The dead-die load test uses a TIMEOUT of 40,000 cycles, because each port of the flash back end streams its packets one after another and the transfer timeout must cover that queue. The back end starts a random one of the packets due on a port, so a packet can starve in a busy queue, and one such packet per run was held past its expiry and timed out as predicted.
 - tb_dec_stop_in_flight stops frames in mid-iteration with the next codeword started, but its decoded bits do not show a commit of the slices squashed one cycle late, or one more register on the flip bits, both tried as deliberate test bugs on copies of the RTL. Its count of the commits of each slice finds the first (test plan, D46), and was not tried on the second. tb_dec_core finds both by data, and the assertion that the slices' copies of the commit agree finds the first. The commit counts of both tests see only the number of writes in a decode, not which writes they were, so a squash that moves by a write without changing the count would pass them. A dropped Z mask in the spine's OR of the slices' parity bits, with the OR kept, is not visible at the ports, because at Z of 128 the upper lanes repeat the lower ones.
-- The largest code (Nb of 160, 640 circulants) goes through the block only in tb_top_largest and tb_top_large_largest, eight jobs submitted together on one seed, with the flash back end's quiet delays and no backpressure on the host bus. No job on that code meets calibration, a code swap, a packet error, a timeout, a reset or a full load, and only a sense FAIL, an erased page and a misdirected page stand for the replica faults. The replica thresholds stay at their reset values, which suit the 4,096 checks of a code at Z of 256. The code at Z of 128 has 2,048 checks, so random data (a syndrome weight near 1,024) stays below the garbage threshold of 1,900 and a lone misdirected replica on it would be decoded rather than excluded. No job of the test is of that kind. The job at 1.5 dB, whose outcome is left to the model, corrected in pass 0 on seeds 1 and 2. Neither test has been run under Verilator yet, so ``make test`` runs tb_top_large_largest, listed as a Verilator-only test, on a simulator that has not run it before, and the Verilator run times of both tests are not known.
+- The largest code (Nb of 160, 640 circulants) goes through the block only in tb_top_largest and tb_top_large_largest, eight jobs submitted together on one seed, with the flash back end's quiet delays and no backpressure on the host bus. No job on that code meets calibration, a code swap, a packet error, a timeout, a reset or a full load, and only a sense FAIL, an erased page and a misdirected page stand for the replica faults. The replica thresholds stay at their reset values, which suit the 4,096 checks of a code at Z of 256. The code at Z of 128 has 2,048 checks, so random data (a syndrome weight near 1,024) stays below the garbage threshold of 1,900 and a lone misdirected replica on it would be decoded rather than excluded. No job of the test is of that kind. The job at 1.5 dB, whose outcome is left to the model, corrected in pass 0 on seeds 1 and 2.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - The proof helpers (h\_) have no simulator form.
 - The register check of ``make lint`` compares the header's registers, fields, reset values, code image fields and completion codes with the interface specification, but not its commit results, AXI4-Lite responses, descriptor and completion layouts, or flash request and transfer ids, nor the limits that the specification gives only in prose (test plan, section "Regression run time").

@@ -646,7 +646,7 @@ tb_dec_core_largest decodes the largest code in the core alone, not through the 
 
 The top-level tests tb_top_largest and tb_top_large_largest (section "Tests", test largest) send the same code at Z of 256 and at Z of 128 through the whole block: its commit through the code window, the ingest of packets of 1,920 and 960 beats, loads of 160 columns from the soft buffer, the dispatcher's copy of a 640-entry schedule and the writeback of 4,608 data bytes, which cross a 4 KiB boundary. Two deliberate test bugs in a copy of the testbench made tb_top_largest fail under the simulator: one bit of the data written past the first 4,096 bytes of each destination inverted in the host memory (4 errors, one in each corrected job on the code at Z of 256), and one hard bit of the last column of every packet of replica A inverted after the model had read it (14 errors in syndrome weights and zero counts).
 
-Both tests passed under the simulator on seed 1 (``make test-one TB="tb_top_largest tb_top_large_largest" SIMULATORS=sim``), and tb_top_largest also on seed 2 (+tb_seed=2), where job 7 corrected in pass 0 after 9 iterations. tb_top_large_largest passed on seed 2 only in an earlier form without job 3. Neither test has been run under Verilator, because their Verilator builds had not finished when these runs ended, so their Verilator run times are not known. On seed 1 every job had the outcome below on both builds, in 84,718 cycles on the small build and 60,748 on the large one, with 10 loads of 160 columns.
+Both tests passed under the simulator and under Verilator on seed 1 (``make test-one TB="tb_top_largest tb_top_large_largest" SIMULATORS=sim`` and ``SIMULATORS=verilator``) and on seed 2 (the same runs with +tb_seed=2, under the simulator only tb_top_largest), where job 7 corrected in pass 0 after 9 iterations. On seed 1 every job had the outcome below on both builds, in 84,718 cycles on the small build and 60,748 on the large one, with 10 loads of 160 columns.
 
 .. list-table::
    :header-rows: 1
@@ -707,7 +707,7 @@ Both tests passed under the simulator on seed 1 (``make test-one TB="tb_top_larg
      - 1
      - 7 iterations
 
-Under the simulator one run of tb_top_largest took 29.5 s of processor time, and the seed 1 runs of both tests took 111.8 s together, so tb_top_large_largest takes about 82 s. Under the simulator tb_top_largest passed on seed 2 in 28.9 s of processor time. The large build's test therefore runs in ``make test`` under Verilator alone (section "Regression run time").
+Under the simulator one run of tb_top_largest took 29.5 s of processor time, and the seed 1 runs of both tests took 111.8 s together, so tb_top_large_largest takes about 82 s. On seed 2 the Verilator runs took 24.0 s (tb_top_largest) and 53.1 s (tb_top_large_largest) of processor time, and the simulator run of tb_top_largest 28.9 s. The large build's test therefore runs in ``make test`` under Verilator alone (section "Regression run time").
 
 Sense path and soft buffer tests
 --------------------------------
