@@ -13,6 +13,7 @@ class ks_flash_response;
   int replica;
   bit settle;
   outcome_e outcome;
+  bit filler;
 endclass
 
 class ks_packet;
@@ -35,7 +36,6 @@ class ks_packet;
   bit behind_stall;
   bit expired;
   bit window;
-  longint unsigned end_target;
   longint unsigned end_cycle;
   int bound_timeout = -1;
   int delivered_bound;
@@ -108,6 +108,18 @@ class ks_flash_backend;
   ks_flash_response responses[$];
   bit resp_driving;
   ks_flash_response resp_current;
+  longint unsigned resp_offered;
+
+  // While flood is set a response is offered in every cycle, one that the block must drop
+  // whenever no answer is due. flood_jobs names the jobs whose ids the dropped ones may take.
+  bit flood;
+  ks_job flood_jobs[$];
+  int flood_turn;
+  int flood_taken;
+
+  // cycles with o_fresp_ready low, while watch_ready is set
+  bit watch_ready;
+  longint unsigned ready_low[$];
 
   ks_packet waiting[$];
   ks_packet active[4];
@@ -213,6 +225,7 @@ class ks_flash_backend;
     if (vif.freq_valid && vif.freq_ready) take_request();
     if (vif.fcredit) dut_credits++;
     if (resp_driving && vif.fresp_ready) response_sent();
+    if (watch_ready && !vif.fresp_ready) ready_low.push_back(cycle);
     note_response_offer();
     check_ends();
     for (int p = 0; p < build.ports; p++) if (beat_driving[p] && vif.s_tready[p]) beat_sent(p);
@@ -458,6 +471,7 @@ class ks_flash_backend;
 
     transfers++;
     job.transfer_cycle[replica] = cycle;
+    job.transfer_id[replica] = vif.freq_id;
     if (pass < 0 || job.sense_count[replica] != pass + 1) begin
       tb_error($sformatf("%s replica %0d: transfer without a sense in this pass", job.name(),
                          replica));
@@ -518,12 +532,12 @@ class ks_flash_backend;
     length = packet.beats.size();
     packet.end_at = length - 1;
 
-    // the last beat waits for its cycle, and the judge settles the replica at the completion
+    // The last beat waits until window_offset cycles after the transfer, which a test may set
+    // once the transfer is seen. The judge settles the replica at the completion.
     if (plan == PLAN_WINDOW) begin
       packet.window = 1;
       packet.settle = 0;
       packet.port = shortest_port();
-      packet.end_target = cycle + longint'(job.window_offset);
       sb.hit("packet end placed against the expiry");
     end
 
@@ -809,6 +823,52 @@ class ks_flash_backend;
     vif.fcredit <= pick >= 0;
   endfunction
 
+  // Ids that match no outstanding request, taken in turn: a tag above the build's tags, a
+  // sequence count far from that of a tag in flight, an OK answer to a transfer and a FAIL
+  // answer to a transfer that has expired. A transfer's id is used only within the lateness
+  // limit of its issue, and a turn that finds no such job takes an unknown tag.
+  function ks_flash_response flood_response();
+    ks_flash_response response = new();
+    int turn = flood_turn++ % 4;
+    ks_job picked[$];
+    response.filler = 1;
+    foreach (flood_jobs[i]) begin
+      ks_job job = flood_jobs[i];
+      int replica = job.window_replica;
+      bit recent = job.transfer_cycle[replica] != 0 &&
+                   cycle + margin < job.transfer_cycle[replica] + 4 * longint'(timeout);
+      case (turn)
+        1: if (!job.completed && last_seq.exists(job.tag)) picked.push_back(job);
+        2: if (recent) picked.push_back(job);
+        3: if (recent && job.completed && job.outcome[replica] == OUT_TIMEOUT) picked.push_back(job);
+        default: ;
+      endcase
+    end
+
+    if (picked.size() == 0) begin
+      response.id = {8'(rng.range(build.tags, 255)), 16'(rng.word())};
+      response.status = rng.below(4);
+      sb.hit("flood response of an unknown tag");
+    end else begin
+      ks_job job = picked[rng.below(picked.size())];
+      int replica = job.window_replica;
+      if (turn == 1) begin
+        response.id = {8'(job.tag), 2'(rng.below(4)), 14'(last_seq[job.tag] ^ 'h2000)};
+        response.status = rng.below(4);
+        sb.hit("flood response of a tag in flight");
+      end else if (turn == 2) begin
+        response.id = job.transfer_id[replica];
+        response.status = 0;
+        sb.hit("flood response OK to a transfer");
+      end else begin
+        response.id = job.transfer_id[replica];
+        response.status = rng.range(1, 3);
+        sb.hit("flood response FAIL to an expired transfer");
+      end
+    end
+    return response;
+  endfunction
+
   function void drive_response();
     if (!resp_driving) begin
       int candidates[$];
@@ -818,7 +878,11 @@ class ks_flash_backend;
         resp_current = responses[pick];
         responses.delete(pick);
         resp_driving = 1;
+      end else if (flood) begin
+        resp_current = flood_response();
+        resp_driving = 1;
       end
+      resp_offered = cycle + 1;
     end
     vif.fresp_valid <= resp_driving;
     vif.fresp_id <= resp_driving ? 24'(resp_current.id) : 24'(rng.word());
@@ -828,8 +892,17 @@ class ks_flash_backend;
   function void response_sent();
     ks_flash_response response = resp_current;
     int d = response.die_index;
-    bit current = dies[d].busy && dies[d].busy_cycle == response.request_cycle;
+    bit current;
     resp_driving = 0;
+    if (cycle > resp_offered + 1)
+      tb_error($sformatf("flash response %h taken %0d cycles after it was first offered", response.id,
+                         cycle - resp_offered));
+    if (response.filler) begin
+      flood_taken++;
+      late_responses_sent++;
+      return;
+    end
+    current = dies[d].busy && dies[d].busy_cycle == response.request_cycle;
     if (response.late) begin
       late_responses_sent++;
       sb.hit("late response");
@@ -886,7 +959,8 @@ class ks_flash_backend;
           sb.hit(packet.settle ? "stalled packet resumed" : "stalled packet resumed after expiry");
         end
       end
-      if (packet.window) go = beat_index[port] != packet.end_at || cycle + 1 >= packet.end_target;
+      if (packet.window)
+        go = beat_index[port] != packet.end_at || cycle + 1 >= packet.request_cycle + longint'(packet.job.window_offset);
       if (packet.twin_group >= 0 && beat_index[port] == 0) go = 1;
       if (go) begin
         beat_driving[port] = 1;

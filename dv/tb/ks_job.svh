@@ -48,6 +48,7 @@ class ks_job;
   int outcome_flags;
   longint unsigned sense_cycle[2];
   longint unsigned transfer_cycle[2];
+  int transfer_id[2];
   longint unsigned end_cycle[2];
   bit model_done;
   bit host_error;

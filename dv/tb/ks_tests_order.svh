@@ -20,9 +20,6 @@ class ks_window_judge;
                          job.settled[1-replica]));
       return;
     end
-    if (job.window_end == 0)
-      tb_error($sformatf("%s: completed before the packet of replica %0d ended", job.name(), replica));
-
     outcome = ks_expiry_outcome(job.code_slot, job.frame, job.iterations, replica, job.outcome[1-replica],
                                 entry[23:16], entry[47:40], entry[55:48], entry[63:56], entry[79:64],
                                 entry[95:80], entry[111:96], entry[127:112], entry[143:128]);
@@ -35,6 +32,10 @@ class ks_window_judge;
                          job.name(), entry[23:16], entry[111:96], entry[63:56], replica));
       return;
     end
+
+    // the expiry does not wait for the last beat, so only a delivered replica needs its packet ended
+    if (job.window_end == 0 && outcome != OUT_TIMEOUT)
+      tb_error($sformatf("%s: completed with replica %0d delivered before its packet ended", job.name(), replica));
 
     // the test takes DROPPED_PACKETS from the block, since the expiry may come before or after the last beat
     if (outcome == OUT_TIMEOUT) begin
@@ -65,18 +66,23 @@ class ks_tests_order extends ks_tests_cal;
   longint unsigned response_offers[$];
   longint unsigned irq_rises[$];
 
+  // rounds of expiry_flood, and its outcomes by region of the timeout rule
+  int flood_rounds;
+  int flood_tally[3][2];
+
   function new(ks_env env_value);
     super.new(env_value);
   endfunction
 
   function bit handles(string name);
-    return name inside {"expiry_window", "cal_threshold_edge", "cal_derive_start_edge", "cal_derive_end_edge",
+    return name inside {"expiry_window", "expiry_flood", "cal_threshold_edge", "cal_derive_start_edge", "cal_derive_end_edge",
                         "cal_enable_edge"};
   endfunction
 
   task run(string name);
     case (name)
       "expiry_window": expiry_window_test();
+      "expiry_flood": expiry_flood_test();
       "cal_threshold_edge": threshold_edge_test();
       "cal_derive_start_edge": derive_start_edge_test();
       "cal_derive_end_edge": derive_end_edge_test();
@@ -424,6 +430,267 @@ class ks_tests_order extends ks_tests_cal;
              "expired with the last beat drained", "status 0", "status 1"});
     env.check_counters();
   endtask
+
+  // Packet ends against the expiry with a flash response offered in every cycle. A round has one
+  // job for each port, with one replica transferred and the other failing its sense, so that each
+  // port carries one packet, alone on it, and the last beats of all ports are taken in one cycle.
+  // The earliest transfer of a round sets that cycle on the delivered side of the window and the
+  // latest on the timed-out side.
+  task expiry_flood_test();
+    int timeout = 256;
+    int code_slot;
+    int delivered;
+    int timed_out;
+    int fastest;
+    env.bring_up(0, 1);
+    start_watching();
+    judge = new(sb, flash);
+    sb.judge = judge;
+    flash.balance_ports = 1;
+    flash.sense_delay_min = 30;
+    flash.sense_delay_max = 30;
+    flash.transfer_delay_min = 10;
+    flash.transfer_delay_max = 16;
+    fw.set_register(R_TIMEOUT, timeout);
+    code_slot = sb.code_slot[1];
+    delivered = ks_expiry_bound(code_slot, timeout, env.build.ports, env.build.slots, 1, 1, 0, KS_EB_DELIVERED);
+    timed_out = ks_expiry_bound(code_slot, timeout, env.build.ports, env.build.slots, 1, 1, 0, KS_EB_TIMED_OUT);
+    fastest = ks_expiry_bound(code_slot, timeout, env.build.ports, env.build.slots, 1, 1, 0, KS_EB_DELAY_MIN);
+    flood_tally = '{default: 0};
+    flash.watch_ready = 1;
+
+    for (int k = 0; k < 4; k++) flood_round(timeout, delivered - k, 0);
+    for (int k = 0; k < 4; k++) flood_round(timeout, timed_out + 1 + k, 1);
+    flood_round(timeout, timeout - fastest, 0);
+    flood_round(timeout, timeout + 8, 1);
+
+    $display("expiry flood: TIMEOUT %0d, delivered up to %0d, timed out after %0d, delivered %0d, %0d and %0d, timed out %0d, %0d and %0d where the rule gives delivered, either and timed out, %0d responses dropped",
+             timeout, delivered, timed_out, flood_tally[0][0], flood_tally[1][0], flood_tally[2][0], flood_tally[0][1],
+             flood_tally[1][1], flood_tally[2][1], flash.flood_taken);
+    flash.watch_ready = 0;
+    flash.flood_jobs.delete();
+    flash.balance_ports = 0;
+    flash.set_quiet();
+    require({"flood response of an unknown tag", "flood response of a tag in flight", "flood response OK to a transfer",
+             "flood response FAIL to an expired transfer", "flood packet end before the expiry window",
+             "flood packet end after the expiry window", "replica outcome OUT_TIMEOUT", "replica outcome OUT_DELIVERED",
+             "replica outcome OUT_SENSE_FAIL", "status 1", "status 3"});
+    env.check_counters();
+  endtask
+
+  // One round, its last beats taken offset cycles after the earliest transfer, or after the latest
+  // if from_latest is set. The flood starts before the jobs and ends once every end has counted
+  // and every job has completed.
+  task flood_round(int timeout, int offset, bit from_latest);
+    int ports = env.build.ports;
+    int slots = env.build.slots;
+    int close_delay = 7 + 8 * (ports - 1);
+    ks_job jobs[$];
+    int delays[$];
+    longint unsigned first = '1;
+    longint unsigned last = 0;
+    longint unsigned target;
+    longint unsigned start;
+    longint unsigned lows[$];
+    bit done;
+    int flood_before;
+    int late_before;
+    int timeouts_before;
+    int dropped_before;
+    int late_read;
+    int timeouts_read;
+    int dropped_read;
+    int expired = 0;
+    int dropped_least = 0;
+    int dropped_most = 0;
+    string low_text = "";
+    bit [31:0] value;
+
+    // every port quiet for 256 cycles, so each packet is alone on its port
+    wait_until(stream_end + 257);
+    foreach (flash.ready_low[i])
+      tb_error($sformatf("o_fresp_ready low at cycle %0d with no packet end pending", flash.ready_low[i]));
+    flash.ready_low.delete();
+    fw.read_counter(R_LATE_RESPONSES, late_before);
+    fw.read_counter(R_TIMEOUTS, timeouts_before);
+    fw.read_counter(R_DROPPED_PACKETS, dropped_before);
+
+    for (int p = 0; p < ports; p++) begin
+      ks_job job = env.new_job((flood_rounds * ports + p) % env.build.tags, 1);
+      int replica = (flood_rounds + p) % 2;
+      take_dies(job);
+      job.plan[0][replica] = PLAN_WINDOW;
+      job.plan[0][1-replica] = PLAN_SENSE_FAIL;
+      job.window_replica = replica;
+      job.window_offset = 1 << 30;
+      jobs.push_back(job);
+    end
+    flood_rounds++;
+    flash.flood_jobs = jobs;
+    flood_before = flash.flood_taken;
+    flash.flood = 1;
+    repeat (64) @(posedge env.vif.clk);
+    fw.submit(jobs);
+
+    // the transfers, then the cycle of the last beats
+    start = cycle;
+    do begin
+      @(posedge env.vif.clk);
+      done = 1;
+      foreach (jobs[i]) done &= jobs[i].transfer_cycle[jobs[i].window_replica] != 0;
+    end while (!done && cycle - start < 4000);
+    if (!done) begin
+      tb_error($sformatf("expiry flood: %0d jobs submitted, not every transfer issued after %0d cycles", ports,
+                         cycle - start));
+      env.finish();
+    end
+    foreach (jobs[i]) begin
+      longint unsigned issued = jobs[i].transfer_cycle[jobs[i].window_replica];
+      if (issued < first) first = issued;
+      if (issued > last) last = issued;
+    end
+    target = (from_latest ? last : first) + longint'(offset);
+
+    // a packet streams its other beats from 16 cycles after its transfer, one a cycle
+    if (target < last + 100 || target < cycle + 2) begin
+      tb_error($sformatf("expiry flood: transfers %0d cycles apart leave no room for the packets before cycle %0d",
+                         last - first, target));
+      env.finish();
+    end
+    foreach (jobs[i]) jobs[i].window_offset = int'(target - jobs[i].transfer_cycle[jobs[i].window_replica]);
+    foreach (jobs[i])
+      delays.push_back(ks_expiry_bound(jobs[i].code_slot, timeout, ports, slots, 1, 1, 0, KS_EB_DELAY_MAX));
+
+    do begin
+      @(posedge env.vif.clk);
+      done = cycle > target + longint'(delays[0]) + 64;
+      foreach (jobs[i]) done &= jobs[i].completed && jobs[i].window_end != 0;
+    end while (!done && cycle - start < 20000);
+    flash.flood = 0;
+    if (!done) begin
+      tb_error($sformatf("expiry flood: jobs still outstanding or packets not ended %0d cycles after the submission",
+                         cycle - start));
+      env.finish();
+    end
+    while (flash.resp_driving) @(posedge env.vif.clk);
+    repeat (16) @(posedge env.vif.clk);
+    lows = flash.ready_low;
+    flash.ready_low.delete();
+
+    foreach (jobs[i]) begin
+      ks_job job = jobs[i];
+      int replica = job.window_replica;
+      int ended = int'(job.window_end - job.transfer_cycle[replica]);
+      int outcome = job.outcome[replica];
+      int bounds[6];
+      int region;
+      int offered;
+      bit alone = 1;
+      foreach (port_ends[job.window_port][k])
+        if (port_ends[job.window_port][k] < job.window_start && port_ends[job.window_port][k] + 256 >= job.window_start)
+          alone = 0;
+      for (int which = 0; which < 6; which++)
+        bounds[which] = ks_expiry_bound(job.code_slot, timeout, ports, slots, alone, 1, close_delay, which);
+      delays[i] = ks_expiry_bound(job.code_slot, timeout, ports, slots, alone, 1, 0, KS_EB_DELAY_MAX);
+      offered = offers_between(job.window_end - 64, job.window_end + longint'(delays[i]));
+      if (offered != delays[i] + 65)
+        tb_error($sformatf("%s: a response offered in %0d of the %0d cycles from 64 before the last beat to %0d after it",
+                           job.name(), offered, delays[i] + 65, delays[i]));
+
+      region = ended <= bounds[KS_EB_DELIVERED] ? 0 : ended > bounds[KS_EB_TIMED_OUT] ? 2 : 1;
+      flood_tally[region][outcome == OUT_TIMEOUT]++;
+      if (region == 0 && outcome != OUT_DELIVERED)
+        tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, up to %0d it must be delivered, and timed out",
+                           job.name(), replica, ended, bounds[KS_EB_DELIVERED]));
+      if (region == 2 && outcome != OUT_TIMEOUT)
+        tb_error($sformatf("%s: packet of replica %0d ended %0d cycles after its transfer, after %0d it must time out, and was delivered",
+                           job.name(), replica, ended, bounds[KS_EB_TIMED_OUT]));
+      if (region != 1) sb.hit(pick(region == 0, "flood packet end before the expiry window", "flood packet end after the expiry window"));
+      if (outcome == OUT_TIMEOUT) begin
+        expired++;
+        dropped_least += ended > bounds[KS_EB_COUNTED];
+        dropped_most += ended > bounds[KS_EB_NOT_COUNTED];
+      end
+      $display("expiry flood: replica %s on port %0d ended %0d cycles after its transfer, %s, %s, bounds %0d %0d %0d %0d",
+               pick(replica, "B", "A"), job.window_port, ended, pick(outcome == OUT_TIMEOUT, "timed out", "delivered"),
+               pick(alone, "alone on its port", "behind another packet"), bounds[KS_EB_DELIVERED],
+               bounds[KS_EB_TIMED_OUT], bounds[KS_EB_NOT_COUNTED], bounds[KS_EB_COUNTED]);
+    end
+    check_ready_low(jobs, delays, lows, target);
+
+    // every dropped response counted, TIMEOUTS as the completions say, DROPPED_PACKETS within the rule
+    fw.read_counter(R_LATE_RESPONSES, late_read);
+    fw.read_counter(R_TIMEOUTS, timeouts_read);
+    fw.read_counter(R_DROPPED_PACKETS, dropped_read);
+    late_read -= late_before;
+    timeouts_read -= timeouts_before;
+    dropped_read -= dropped_before;
+    if (late_read != flash.flood_taken - flood_before)
+      tb_error($sformatf("expiry flood: LATE_RESPONSES rose by %0d, %0d responses that match no request were taken",
+                         late_read, flash.flood_taken - flood_before));
+    if (timeouts_read != expired)
+      tb_error($sformatf("expiry flood: TIMEOUTS rose by %0d, the completions give %0d", timeouts_read, expired));
+    if (dropped_read < dropped_least || dropped_read > dropped_most)
+      tb_error($sformatf("expiry flood: DROPPED_PACKETS rose by %0d, the rule gives %0d to %0d", dropped_read,
+                         dropped_least, dropped_most));
+    flash.dropped_expected += dropped_read;
+
+    fw.read_ok(R_BLOCKED_DIES, value);
+    if (value != expired && cycle < first + 5 * longint'(timeout))
+      tb_error($sformatf("expiry flood: BLOCKED_DIES %0d with %0d transfers expired", value, expired));
+    foreach (jobs[i])
+      if (jobs[i].outcome[jobs[i].window_replica] == OUT_TIMEOUT) begin
+        int die_index = jobs[i].channel[jobs[i].window_replica] * 8 + jobs[i].die[jobs[i].window_replica];
+        fw.write_ok(R_DIE_UNBLOCK, die_index);
+        flash.unblock(die_index);
+      end
+    repeat (16) @(posedge env.vif.clk);
+    fw.expect_reg(R_BLOCKED_DIES, 0, "BLOCKED_DIES after DIE_UNBLOCK");
+    foreach (lows[k]) low_text = {low_text, $sformatf(" %0d", longint'(lows[k]) - longint'(target))};
+    $display("expiry flood: last beats at %0d cycles after the %s transfer, transfers %0d cycles apart, %0d responses dropped, %0d timed out, %0d packets dropped, o_fresp_ready low%s cycles after the last beats",
+             offset, pick(from_latest, "latest", "earliest"), last - first, late_read, expired, dropped_read,
+             pick(lows.size() == 0, " in no", low_text));
+  endtask
+
+  // Each cycle with o_fresp_ready low must take the end of a packet of the round, after its last
+  // beat and within its D_max, one end a cycle. A response is offered in every cycle, so the end
+  // of each delivered packet is taken in such a cycle. With at most four packets every assignment
+  // is tried.
+  function void check_ready_low(ks_job jobs[$], int delays[$], longint unsigned lows[$], longint unsigned target);
+    int count = jobs.size();
+    int needed = 0;
+    int codes = 1;
+    bit found = 0;
+    string seen = "";
+    foreach (lows[k]) seen = {seen, $sformatf(" %0d", longint'(lows[k]) - longint'(target))};
+    foreach (jobs[i]) needed += jobs[i].outcome[jobs[i].window_replica] == OUT_DELIVERED;
+    if (lows.size() > count || lows.size() < needed) begin
+      tb_error($sformatf("expiry flood: o_fresp_ready low in %0d cycles for %0d packet ends, %0d delivered (cycles from the last beats:%s)",
+                         lows.size(), count, needed, seen));
+      return;
+    end
+    repeat (lows.size()) codes *= count;
+    for (int code = 0; code < codes && !found; code++) begin
+      int rest = code;
+      bit used[$];
+      bit fits = 1;
+      repeat (count) used.push_back(0);
+      foreach (lows[k]) begin
+        int i = rest % count;
+        rest /= count;
+        if (used[i] || lows[k] <= jobs[i].window_end || lows[k] > jobs[i].window_end + longint'(delays[i])) fits = 0;
+        used[i] = 1;
+      end
+      foreach (jobs[i]) if (jobs[i].outcome[jobs[i].window_replica] == OUT_DELIVERED && !used[i]) fits = 0;
+      found = fits;
+    end
+    if (!found)
+      tb_error($sformatf("expiry flood: o_fresp_ready low in cycles%s from the last beats, which the ends of the round's packets do not account for",
+                         seen));
+    else
+      sb.hit("flood o_fresp_ready low for a packet end");
+  endfunction
+
   // A CAL_FRAME_THRESHOLD write swept over the add of the frame that takes the frames since the
   // last derivation from 0 to 1. Raised from 1 to 2, the frame reaches only the old value, so one
   // derivation or none may start. Lowered from 2 to 1, exactly one must start.
