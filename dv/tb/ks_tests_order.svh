@@ -473,7 +473,8 @@ class ks_tests_order extends ks_tests_cal;
     flash.set_quiet();
     require({"flood response of an unknown tag", "flood response of a tag in flight", "flood response OK to a transfer",
              "flood response FAIL to an expired transfer", "flood packet end before the expiry window",
-             "flood packet end after the expiry window", "replica outcome OUT_TIMEOUT", "replica outcome OUT_DELIVERED",
+             "flood packet end after the expiry window", "flood o_fresp_ready low for a packet end",
+             "replica outcome OUT_TIMEOUT", "replica outcome OUT_DELIVERED",
              "replica outcome OUT_SENSE_FAIL", "status 1", "status 3"});
     env.check_counters();
   endtask
