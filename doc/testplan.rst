@@ -28,14 +28,14 @@ The flash back end injects these cases per pass and replica: an erased page, a m
 Checks at the flash port
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each request must hold a credit and carry a request id whose kind bit matches the port, whose tag belongs to a job in flight and whose sequence count is one more than the last of that tag (0 for the first after reset). The locator must be the descriptor's. A die may have one request outstanding. A sense may not go to a die that still holds another job's untransferred page. A transfer must take the page that the same job and replica sensed in the current pass. A die that expired a request may not see a request until 5 TIMEOUT cycles after the expired one. Sense offsets must be zero in pass 0 and the recipe entry in later passes. A later pass may start only after the model has settled the earlier one.
+Each request must hold a credit and carry a request id whose kind bit matches the port, whose tag belongs to a job in flight and whose sequence count is one more than the last of that tag (0 for the first after reset). The locator must be the descriptor's. A die may have one request outstanding. A sense may not go to a die that still holds another job's untransferred page. A transfer must take the page that the same job and replica sensed in the current pass. A die that expired a request may not see a request until 5 TIMEOUT cycles after the expired one. Sense offsets must be zero in pass 0 and the recipe entry in later passes. A later pass may start only after the model has settled the earlier one. Each response that the back end offers must be taken in the cycle in which it is first offered or in the next.
 
 Transfer timeouts
 ~~~~~~~~~~~~~~~~~
 
 A transfer expires between 1 and 1.25 TIMEOUT cycles after its issue (4 cycles more for the rounding of the tick), unless its packet end has counted first. The section "Timeouts" of the interface specification bounds the cycle of the last beat, counted from the issue, up to which the replica must be delivered and after which it must have timed out, and for a timed-out transfer the cycle up to which the packet must not be counted in DROPPED_PACKETS and after which it must be counted once. Between each pair of bounds either outcome is allowed. The model computes these bounds (ks_expiry_bound) from the code, the number of ports, whether the packet is alone on its port, the responses offered near its end and the delay of the close, and the testbench takes them from there.
 
-The flash back end keeps every outcome that it predicts outside these windows. It cannot know in advance whether a packet will be alone on its port, so it takes the delivery bound of a packet behind another, with responses offered near its end, which puts r at its bound. After each packet that it settles, it looks for responses really offered from 64 cycles before the last beat until the end delay has passed, and fails the test if the end delay that follows pushes the end past 1 TIMEOUT. A packet that is still queued when it could no longer end by the delivery bound, taking two cycles a beat plus 32 for the block's backpressure, is held and then streamed whole once the bound after which a timed-out packet is counted has passed, so the block drains it and counts it in DROPPED_PACKETS. For that bound the close is taken to wait 7 + 8n cycles, n being the expiries predicted for requests issued from half a timeout before the held one to a quarter timeout after it, and the hold is renewed when it is due, because expiries predicted later can lengthen it. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of the delivery bound, a stall that resumes in time is cut short where it would pass it, and a stalled packet whose transfer is meant to expire resumes no earlier than the counting bound. A packet settled as delivered that ends after the delivery bound fails the test, because its outcome cannot be predicted. Only the test expiry_window places a packet end between the bounds on purpose, and it lets the model decide the outcome from the completion (section "Packet end against the expiry"). The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
+The flash back end keeps every outcome that it predicts outside these windows. It cannot know in advance whether a packet will be alone on its port, so it takes the delivery bound of a packet behind another, with responses offered near its end, which puts r at its bound. After each packet that it settles, it looks for responses really offered from 64 cycles before the last beat until the end delay has passed, and fails the test if the end delay that follows pushes the end past 1 TIMEOUT. A packet that is still queued when it could no longer end by the delivery bound, taking two cycles a beat plus 32 for the block's backpressure, is held and then streamed whole once the bound after which a timed-out packet is counted has passed, so the block drains it and counts it in DROPPED_PACKETS. For that bound the close is taken to wait 7 + 8n cycles, n being the expiries predicted for requests issued from half a timeout before the held one to a quarter timeout after it, and the hold is renewed when it is due, because expiries predicted later can lengthen it. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of the delivery bound, a stall that resumes in time is cut short where it would pass it, and a stalled packet whose transfer is meant to expire resumes no earlier than the counting bound. A packet settled as delivered that ends after the delivery bound fails the test, because its outcome cannot be predicted. Only the tests expiry_window and expiry_flood place a packet end between the bounds on purpose, and they let the model decide the outcome from the completion (sections "Packet end against the expiry" and "Packet ends under a flood of responses"). The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
 
 A replica that a pass does not sense must lie on a die blocked by an earlier expiry, from that expiry until 5.25 TIMEOUT cycles (plus 4) after the expired request's issue, with a quarter timeout more for the other sense to wait for a credit. Such a replica is settled as blocked when the other replica's transfer is issued, or, when the pass transfers neither replica, at the next pass's first sense or at the completion.
 
@@ -356,8 +356,11 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - CAL_MIN_COUNT of 0xFFFFFFFF. The claim of a fixed test-code frame is found by reads of CAL_STATUS from the end of its packets, and CAL_CTRL is written at every cycle from 12 before to 6 after it, clearing ENABLE in one sweep and setting it in the other. Either claim is accepted, but a write answered 4 cycles or more before the claim must give the new value and one accepted 4 cycles or more after it the old one. CALIBRATED and CAL_FRAMES must agree, and every count is compared with the model at every point. Both builds.
      - cal enable cleared when claimed, cal enable cleared when not claimed, cal enable set when claimed, cal enable set when not claimed
    * - expiry_window
-     - TIMEOUT of 256 and then 258, one job at a time on dies drawn without repeats and replicas on two ports, with the other replica's packet due 10 to 16 cycles after its transfer. The last beat of one replica's packet (A and B in turn) is held and handed over at every cycle from 8 cycles below the delivery bound to 8 cycles above the counting bound after the transfer's handshake. The model decides from the completion whether the replica was delivered or timed out, and a completion that fits neither fails. The outcome, TIMEOUTS and DROPPED_PACKETS must keep to the bounds of section "Packet end against the expiry", BLOCKED_DIES must show the blocked die until DIE_UNBLOCK, and every corrected job's data is checked. The number of points of each outcome between each pair of bounds is printed. Both builds.
+     - TIMEOUT of 256 and then 258, one job at a time on dies drawn without repeats and replicas on two ports, with the other replica's packet due 10 to 16 cycles after its transfer. The last beat of one replica's packet (A and B in turn) is held and handed over at every cycle from 8 cycles below the delivery bound to 8 cycles above the counting bound after the transfer's handshake. The model decides from the completion whether the replica was delivered or timed out, and a completion that fits neither fails, as does one that reports the replica delivered before its last beat. The outcome, TIMEOUTS and DROPPED_PACKETS must keep to the bounds of section "Packet end against the expiry", BLOCKED_DIES must show the blocked die until DIE_UNBLOCK, and every corrected job's data is checked. The number of points of each outcome between each pair of bounds is printed. Both builds.
      - packet end placed against the expiry, packet end before the expiry window, packet end after the expiry window, expired with the last beat drained, outcomes timeout and delivered, status 0, status 1
+   * - expiry_flood
+     - TIMEOUT of 256 and ten rounds, each of one job for every port on dies drawn without repeats, with one replica's sense failing and the other replica's packet alone on its port. From 64 cycles before the jobs are submitted until every job has completed and every end could have counted, the flash back end offers a response in every cycle: the jobs' own sense answers and, in turn, responses of an unknown tag, of a tag in flight with a wrong sequence count, OK answers to the transfers, and FAIL answers to transfers that have expired. The last beats of all ports of a round are handed over in one cycle, placed at the delivery bound for r = R after the earliest transfer and 1 to 3 cycles below it, 1 to 4 cycles after the bound after which the latest transfer must time out, and in two rounds inside the window. The outcome, TIMEOUTS, DROPPED_PACKETS and BLOCKED_DIES are held to the rule as in expiry_window, LATE_RESPONSES must count every dropped response, and every cycle with o_fresp_ready low must take a packet end of the round (section "Packet ends under a flood of responses"). Both builds.
+     - flood response of an unknown tag, flood response of a tag in flight, flood response OK to a transfer, flood response FAIL to an expired transfer, flood packet end before the expiry window, flood packet end after the expiry window, flood o_fresp_ready low for a packet end, outcomes timeout and delivered, outcome sense fail, status 1, status 3
 
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, TIMEOUTS, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.
@@ -468,6 +471,73 @@ To show that the tests can fail, each change below was made in a copy of the tes
    * - a timed-out packet after the bound where it must count expected not counted
      - tb_top_expiry_window
      - fails (17 errors)
+
+Packet ends under a flood of responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test expiry_flood holds packet ends near their expiry to the rule of section "Timeouts" of the interface specification while a response is offered in every cycle, which gives r its bound R (20 cycles on the small build, 72 on the large). A round submits one job for every port. One replica of each job fails its sense, so the round transfers one packet a port, each packet is alone on its port because the ports are quiet for 256 cycles before the round, and the last beats of all ports are handed over in one cycle. Each end then waits behind the ends of the other ports as well as behind the responses. The transfers of a round are issued a few cycles apart (4 on the small build and 12 on the large), so the packets of one round end at as many offsets from their transfers.
+
+The bounds come from the model with r = R for a packet alone on its port, which the test confirms at the ports as expiry_window does. The close is taken to wait 7 + 8 (NUM_PORTS - 1) cycles, because the other transfers of the round may expire in the same quarter timeout. The test fails if a response was not offered in every cycle from 64 cycles before a last beat until D_max after it. A job whose transfer expires has no usable replica and completes at the expiry, which can come before a last beat placed after the bound, so the judge accepts a completion before the last beat where the model gives it for the timed-out replica. LATE_RESPONSES must rise in each round by the number of dropped responses taken.
+
+While a response is offered, a cycle with o_fresp_ready high takes that response, so the lookup can take a packet end only in a cycle with o_fresp_ready low, and the specification allows it low only in such a cycle. The flash back end records every cycle with o_fresp_ready low. Each must belong to its own packet end of the round, coming after that packet's last beat by no more than its D_max, and every delivered packet must have one, since its end was taken. The test tries every assignment of the round's low cycles to its packets, at most four of each, and fails if none fits or if o_fresp_ready is low between rounds. In every test the back end also checks that a response is taken no later than the cycle after it is first offered.
+
+The bounds, in cycles from the transfer's handshake to the last beat, were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - build
+     - TIMEOUT
+     - delivered up to
+     - timed out after
+     - not counted up to
+     - counted after
+   * - small
+     - 256
+     - 214
+     - 303
+     - 262
+     - 345
+   * - large
+     - 256
+     - 160
+     - 303
+     - 260
+     - 361
+
+The runs (``make test-one TB="tb_top_expiry_flood tb_top_large_expiry_flood"``) gave these results, the same under the simulator and under Verilator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 14 14 12 12 14 8
+
+   * - build
+     - packets delivered, either and timed out by the rule
+     - delivered
+     - timed out
+     - latest delivered
+     - earliest timed out
+     - o_fresp_ready low, cycles after the last beats
+     - responses dropped
+   * - small
+     - 8, 4 and 8
+     - 10, 2 of them inside the window
+     - 10, 2 of them inside the window
+     - 235
+     - 264
+     - 20 and 22 in every round with both ends taken
+     - 6,254
+   * - large
+     - 16, 8 and 16
+     - 20, 4 of them inside the window
+     - 20, 4 of them inside the window
+     - 235
+     - 264
+     - 20, 22, 24 and 26 in every round with four ends taken
+     - 6,540
+
+The block took the ends of a round two cycles apart, each between two responses, so the end of the last of four ports was taken 6 cycles after the first. In the rounds on the timed-out side, a packet whose transfer was closed before its last word was drained, its end was not taken and DROPPED_PACKETS counted it, while a packet written in full before the close had its end taken in the same pattern and was not counted. The delivery bound for r = R lies R cycles below the one for r = 0, and the ends placed at it were taken about 70 cycles before the earliest expiry on the large build and about 20 on the small, so a fault that holds an end back under responses by fewer cycles than that passes. A round queues at most NUM_PORTS ends, so the sense path's report queue, whose depth sets R, is never filled behind the flood. The release's flash request port, which took a response ahead of a packet end in every cycle, fails both tests (deliberate test bug D52 of section "Deliberate test bugs on copies of the RTL").
 
 Ports, completion errors and ring registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -977,6 +1047,11 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - ``assign handoff_ok = !first || handoff_wait_r < i_head_degree;``, ``assign handoff_ok = 1'b1;`` (a layer issued whether or not the write-phase register is free)
      - tb_dec_core in its case "short layers after long ones" by decoded bits (254 columns), assertions a_handoff_free and a_rebuild_layer. Its case "row degrees 4 and 64" and the commit counts passed
      - tb_dec_stop_in_flight
+   * - D52
+     - ks_flash_port.sv, the whole file
+     - the current file, the file of commit 302801e (a response taken ahead of a packet end in every cycle)
+     - tb_top_expiry_flood by the delivery check (8 packets that ended 207 to 214 cycles after their transfers timed out, where up to 214 they must be delivered) and the LATE_RESPONSES check of every round (378 counted of 469 dropped in the first), tb_top_large_expiry_flood by the same checks (16 packets at 145 to 160, bound 160). o_fresp_ready never went low
+     - none
 
 The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/common. D7, D11, D12 and D13 escaped the first nine runs, and tb_ingest_back_to_back, tb_ingest_end_reject and tb_ingest_release_held were written for them. These four bugs were planted again on copies in the same way, and the runs of the new tests (both forms each) were made on each copy under the simulator, on the soft buffer of the first runs for the first two tests and again on the soft buffer with port registers for all three. The rows D1 to D9 on ks_soft_buffer.sv give the lines of the soft buffer before the port registers and were not planted again on it. Every bug except D12 is now caught by at least one test.
 
@@ -986,6 +1061,8 @@ The soft buffer and the allocator are in rtl/ingest, and ks_rr_arb.sv is in rtl/
 * D13 needs a rejected packet-end word. Every reject in the first nine runs falls on a column word held by reads of its slot, and an end word is never held by reads. tb_ingest_end_reject closes the transfer in every cycle around the end of a packet, and with the bug planted the runs whose close rejected the last word of a whole packet, or the end word of a cut or one-beat packet, counted neither a report nor a drop.
 
 D45 to D51 were planted in the same way, each in its own copy of the repository outside it, and each ran only the tests named in its row, under the simulator (``make test-one ... SIMULATORS=sim``). They show that the commit counts of the decoder tests (D45, D46), the release check of tb_calib (D47) and the slot probe of the top-level tests (D48, D49) can fail, and which tests see the faults of findings 2 and 5 of the design review (D51, D50). The files of D45, D46 and D51 are in rtl/dec, and those of D47 and D48 in rtl/calib.
+
+D52 is the flash request port of the release, from before responses and packet ends took the lookup in turn. Its file (rtl/seq) replaced the current one in a copy of the repository under build/plant/D52/, whose own file lists the copy's tests read, and ``make test-one TB="tb_top_expiry_flood tb_top_large_expiry_flood" SIMULATORS=sim JOBS=1`` was run inside the copy. The copy built without error, and both tests failed by their own checks. With a response offered in every cycle every packet timed out, those placed at the delivery bound included.
 
 D17 to D25 are deliberate test bugs like the others, planted in the same way on copies of the soft buffer with one read port and a SOFT_READ_LATENCY of 8, and each ran the five read-port runs: tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small. The ingest runs were not made on them. The small build has one read group, the first of its only side, so D20 cannot show there, and the read sweeps never present a load while another waits, so the skid entry never fills in them (D23).
 
