@@ -6,7 +6,7 @@ Each line is an open item of the current design or testbench, with its reason. T
 Weaknesses
 ----------
 
-- A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out, and up to 204 cycles with responses offered near its end. Responses and packet ends take the lookup in turn, so a packet end waits at most one cycle there (tb_seq measured exactly one cycle as the longest wait with a response offered in every cycle, make test-one TB=tb_seq), but the ends queued ahead of it in the sense path's report queue each wait as well. tb_top_expiry_flood and tb_top_large_expiry_flood offer a response in every cycle while the last beats of every port meet in one cycle, and the lookup took the four ends of the large build 20, 22, 24 and 26 cycles after their last beats (make test-one TB=tb_top_large_expiry_flood). The bound of r (4 x NUM_SLOTS + 2 x NUM_PORTS) is taken from the depth of the report queue and the number of ports, and because those tests queue at most NUM_PORTS ends, no test fills the queue behind a flood of responses. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bounds for a port with packets queued (q of 5d + 14e), for responses behind a full report queue (r) and for a busy sequencer (s) are derived from the design and not measured.
+- A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out, and up to 204 cycles with responses offered near its end. Responses and packet ends take the lookup in turn, so a packet end waits at most one cycle there (tb_seq measured exactly one cycle as the longest wait with a response offered in every cycle, make test-one TB=tb_seq), but the ends queued ahead of it in the sense path's report queue each wait as well. tb_top_expiry_flood and tb_top_large_expiry_flood offer a response in every cycle while the last beats of every port meet in one cycle, and the lookup took the four ends of the large build 20, 22, 24 and 26 cycles after their last beats (make test-one TB=tb_top_large_expiry_flood SIMULATORS=sim). The bound of r (4 x NUM_SLOTS + 2 x NUM_PORTS) is taken from the depth of the report queue and the number of ports, and because those tests queue at most NUM_PORTS ends, no test fills the queue behind a flood of responses. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bounds for a port with packets queued (q of 5d + 14e), for responses behind a full report queue (r) and for a busy sequencer (s) are derived from the design and not measured.
 - The bounds of section "Timeouts" of the interface specification take the latest expiry as 1.25 TIMEOUT + 4 cycles for every TIMEOUT, while its first paragraph puts the expiry no later than 1.25 TIMEOUT where TIMEOUT is a multiple of 4. tb_top_expiry_window and tb_top_large_expiry_window hold the block to the bounds as stated, so with a TIMEOUT of 256 a packet delivered up to 4 cycles after the point where it must already have timed out, or not counted in DROPPED_PACKETS up to 4 cycles after the point where it must already count, would pass. The delivery bound is likewise one cycle below the one that the expiry after 1 TIMEOUT gives.
 - The expiry-window tests reach only a packet alone on its port, with no response offered near its end and a close delay of 0, and the flood tests (tb_top_expiry_flood and its large form) only packets alone on their ports with a response offered in every cycle. The terms of the timeout rule for a packet behind another and for other expiries around this one (q, w and s of the specification) are used by the flash back end but never tested near their bounds, and the specification derives them from the design rather than from measurements. The flood tests hold a packet end to the delivery bound for r = R, so an end held back under responses by up to about 70 cycles more than the block now takes passes on the large build, and by up to about 20 on the small build (test plan, section "Packet ends under a flood of responses"). The expiry falls anywhere in its tick, so the earliest timeout seen lies 11 to 20 cycles above the delivery bound, and a copy of the model with that bound raised by 12 cycles still passes tb_top_large_expiry_window (test plan, section "Packet end against the expiry").
 - For a packet right after another on its port with 16 circulants in every column, the table of section "Timeouts" gives an end delay of up to 132 cycles on the large build, 14 more than its formula gives where the packet has more than five columns (no packet end among the five columns before the last). The model follows the formula, so the flash back end's clearance for such codes is 14 cycles short of the table. Only the backpressure tests use such codes, and they keep the default TIMEOUT, so no packet of theirs ends near its expiry.
@@ -43,6 +43,7 @@ Verification gaps
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
 - The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them, about 70 minutes on 2 jobs, so it runs outside CI, and a change to one of their modules needs it run again (it passed on the release RTL, document "Mutants").
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed. At the top level, tb_top_cq_error has three failed completion writes written again back to back.
+- tb_top_large_expiry_flood has been run under the simulator only. Its run under Verilator, which ``make test`` makes, and the processor time that run takes are not measured (test plan, section "Packet ends under a flood of responses").
 - ``make test`` runs the 21 tests of ``dv/tests_verilator_only.list``, the large build's calibration and expiry-window tests, under Verilator alone, so CI runs them in two states only. Their small-build forms run under both simulators in CI, and ``make test-full`` runs them under both (test plan, section "Regression run time").
 - ``.ci/run`` took 51 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 90 minutes that a run on two cores may take but above the half hour that CI aims at. The test target takes about 47 of them. In the earlier run whose targets were timed one by one, the large top-level Verilator build took the first 8 minutes, and the large build's tests more than half of the job slots' time, most of it in the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.

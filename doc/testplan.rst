@@ -506,7 +506,7 @@ The bounds, in cycles from the transfer's handshake to the last beat, were these
      - 260
      - 361
 
-The runs (``make test-one TB="tb_top_expiry_flood tb_top_large_expiry_flood"``) gave these results, the same under the simulator and under Verilator:
+The runs (``make test-one TB="tb_top_expiry_flood tb_top_large_expiry_flood"``) gave these results under the simulator, and the small build's run under Verilator gave the same. The large build's run under Verilator has not been made. The small build's Verilator run took 2.8 s of processor time, and the simulator runs took 14 s (small) and 22 s (large) of processor time.
 
 .. list-table::
    :header-rows: 1
