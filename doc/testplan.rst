@@ -35,7 +35,7 @@ Transfer timeouts
 
 A transfer expires between 1 and 1.25 TIMEOUT cycles after its issue (4 cycles more for the rounding of the tick), unless its packet end has counted first. The section "Timeouts" of the interface specification bounds the cycle of the last beat, counted from the issue, up to which the replica must be delivered and after which it must have timed out, and for a timed-out transfer the cycle up to which the packet must not be counted in DROPPED_PACKETS and after which it must be counted once. Between each pair of bounds either outcome is allowed. The model computes these bounds (ks_expiry_bound) from the code, the number of ports, whether the packet is alone on its port, the responses offered near its end and the delay of the close, and the testbench takes them from there.
 
-The flash back end keeps every outcome that it predicts outside these windows. It cannot know in advance whether a packet will be alone on its port, so it takes the delivery bound of a packet behind another, with responses offered near its end, which puts r at its bound. After each packet that it settles, it looks for responses really offered from 64 cycles before the last beat until the end delay has passed, and fails the test if the end delay that follows pushes the end past 1 TIMEOUT. A packet that is still queued when it could no longer end by the delivery bound, taking two cycles a beat plus 32 for the block's backpressure, is held and then streamed whole once the bound after which a timed-out packet is counted has passed, so the block drains it and counts it in DROPPED_PACKETS. For that bound the close is taken to wait 7 + 8n cycles, n being the expiries predicted for requests issued from half a timeout before the held one to a quarter timeout after it, and the hold is renewed when it is due, because expiries predicted later can lengthen it. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of the delivery bound, a stall that resumes in time is cut short where it would pass it, and a stalled packet whose transfer is meant to expire resumes no earlier than the counting bound. A packet settled as delivered that ends after the delivery bound fails the test, because its outcome cannot be predicted. Only the tests expiry_window and expiry_flood place a packet end between the bounds on purpose, and they let the model decide the outcome from the completion (sections "Packet end against the expiry" and "Packet ends under a flood of responses"). The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
+The flash back end keeps every outcome that it predicts outside these windows. It cannot know in advance whether a packet will be alone on its port, so it takes the delivery bound of a packet behind another, with responses offered near its end, which puts r at its bound. The test expiry_window offers no response near a packet end and has the back end take r as 0 instead, because on the large build at its TIMEOUT of 256 the bound for r = R leaves too little time to stream the other replica's packet. After each packet that it settles, it looks for responses really offered from 64 cycles before the last beat until the end delay has passed, and fails the test if the end delay that follows pushes the end past 1 TIMEOUT. A packet that is still queued when it could no longer end by the delivery bound, taking two cycles a beat plus 32 for the block's backpressure, is held and then streamed whole once the bound after which a timed-out packet is counted has passed, so the block drains it and counts it in DROPPED_PACKETS. For that bound the close is taken to wait 7 + 8n cycles, n being the expiries predicted for requests issued from half a timeout before the held one to a quarter timeout after it, and the hold is renewed when it is due, because expiries predicted later can lengthen it. Its replica is settled as timed out, and its die is taken as blocked until 5 TIMEOUT cycles after the transfer. A held packet that could not then end within 4 TIMEOUT cycles of its transfer, the lateness limit of the specification, is never sent. A packet that has started streams without gaps once its end comes within 64 cycles of the delivery bound, a stall that resumes in time is cut short where it would pass it, and a stalled packet whose transfer is meant to expire resumes no earlier than the counting bound. A packet settled as delivered that ends after the delivery bound fails the test, because its outcome cannot be predicted. Only the tests expiry_window and expiry_flood place a packet end between the bounds on purpose, and they let the model decide the outcome from the completion (sections "Packet end against the expiry" and "Packet ends under a flood of responses"). The expiries predicted this way, together with those of senses and transfers that get no answer and of stalled packets, are compared with TIMEOUTS at the end of every test.
 
 A replica that a pass does not sense must lie on a die blocked by an earlier expiry, from that expiry until 5.25 TIMEOUT cycles (plus 4) after the expired request's issue, with a quarter timeout more for the other sense to wait for a credit. Such a replica is settled as blocked when the other replica's transfer is issued, or, when the pass transfers neither replica, at the next pass's first sense or at the completion.
 

@@ -68,6 +68,10 @@ class ks_flash_backend;
   bit balance_ports;
   bit paused;
 
+  // Set by a test that offers no response near a packet end, so that the delivery bound takes r
+  // as 0. check_ends still fails the test if a response is offered there.
+  bit quiet_ends;
+
   // a die that never answers a sense
   int dead_die = -1;
   int dead_senses;
@@ -674,8 +678,8 @@ class ks_flash_backend;
   function longint unsigned delivered_by(ks_packet packet);
     if (packet.bound_timeout != timeout) begin
       packet.bound_timeout = timeout;
-      packet.delivered_bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, build.slots, 0, 1, 0,
-                                               KS_EB_DELIVERED);
+      packet.delivered_bound = ks_expiry_bound(packet.job.code_slot, timeout, build.ports, build.slots, 0,
+                                               quiet_ends ? 0 : 1, 0, KS_EB_DELIVERED);
     end
     return packet.request_cycle + longint'(packet.delivered_bound);
   endfunction

@@ -294,6 +294,7 @@ class ks_tests_order extends ks_tests_cal;
     judge = new(sb, flash);
     sb.judge = judge;
     flash.balance_ports = 1;
+    flash.quiet_ends = 1;
 
     // The other packet must start at once, because the back end holds a packet that might not end
     // clear of the window, and a TIMEOUT of 256 leaves it little time.
@@ -424,6 +425,7 @@ class ks_tests_order extends ks_tests_cal;
                  pick(tally[t][1][0] == 0, "timed out", "delivered"));
     end
     flash.balance_ports = 0;
+    flash.quiet_ends = 0;
     flash.set_quiet();
     require({"packet end placed against the expiry", "packet end before the expiry window",
              "packet end after the expiry window", "replica outcome OUT_TIMEOUT", "replica outcome OUT_DELIVERED",
