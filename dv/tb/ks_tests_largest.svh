@@ -130,9 +130,9 @@ class ks_largest_tests extends ks_channel_tests;
     foreach (load_records[i])
       if (load_records[i].columns != LARGEST_NB)
         tb_error($sformatf("load %0d wrote %0d columns, expected %0d", i, load_records[i].columns, LARGEST_NB));
-    if (status_checkers_bound && status_check_count("pass result") != loads)
+    if (status_checkers_bound && status_check_count(CHECK_PASS_RESULT) != loads)
       tb_error($sformatf("the writeback reported %0d pass results, the model decoded %0d passes",
-                         status_check_count("pass result"), loads));
+                         status_check_count(CHECK_PASS_RESULT), loads));
 
     require({"status 0", "status 1", "status 3", "excluded 1", "excluded 2", "sense of a later pass",
              "data compared with the model"});
