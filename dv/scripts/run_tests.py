@@ -60,7 +60,25 @@ running = set()
 running_lock = threading.Lock()
 
 
-def execute(command, log, cwd, timeout, cpu_seconds=None, env=None):
+def wait_for(process, timeout):
+    """Reap the command with wait4, which also gives the processor time of its whole tree: every
+    process of it that was itself reaped by its parent (compilers under make, solvers) counts."""
+    deadline = None if timeout is None else time.monotonic() + timeout
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if deadline is not None and time.monotonic() > deadline:
+            raise subprocess.TimeoutExpired(process.args, timeout)
+        time.sleep(delay)
+        delay = min(2 * delay, 0.2)
+
+
+def execute(command, log, cwd, timeout, cpu_seconds=None, env=None, usage=None):
+    """Run one command into its log. Its processor time (user and system, in seconds) is added to
+    usage["cpu"] when usage is given."""
     with open(log, "a") as out:
         out.write("$ " + shlex.join(command) + "\n")
         if cpu_seconds and not shutil.which(command[0]):
@@ -79,7 +97,11 @@ def execute(command, log, cwd, timeout, cpu_seconds=None, env=None):
         with running_lock:
             running.add(process)
         try:
-            return process.wait(timeout=timeout)
+            status, seconds = wait_for(process, timeout)
+            if usage is not None:
+                usage["cpu"] = usage.get("cpu", 0.0) + seconds
+            out.write(f"processor time {seconds:.1f} s\n")
+            return status
         except subprocess.TimeoutExpired:
             out.write(f"timed out after {timeout} s\n")
             return "timeout"
@@ -89,7 +111,10 @@ def execute(command, log, cwd, timeout, cpu_seconds=None, env=None):
             # before the command is reaped, while its id cannot yet be reused.
             if process.returncode is None:
                 os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                _, status, ended = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(status)
+                if usage is not None:
+                    usage["cpu"] = usage.get("cpu", 0.0) + ended.ru_utime + ended.ru_stime
             with running_lock:
                 running.discard(process)
 
@@ -148,17 +173,20 @@ def verilator_build(test, args, root, log, cpu_seconds):
             work.mkdir(parents=True, exist_ok=True)
             # the top-level builds take every core (-j 0), as they take longest
             threads = "0" if test["files"].startswith("dv/tb/") else "2"
+            entry["usage"] = {}
             build = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                      "--x-initial", "unique", "-j", threads, "--top-module", test["top"],
                      "-f", test["files"], "-Mdir", str(work), "-o", binary]
-            entry["status"] = execute(build, log, root, None, cpu_seconds, build_env(args.out, root))
+            entry["status"] = execute(build, log, root, None, cpu_seconds, build_env(args.out, root),
+                                      entry["usage"])
             entry["log"] = log
-        elif entry["log"] != log:
+            return entry["status"], binary, entry["usage"].get("cpu", 0.0)
+        if entry["log"] != log:
             with open(log, "a") as out:
                 out.write(f"shared build of {test['top']} from {test['files']}, "
                           f"logged in {entry['log']}\n")
-    return entry["status"], binary
+    return entry["status"], binary, None
 
 
 def verilator_commands(test, binary, coverage):
@@ -204,6 +232,8 @@ def run_one(test, simulator, args):
     start = time.monotonic()
     verdict = None
     binary = None
+    build_cpu = None
+    usage = {}
     commands = []
     if not (root / test["files"]).is_file():
         verdict = f"missing file list {test['files']}"
@@ -213,12 +243,13 @@ def run_one(test, simulator, args):
             commands = sim_commands(test, args, str(work))
         else:
             (work / "coverage.dat").unlink(missing_ok=True)
-            status, binary = verilator_build(test, args, root, log, args.build_cpu_seconds)
+            status, binary, build_cpu = verilator_build(test, args, root, log,
+                                                        args.build_cpu_seconds)
             commands = verilator_commands(test, binary, work / "coverage.dat") if status == 0 else []
             if status != 0:
                 verdict = f"build exit {status}"
         for command in commands:
-            status = execute(command, log, root, timeout)
+            status = execute(command, log, root, timeout, usage=usage)
             if status != 0:
                 verdict = f"exit {status}"
                 break
@@ -226,7 +257,9 @@ def run_one(test, simulator, args):
             verdict = verdict_of(log, test)
     if binary and commands:
         record_run(record, binary, [[str(word) for word in c] for c in commands], verdict)
-    return test, simulator, verdict, time.monotonic() - start, log
+    times = {"wall": time.monotonic() - start, "build_cpu": build_cpu,
+             "run_cpu": usage.get("cpu", 0.0)}
+    return test, simulator, verdict, times, log
 
 
 def main():
@@ -278,13 +311,28 @@ def main():
     named = {(job[0]["name"], job[1]) for job in first}
     jobs = first + [job for job in jobs if (job[0]["name"], job[1]) not in named]
 
+    # processor time of every build and run, in seconds, also kept in times.tsv beside the logs
+    summary = Path(args.out) / "times.tsv"
+    summary.parent.mkdir(parents=True, exist_ok=True)
+    rows = []
+    totals = {}
     passed = failed = known_failed = 0
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, t, s, args) for t, s in jobs]
         for future in concurrent.futures.as_completed(futures):
-            test, simulator, verdict, seconds, log = future.result()
+            test, simulator, verdict, times, log = future.result()
             reason = known.get(f"{test['name']}:{simulator}") or known.get(test["name"])
-            label = f"{test['name']} {simulator} {seconds:.1f}s"
+            cpu = f"run {times['run_cpu']:.1f}s"
+            if times["build_cpu"] is not None:
+                cpu = f"build {times['build_cpu']:.1f}s, {cpu}"
+            label = f"{test['name']} {simulator} {times['wall']:.1f}s ({cpu} of processor time)"
+            build_cpu = times["build_cpu"] or 0.0
+            rows.append((test["name"], simulator, "pass" if verdict is None else "fail",
+                         f"{times['wall']:.1f}", f"{build_cpu:.1f}", f"{times['run_cpu']:.1f}"))
+            total = totals.setdefault(simulator, [0.0, 0.0])
+            total[0] += build_cpu
+            total[1] += times["run_cpu"]
             if verdict is None:
                 passed += 1
                 note = f" (listed as a known failure: {reason})" if reason else ""
@@ -299,6 +347,13 @@ def main():
                     tail = log.read_text(errors="replace").splitlines()[-15:]
                     print("".join(f"    {line}\n" for line in tail), end="", flush=True)
 
+    rows.sort()
+    summary.write_text("".join("\t".join(row) + "\n" for row in
+                               [("test", "simulator", "verdict", "wall_s", "build_cpu_s", "run_cpu_s")]
+                               + rows))
+    for simulator, (build_cpu, run_cpu) in sorted(totals.items()):
+        print(f"{simulator}: {build_cpu:.0f} s of processor time in builds, {run_cpu:.0f} s in runs")
+    print(f"{time.monotonic() - started:.0f} s of wall time, times of each build and run in {summary}")
     if not jobs:
         print("no tests selected")
     # The closing count leaves out the failures listed as known, which are reported on their own
