@@ -44,8 +44,8 @@ Verification gaps
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
 - The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them, about 70 minutes on 2 jobs, so it runs outside CI, and a change to one of their modules needs it run again (it passed on the release RTL, document "Mutants").
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed. At the top level, tb_top_cq_error has three failed completion writes written again back to back.
-- ``make test`` runs the 21 tests of ``dv/tests_verilator_only.list``, the large build's calibration and expiry-window tests, under Verilator alone, so CI runs them in two states only. Their small-build forms run under both simulators in CI, and ``make test-full`` runs them under both (test plan, section "Regression run time").
-- ``.ci/run`` took 51 minutes on a clean clone held to two cores (test plan, section "Regression run time"), below the 90 minutes that a run on two cores may take but above the half hour that CI aims at. The test target takes about 47 of them. In the earlier run whose targets were timed one by one, the large top-level Verilator build took the first 8 minutes, and the large build's tests more than half of the job slots' time, most of it in the Verilator runs of its six calibration edge tests (1,492 s, of which 523 s for tb_top_large_cal_take_edge).
+- ``make test`` runs every top-level test under Verilator alone except tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init (``dv/tests_verilator_only.list``), so CI runs the other top-level tests in two states only. ``make test-full`` runs them under both simulators (test plan, section "Regression run time").
+- CI aims at half an hour held to two cores, which is 60 minutes of processor time. ``.ci/run`` took 51 minutes on a clean clone held to two cores, and 99.8 minutes of processor time, before the top-level tests left the simulator, and has not been run through since, so whether it now meets the aim is not known. The four-state runs that remain took 272 s of processor time in all. The Verilator builds and the Verilator runs of the large build's calibration edge tests take most of what is left (test plan, section "Regression run time"). The top-level builds still compile their generated code at -Os, because a comparison with -O1 on the large build did not end, and the edge tests still sweep from 12 to 24 cycles before their event to 4 to 6 after it. Most of them read all 512 counts at every point, and the threshold and derivation tests also wait 1,900 cycles at every point before they read BUSY.
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
 
 Implementation

@@ -1031,7 +1031,30 @@ Since that run, ``make lint`` also checks the register header ``sw/include/ks_re
 
 The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target.
 
-``make test`` runs the tests of ``dv/tests_verilator_only.list`` under Verilator alone, and every other test under both simulators. These are the large build's calibration tests and its expiry-window test: tb_top_large_cal_swap, tb_top_large_cal_lock, tb_top_large_cal_crc_fail, tb_top_large_cal_excluded, tb_top_large_cal_code_swap, tb_top_large_cal_reset_count, tb_top_large_cal_reset_derive, tb_top_large_cal_full_slots, tb_top_large_cal_threshold, tb_top_large_cal_during_derive, tb_top_large_cal_clear, tb_top_large_cal_busy_settings, tb_top_large_cal_wait_threshold, tb_top_large_cal_held_frames, tb_top_large_cal_clear_count_edge, tb_top_large_cal_take_edge, tb_top_large_cal_enable_edge, tb_top_large_cal_derive_end_edge, tb_top_large_cal_derive_start_edge, tb_top_large_cal_threshold_edge, tb_top_large_expiry_window. Each repeats, on four cores, ports and 16 slots, a test of the small build of the same name without ``large_`` that runs under both simulators on the same calibration and timeout RTL, while under the simulator the large build's runs took 3.4 times as long as the small build's (15 pairs, measured in an earlier two-core run that still ran them under both). Their Verilator runs stay in CI, so their line coverage and cover points are counted as before. ``make test-full`` runs every test of the list under both simulators.
+``make test`` runs every test of ``dv/tests.list`` under Verilator, and the unit tests and four top-level tests also under the simulator: tb_top_single, tb_top_random_init and tb_top_random_init_seed5 on the small build and tb_top_large_random_init on the large build. The random-start tests are the ones kept in four states, because an unknown value that a reset fails to clear shows there first. Every other top-level test is listed in ``dv/tests_verilator_only.list`` and runs under Verilator alone, where its line and branch coverage and its cover points are counted as before. ``make test-full`` runs every test under both simulators.
+
+The test runner reads the processor time of every build and run (user and system time of the command and of every process that it waited for) from the kernel when the command ends. It prints the time beside each verdict, totals it for each simulator at the end, and writes each build's and run's wall and processor time to ``build/shared/tests/times.tsv``. Processor time is the figure to compare between runs, because the wall time of a test stretches with the other work of the machine.
+
+The figures below were measured on the current lists on a machine of 8 cores, with the test runner held to 4 of them while the other cores ran further simulations, layouts and proofs at a load average of 30 to 57. The whole test target was not run through on the current lists, so its two-core time and processor time, and those of ``.ci/run``, are not yet measured, and lint, elab, mutants, coverage and formal were not timed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - part of the test target
+     - processor time
+     - what ran
+   * - simulator runs
+     - 272 s
+     - the 49 runs that ``make test`` keeps under the simulator (45 unit tests and the four top-level tests above), all passed, in 230 s of wall time on 4 job slots (``make test-one SIMULATORS=sim JOBS=4`` with those tests). The longest were tb_top_single (22.0 s) and tb_top_large_random_init (16.2 s)
+   * - Verilator builds of the unit tests
+     - 1,135 s
+     - 18 builds at -Os, from tb_ks_onehot_enc (4.4 s) to tb_dec_parity_slices (222.2 s) and tb_dec_core (190.7 s), with their runs taking 30.2 s in all (``make test JOBS=4``, stopped before the other builds ended)
+   * - Verilator build of the small top
+     - 415.1 s
+     - the build that tb_top_single starts, whose run took 5.1 s (same run)
+
+The Verilator builds take far more processor time than their unit tests' runs, and the longest runs are those of the large build's calibration edge tests. At -O0 instead of the default -Os, the build of tb_dec_core took 99 s of processor time instead of 191 s, and its run 116 s instead of 21 s, so a lower optimization suits only the builds whose runs take a few seconds.
 
 A Verilator build may take 3,600 s of processor time in each of its processes, and a proof 1,800 s in each of its processes (``FORMAL_CPU_SECONDS``). These limits are in processor time because a loaded machine stretches wall time without any fault. The runs of ``dv/tests.list`` keep their wall-clock timeouts, and a build or run that passes its limit is ended with every process that it started.
 

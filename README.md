@@ -55,7 +55,7 @@ This is the command that CI runs (`.ci/run`), and `-k` lets every target run and
 | target | what it runs |
 | --- | --- |
 | `make lint` | the register header against the register tables of the specification, and Verilator with -Wall and slang on both builds (`ks_large`, `ks_small`) |
-| `make test` | every test of `dv/tests.list` under the simulator and under Verilator, except the large build's tests of `dv/tests_verilator_only.list`, which run under Verilator alone (the test plan gives the reason) |
+| `make test` | every test of `dv/tests.list` under Verilator, and the unit tests and four top-level tests also under the simulator (the top-level tests of `dv/tests_verilator_only.list` run under Verilator alone, and the test plan gives the reason) |
 | `make elab` | the synthesis lint on both builds |
 | `make mutants` | the one-line RTL mutants of [doc/mutants.rst](doc/mutants.rst) against their unit tests |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, from the Verilator runs of `make test` ([doc/coverage.rst](doc/coverage.rst)) |
