@@ -1035,13 +1035,13 @@ The test target starts the two top-level Verilator builds first, because they ta
 
 The test runner reads the processor time of every build and run (user and system time of the command and of every process that it waited for) from the kernel when the command ends. It prints the time beside each verdict, totals it for each simulator at the end, and writes each build's and run's wall and processor time to ``build/shared/tests/times.tsv``. Processor time is the figure to compare between runs, because the wall time of a test stretches with the other work of the machine.
 
-The figures below were measured on the current lists on a machine of 8 cores, with the test runner held to 4 of them while the other cores ran further simulations, layouts and proofs at a load average of 30 to 57. The whole test target was not run through on the current lists, so its two-core time and processor time, and those of ``.ci/run``, are not yet measured, and lint, elab, mutants, coverage and formal were not timed again.
+The figures below were measured on the current lists on a machine of 8 cores, with the test runner held to 4 of them while the other cores ran further simulations, layouts and proofs at a load average of 30 to 57. The whole test target was not run through on the current lists, so its two-core time and processor time, and those of ``.ci/run`` and of ``make coverage``, which takes its runs from the test target, are not yet measured. The other targets were timed one by one with ``JOBS=2`` on two of the cores.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 14 56
 
-   * - part of the test target
+   * - target or part
      - processor time
      - what ran
    * - simulator runs
@@ -1053,8 +1053,20 @@ The figures below were measured on the current lists on a machine of 8 cores, wi
    * - Verilator build of the small top
      - 415.1 s
      - the build that tb_top_single starts, whose run took 5.1 s (same run)
+   * - lint
+     - 61.6 s
+     - the register check and Verilator and slang on the three builds, passed in 181 s of wall time (``make lint JOBS=2``)
+   * - elab
+     - 5.4 s
+     - the synthesis lint of the three builds, passed in 6.4 s of wall time (``make elab JOBS=2``)
+   * - formal
+     - 394.7 s
+     - the 8 proof tasks of the sequencer, slot and tag folders, all passed in 463 s of wall time (``make formal JOBS=2``)
+   * - mutants
+     - 387.0 s
+     - 46 mutants under the simulator, 5 equivalent, 40 killed and 1 waived, in 306 s of wall time (``make mutants JOBS=2``)
 
-The Verilator builds take far more processor time than their unit tests' runs, and the longest runs are those of the large build's calibration edge tests. At -O0 instead of the default -Os, the build of tb_dec_core took 99 s of processor time instead of 191 s, and its run 116 s instead of 21 s, so a lower optimization suits only the builds whose runs take a few seconds.
+The Verilator builds take far more processor time than their unit tests' runs, and the longest runs are those of the large build's calibration edge tests. At -O0 instead of the default -Os, the build of tb_dec_core took 99 s of processor time instead of 191 s, and its run 116 s instead of 21 s, so -O0 suits only the builds whose runs take a few seconds. At -O1 its run took 14 s, and its build 178 s of user time, but that build also recorded 192 s of system time on the loaded machine, against 7 s for the build at -O0, so its figure is not compared. The builds keep -Os until these levels are compared on the large build, whose comparison did not end.
 
 A Verilator build may take 3,600 s of processor time in each of its processes, and a proof 1,800 s in each of its processes (``FORMAL_CPU_SECONDS``). These limits are in processor time because a loaded machine stretches wall time without any fault. The runs of ``dv/tests.list`` keep their wall-clock timeouts, and a build or run that passes its limit is ended with every process that it started.
 
