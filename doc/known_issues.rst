@@ -8,6 +8,7 @@ Weaknesses
 
 - A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out, and up to 204 cycles with responses offered near its end. Responses and packet ends take the lookup in turn, so a packet end waits at most one cycle there (tb_seq measured exactly one cycle as the longest wait with a response offered in every cycle, make test-one TB=tb_seq), but the ends queued ahead of it in the sense path's report queue each wait as well. tb_top_expiry_flood and tb_top_large_expiry_flood offer a response in every cycle while the last beats of every port meet in one cycle, and the lookup took the four ends of the large build 20, 22, 24 and 26 cycles after their last beats (make test-one TB=tb_top_large_expiry_flood SIMULATORS=sim). The bound of r (4 x NUM_SLOTS + 2 x NUM_PORTS) is taken from the depth of the report queue and the number of ports, and because those tests queue at most NUM_PORTS ends, no test fills the queue behind a flood of responses. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bounds for a port with packets queued (q of 5d + 14e), for responses behind a full report queue (r) and for a busy sequencer (s) are derived from the design and not measured.
 - The bounds of section "Timeouts" of the interface specification take the latest expiry as 1.25 TIMEOUT + 4 cycles for every TIMEOUT, while its first paragraph puts the expiry no later than 1.25 TIMEOUT where TIMEOUT is a multiple of 4. tb_top_expiry_window and tb_top_large_expiry_window hold the block to the bounds as stated, so with a TIMEOUT of 256 a packet delivered up to 4 cycles after the point where it must already have timed out, or not counted in DROPPED_PACKETS up to 4 cycles after the point where it must already count, would pass. The delivery bound is likewise one cycle below the one that the expiry after 1 TIMEOUT gives.
+- An ingest port keeps the context of two packets for their packet-end reports. A report queue that is full while three more packets end on one port would hold that port's tready low, a case that the specification's section "Sense streams" does not list. It takes more packet-end reports in flight than there are open transfers, so it is taken to be unreachable. That verdict comes from reading the flash request port and the ingest, and no test or proof checks it.
 - The expiry-window tests reach only a packet alone on its port, with no response offered near its end and a close delay of 0, and the flood tests (tb_top_expiry_flood and its large form) only packets alone on their ports with a response offered in every cycle. The terms of the timeout rule for a packet behind another and for other expiries around this one (q, w and s of the specification) are used by the flash back end but never tested near their bounds, and the specification derives them from the design rather than from measurements. The flood tests hold a packet end to the delivery bound for r = R, so an end held back under responses by up to about 70 cycles more than the block now takes passes on the large build, and by up to about 20 on the small build (test plan, section "Packet ends under a flood of responses"). The expiry falls anywhere in its tick, so the earliest timeout seen lies 11 to 20 cycles above the delivery bound, and a copy of the model with that bound raised by 12 cycles still passes tb_top_large_expiry_window (test plan, section "Packet end against the expiry").
 - For a packet right after another on its port with 16 circulants in every column, the table of section "Timeouts" gives an end delay of up to 132 cycles on the large build, 14 more than its formula gives where the packet has more than five columns (no packet end among the five columns before the last). The model follows the formula, so the flash back end's clearance for such codes is 14 cycles short of the table. Only the backpressure tests use such codes, and they keep the default TIMEOUT, so no packet of theirs ends near its expiry.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
