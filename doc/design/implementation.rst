@@ -842,6 +842,31 @@ Full size
 
 ``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` does not limit (document "Known issues").
 
+Slews and loads
+^^^^^^^^^^^^^^^
+
+``make pnr-check`` limits every pin to the largest transition and capacitance that the libraries give it (section "Layout"), so the 917 pins of the full size above 320 ps must be repaired without the flow's design repair after global routing, whose buffers overfilled the routing. ``syn/soft_buffer_grt.tcl`` therefore repairs slews and loads only on the nets that come within 20% of a limit at WC or at BC on the parasitics of the global routes, with ``repair_design -slew_margin 20 -cap_margin 20`` while every other net is held by ``set_dont_touch``. The nets are taken from ``report_check_types`` at each corner, whose reports stay beside the flow's (``5_1_grt_limits_wc.rpt`` and ``5_1_grt_limits_bc.rpt``). The timing repair of the third trial follows, and the same repair of slews and loads runs again after it, because a resized or buffered path can move a net back over the margin. Each repair is routed incrementally before the next is timed, so that its new nets have wires. The floorplan, the clock tree hook and the timing repair stay as in section "Full size".
+
+The arithmetic before the first run with this repair is below. The slices' abstracts give 2,327 signal pins each, 37,232 in all, on the channel's two edges. The channel's tracks are those of section "Floorplan". Each buffer is a BUFx2 to BUFx8 cell of 0.07 to 0.18 um2 on one row. A buffer splits a net that is already routed, so it adds the wire from the route to its pins and a via stack down to M1, but no new crossing of the channel.
+
+=========================================== ============================================================
+item                                        figure
+=========================================== ============================================================
+slice pins in the channel's edges           37,232 (16 x 2,327), 1,537 of them a slice's read word and strobe
+tracks along the channel of 280 um          4,375 on M4 and 2,821 on M6 after the router's reduction
+tracks across one column of 212.8 um        4,434 on M3, 3,133 on M5 and 2,339 on M7
+channel area, cells before the repair       485,660 um2 (1,734.5 x 280 um), 19,779 um2 of cells (4%)
+pins above 320 ps in the last layout        917, at read-word outputs of the slices and at inputs of
+                                            buffers of the earlier repairs
+read-word nets that cross the channel       12,288 (8 column pairs x 1,536), the worst case of nets
+                                            to buffer
+buffers at one a net in that worst case     12,288, about 1,400 um2 of BUFx4f, 0.3% of the channel
+the flow's design repair, attempt A         43,142 buffers in 42,724 nets, 31,041 of them into or over
+                                            the slices
+=========================================== ============================================================
+
+The selection bounds the repair to the nets within the margin, so even if every read-word net that crosses the channel needs one buffer the repair adds about a quarter of the buffers of attempt A, and none on the nets that only pass over the slices.
+
 Small build's size
 ^^^^^^^^^^^^^^^^^^
 
