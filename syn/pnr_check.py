@@ -20,10 +20,25 @@ LIMITS = (
     ("ports", "min", 1),
     ("port_delay_findings", "max", 0),
     ("port_clock_register", "min", 0),
+    ("slew_over_wc", "max", 0),
+    ("slew_over_bc", "max", 0),
+    ("capacitance_over_wc", "max", 0),
+    ("capacitance_over_bc", "max", 0),
+    ("fanout_over_wc", "max", 0),
+    ("fanout_over_bc", "max", 0),
+    ("slew_counts_agree", "min", 1),
+    ("capacitance_counts_agree", "min", 1),
+    ("fanout_counts_agree", "min", 1),
+    ("fanout_limit", "known", None),
 )
 SHOWN = ("cells", "macros", "die_um2", "cell_um2", "clock_flops_wc", "clock_min_wc",
          "clock_median_wc", "clock_max_wc", "port_clock_wc", "clock_min_bc", "clock_median_bc",
-         "clock_max_bc", "port_clock_bc")
+         "clock_max_bc", "port_clock_bc", "slew_limit_wc", "slew_worst_wc", "slew_limit_bc",
+         "slew_worst_bc", "capacitance_limit_wc", "capacitance_worst_wc", "capacitance_limit_bc",
+         "capacitance_worst_bc", "fanout_limit_wc", "fanout_worst_wc", "fanout_limit_bc",
+         "fanout_worst_bc")
+# figures that may read "none" where the flow sets no limit
+NONE_ALLOWED = ("fanout_limit",)
 
 
 def read_signoff(path):
@@ -35,7 +50,10 @@ def read_signoff(path):
         words = line.split()
         if len(words) != 2:
             raise ValueError(f"{path}: cannot read '{line}'")
-        figures[words[0]] = float(words[1])
+        if words[1] == "none" and words[0] in NONE_ALLOWED:
+            figures[words[0]] = None
+        else:
+            figures[words[0]] = float(words[1])
     return figures
 
 
@@ -92,13 +110,16 @@ def main():
             failures.append(f"{name} missing")
             continue
         value = figures[name]
+        if rule == "known":
+            continue
         if (rule == "min" and value < limit) or (rule == "max" and value > limit):
             failures.append(f"{name} {value:g}")
     failures += block_failures(figures, blocks)
     failures += port_clock_failures(figures)
     for name in [limit[0] for limit in LIMITS] + list(SHOWN):
         if name in figures:
-            print(f"{unit} {name} {figures[name]:g}")
+            value = figures[name]
+            print(f"{unit} {name} {'none' if value is None else format(value, 'g')}")
     for name in sorted(figures):
         if name.startswith("block_"):
             print(f"{unit} {name} {figures[name]:g}")

@@ -56,6 +56,65 @@ foreach corner {WC BC} {
   }
 }
 
+# Pins above their slew or capacitance limit and nets above a fanout limit, by corner. The limits
+# are those of the cell, macro and block libraries, and of the constraints where they set one. A
+# kind has a section in the violator report only where some pin breaks its limit, so the counts of
+# both corners are checked against the timer's own count over both.
+proc limit_rows {file} {
+  set rows [dict create slew {} capacitance {} fanout {}]
+  set kind ""
+  set channel [open $file]
+  set lines [split [read $channel] \n]
+  close $channel
+  foreach line $lines {
+    if {[regexp {^max (slew|capacitance|fanout)$} $line -> section]} {
+      set kind $section
+    } elseif {[regexp {^(\S+)\s+([-0-9.]+)\s+([-0-9.]+)\s+([-0-9.]+) \((MET|VIOLATED)\)$} $line \
+        -> pin limit value slack verdict] && $kind ne ""} {
+      dict lappend rows $kind [list $pin $limit $value $slack $verdict]
+    } elseif {![regexp {^\s*$|^Pin\s+Limit\s+\S+\s+Slack$|^-+$} $line]} {
+      error "$file: cannot read '$line'"
+    }
+  }
+  return $rows
+}
+set totals [dict create slew [sta::max_slew_violation_count] \
+  capacitance [sta::max_capacitance_violation_count] fanout [sta::max_fanout_violation_count]]
+set counts [dict create]
+foreach corner {WC BC} {
+  set name [string tolower $corner]
+  set file $reports/signoff_limits_$name.rpt
+  report_check_types -scenes $corner -max_slew -max_capacitance -max_fanout -violators -digits 1 \
+    > $file
+  set violators [limit_rows $file]
+  set file $reports/signoff_limits_worst_$name.rpt
+  report_check_types -scenes $corner -max_slew -max_capacitance -max_fanout -digits 1 > $file
+  set worst [limit_rows $file]
+  foreach kind {slew capacitance fanout} {
+    set rows [dict get $violators $kind]
+    foreach row $rows {
+      if {[lindex $row 4] ne "VIOLATED"} {
+        error "$kind row [lindex $row 0] of the violators at $corner is met"
+      }
+    }
+    dict set counts $kind $name [llength $rows]
+    puts $report "${kind}_over_$name [llength $rows]"
+    set row [lindex [dict get $worst $kind] 0]
+    if {$row ne ""} {
+      puts $report "${kind}_limit_$name [lindex $row 1]"
+      puts $report "${kind}_worst_$name [lindex $row 2]"
+    }
+  }
+}
+foreach kind {slew capacitance fanout} {
+  set wc [dict get $counts $kind wc]
+  set bc [dict get $counts $kind bc]
+  set total [dict get $totals $kind]
+  puts $report "${kind}_counts_agree [expr {max($wc, $bc) <= $total && $total <= $wc + $bc}]"
+}
+set fanout_limit [sta::max_fanout_check_limit]
+puts $report "fanout_limit [expr {$fanout_limit < 1e29 ? $fanout_limit : {none}}]"
+
 # size
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
