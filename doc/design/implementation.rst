@@ -181,7 +181,13 @@ router DRC violations           none, in the router's own report and in a second
 ports                           at least one
 ports without a delay           none; every port but i_clk needs a minimum and a maximum delay
 port clock                      where the port delays count from a flip-flop, its clock arrival lies within the arrivals at the unit's flip-flops at WC and at BC (section "Port clock")
+transitions at WC and at BC     no pin above its largest transition (``max_transition`` of its library, 320 ps at every cell output)
+capacitance at WC and at BC     no pin above its largest load (``max_capacitance`` of its library, from 23.0 fF upward by cell)
+fanout at WC and at BC          no net above a fanout limit; neither the platform, its libraries nor ``syn/ks.sdc`` set one, so the report gives the limit as none
+limit counts                    the counts of each kind at WC and at BC agree with the timer's own count over both corners
 =============================== ===========================================================
+
+The counts come from ``report_check_types -violators`` at each corner (``signoff_limits_wc.rpt`` and ``signoff_limits_bc.rpt``), and the pin nearest to each limit from the same report without ``-violators`` (``signoff_limits_worst_*.rpt``). A kind has a section in the violator report only where a pin breaks its limit, so the script refuses any line that it cannot read, and the agreement with the timer's count tells an empty report from a report whose sections were not read. The timer sets no limit on a macro's input pins, although the fakeram7 Liberty files give a default of 227 ps, so these pins are not counted (document "Known issues").
 
 Sign-off run
 ~~~~~~~~~~~~
