@@ -873,6 +873,10 @@ the flow's design repair, attempt A         43,142 buffers in 42,724 nets, 31,04
 
 The selection bounds the repair to the nets within the margin, so even if every read-word net that crosses the channel needs one buffer the repair adds about a quarter of the buffers of attempt A, and none on the nets that only pass over the slices.
 
+The repair was tried first on the routed slot slice, where it found 27 nets within 20% of a limit after global routing, buffered 11 of them, resized 22 cells, and left no pin within the margin after the timing repair. That was a trial outside the flow's make targets and is not a layout of the project.
+
+The first layout with the repair was started by ``make pnr-layout UNIT=ks_soft_buffer PNR_CORES=3`` from the slice's abstract of ``make pnr-unit UNIT=ks_soft_slot``, on a machine shared with simulations and compilations at a load average of 35 to 60. Synthesis, the floorplan, placement and the clock tree repeated the figures of attempt A and of the later trials (38,344 buffers in 25,432 nets after placement, 139 hold buffers, 2,535,604 tracks of overflow after the first global routes). The stages took 34 s of floorplan, 22 minutes of placement (20.6 of global placement) and 222 s of clock tree. The kernel then ended the router for want of memory (signal 9, at 3.0 GB of the router's own, while the machine's 24 GB were taken), in the parasitics estimate after global routing and before the hook, so this run gave no figure of the repair and is not counted as an attempt. The layout was resumed from the clock tree by the flow's own make call with the same settings, which redoes global routing and every later stage. Since the stages before it give the same layout for the same netlist and settings (section "Full size"), the resumed run stands for a run of ``make pnr-layout``.
+
 Small build's size
 ^^^^^^^^^^^^^^^^^^
 
