@@ -252,7 +252,7 @@ ks_soft_buffer  18,022     730.9, 782.9, 806.8     765.1    414.4, 479.7, 527.1 
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The units below were laid out again by ``make pnr-unit UNIT=<unit> PNR_CORES=1 SYNTH_THREADS=1`` on the RTL of the release and checked by ``make pnr-check`` with the limits on transitions, capacitance and fanout. Every one passed, with no pin above its limit at WC or at BC and no fanout limit set, and its four slacks are those of section "Sign-off run" to the tenth of a picosecond. The pin nearest to its limit is given as its transition and load at WC and at BC. ks_soft_slot passed the same check on its layout of ``make pnr-unit UNIT=ks_soft_slot PNR_CORES=3``. ks_writeback, ks_slot_alloc, ks_front_end, ks_calib, ks_mapper, ks_ingest, ks_seq, ks_dec_slice and ks_dec_core were not laid out under the new check.
+The units below were laid out again by ``make pnr-unit UNIT=<unit> PNR_CORES=1 SYNTH_THREADS=1`` on the RTL of the release and checked by ``make pnr-check`` with the limits on transitions, capacitance and fanout. Every one passed, with no pin above its limit at WC or at BC and no fanout limit set, and its four slacks are those of section "Sign-off run" to the tenth of a picosecond. The pin nearest to its limit is given as its transition and load at WC and at BC. ks_soft_slot passed the same check on its layout of ``make pnr-unit UNIT=ks_soft_slot PNR_CORES=3``. ks_calib, ks_mapper, ks_ingest, ks_seq, ks_dec_slice and ks_dec_core were not laid out under the new check.
 
 =============== ======== ======== ======== ======== ======== ===================== ==================== ==========
 unit            setup WC hold BC  setup BC hold WC  pins or  nearest transition    nearest load (fF),   wall (s)
@@ -266,12 +266,15 @@ ks_host_master  324.9    2.8      472.0    78.1     0        173.1 / 89.1       
 ks_dispatcher   401.6    4.7      510.1    78.0     0        194.7 / 93.8          0.7 / 0.8            134
 ks_code_table   104.0    13.0     469.6    63.3     0        181.3 / 23.0          5.0 / 5.5            131
 ks_llr_tables   90.2     5.9      351.1    81.1     0        188.0 / 107.4         2.7 / 2.8            905
+ks_writeback    310.0    14.6     463.0    56.2     0        210.9 / 104.2         1.4 / 1.5            333
+ks_slot_alloc   131.2    5.8      420.8    86.0     0        200.4 / 9.4           3.6 / 4.0            210
+ks_front_end    144.4    8.3      416.6    69.5     0        196.4 / 10.0          1.7 / 1.8            152
 ks_soft_slot    438.3    19.4     603.7    63.2     0        260.7 / 137.7         15.2 / 15.6          not timed
 =============== ======== ======== ======== ======== ======== ===================== ==================== ==========
 
 The wall time includes synthesis and the check, on a machine at a load average of 35 to 60. The nearest load is that of the pin with the least capacitance slack, so it is small wherever that pin has a small limit.
 
-A probe outside the project timed the routed ks_soft_slot and ks_code_table once more with a limit of 320 ps on every pin of the design (``set_max_transition``), which also reaches the macros' input pins, where the timer sets no limit of its own. ks_code_table had no pin above it. ks_soft_slot had 27 at WC and 12 at BC, all address and write-data pins of its macros (15 and 12 at WC), the worst at 615.7 ps at WC and 580.3 ps at BC (document "Known issues").
+A probe outside the project timed the routed ks_soft_slot, ks_code_table, ks_slot_alloc and ks_front_end once more with a limit of 320 ps on every pin of the design (``set_max_transition``), which also reaches the macros' input pins, where the timer sets no limit of its own. ks_code_table, ks_slot_alloc and ks_front_end had no pin above it. ks_soft_slot had 27 at WC and 12 at BC, all address and write-data pins of its macros (15 and 12 at WC), the worst at 615.7 ps at WC and 580.3 ps at BC (document "Known issues").
 
 Macro pins and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
