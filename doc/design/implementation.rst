@@ -873,7 +873,7 @@ flow time                                   85 s of the clock tree (the second t
 Full size
 ^^^^^^^^^
 
-``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` does not limit (document "Known issues").
+``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` did not limit at the release. The settings now add a repair of slews and loads after global routing (section "Slews and loads").
 
 Slews and loads
 ^^^^^^^^^^^^^^^
@@ -903,6 +903,39 @@ The selection bounds the repair to the nets within the margin, so even if every 
 The repair was tried first on the routed slot slice, where it found 27 nets within 20% of a limit after global routing, buffered 11 of them, resized 22 cells, and left no pin within the margin after the timing repair. That was a trial outside the flow's make targets and is not a layout of the project.
 
 The first layout with the repair was started by ``make pnr-layout UNIT=ks_soft_buffer PNR_CORES=3`` from the slice's abstract of ``make pnr-unit UNIT=ks_soft_slot``, on a machine shared with simulations and compilations at a load average of 35 to 60. Synthesis, the floorplan, placement and the clock tree repeated the figures of attempt A and of the later trials (38,344 buffers in 25,432 nets after placement, 139 hold buffers, 2,535,604 tracks of overflow after the first global routes). The stages took 34 s of floorplan, 22 minutes of placement (20.6 of global placement) and 222 s of clock tree. The kernel then ended the router for want of memory (signal 9, at 3.0 GB of the router's own, while the machine's 24 GB were taken), in the parasitics estimate after global routing and before the hook, so this run gave no figure of the repair and is not counted as an attempt. The layout was resumed from the clock tree by the flow's own make call with the same settings, which redoes global routing and every later stage. Since the stages before it give the same layout for the same netlist and settings (section "Full size"), the resumed run stands for a run of ``make pnr-layout``.
+
+The resumed run is the first attempt with the repair. It routed without a violation and met setup and hold at both corners, but ``make pnr-check`` failed it on 11 pins above their transition limit at WC and 1 at BC, from 917 without the repair. Every one is the input pin of a buffer that a repair added (8 of the timing repair and 3 of the repair of slews and loads), where the extracted wires give a slower edge than the estimate of the global routes on which the repair kept its margin.
+
+=========================================== ============================================================
+figure of the first attempt                 value
+=========================================== ============================================================
+first repair of slews and loads             7,793 nets within 20% of a limit, 6,694 buffers in 6,690
+                                            nets, 3,120 cells resized
+timing repair                               560 ends below the setup margin, 30,932 cells resized,
+                                            2,548 hold buffers
+second repair of slews and loads            1,505 nets, 1,193 buffers, 1,026 cells resized
+global routing after the repairs            5,618 tracks over on 4,378 gcell edges, all with free
+                                            tracks
+detailed routing, violations by pass        21,804, 5,492, 3,643, 2,451, 1,809, 83, 51, 12, then 0
+cells after layout                          178,264 with the 16 slices, 730,123 um2 with the slices
+nets routed, unrouted                       206,048, 0
+setup slack at WC                           93.5 ps
+hold slack at BC                            20.1 ps
+setup slack at BC                           406.8 ps
+hold slack at WC                            14.9 ps
+router violations, opens                    0, 0
+pins above their transition limit           11 at WC, the worst 367.8 ps at the input of rebuffer54423
+                                            (320 ps), and 1 at BC, the same pin at 321.0 ps
+pins above their load limit, fanout         0 and 0 at both corners, no fanout limit set
+port clock at WC, BC                        760.1 ps within 725.3 to 812.0 ps, 432.6 ps within
+                                            412.1 to 526.7 ps
+slice models                                16 of 16 slow at WC, 16 of 16 fast at BC
+flow time                                   2,535 s of global routing with the repairs (much of it
+                                            stalled while the machine ran short of memory), 1,161 s
+                                            of detailed routing and 433 s of the final report
+=========================================== ============================================================
+
+No second attempt was run within the time set for this work, so the first attempt is the best figure, and ``make pnr`` fails ks_soft_buffer on these pins (document "Known issues"). The pins lie above the margin only after extraction, so a larger margin, or the same selection made again on the parasitics of the final layout with a routed repair of those nets, would be the next step.
 
 Small build's size
 ^^^^^^^^^^^^^^^^^^
