@@ -905,7 +905,7 @@ The repair was tried first on the routed slot slice, where it found 27 nets with
 
 The first layout with the repair was started by ``make pnr-layout UNIT=ks_soft_buffer PNR_CORES=3`` from the slice's abstract of ``make pnr-unit UNIT=ks_soft_slot``, on a machine shared with simulations and compilations at a load average of 35 to 60. Synthesis, the floorplan, placement and the clock tree repeated the figures of attempt A and of the later trials (38,344 buffers in 25,432 nets after placement, 139 hold buffers, 2,535,604 tracks of overflow after the first global routes). The stages took 34 s of floorplan, 22 minutes of placement (20.6 of global placement) and 222 s of clock tree. The kernel then ended the router for want of memory (signal 9, at 3.0 GB of the router's own, while the machine's 24 GB were taken), in the parasitics estimate after global routing and before the hook, so this run gave no figure of the repair and is not counted as an attempt. The layout was resumed from the clock tree by the flow's own make call with the same settings, which redoes global routing and every later stage. Since the stages before it give the same layout for the same netlist and settings (section "Full size"), the resumed run stands for a run of ``make pnr-layout``.
 
-The resumed run is the first attempt with the repair. It routed without a violation and met setup and hold at both corners, but ``make pnr-check`` failed it on 11 pins above their transition limit at WC and 1 at BC, from 917 without the repair. Every one is the input pin of a buffer that a repair added (8 of the timing repair and 3 of the repair of slews and loads), where the extracted wires give a slower edge than the estimate of the global routes on which the repair kept its margin.
+The resumed run is the first attempt with the repair. It routed without a violation and met setup and hold at both corners, but ``make pnr-check`` failed it on 11 pins above their transition limit at WC and 1 at BC, from 917 without the repair. Every one is the input pin of a buffer that a repair added (8 by a timing repair and 3 by a repair of slews and loads), where the extracted wires give a slower edge than the estimate of the global routes on which the repair kept its margin.
 
 =========================================== ============================================================
 figure of the first attempt                 value
