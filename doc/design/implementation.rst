@@ -181,7 +181,13 @@ router DRC violations           none, in the router's own report and in a second
 ports                           at least one
 ports without a delay           none; every port but i_clk needs a minimum and a maximum delay
 port clock                      where the port delays count from a flip-flop, its clock arrival lies within the arrivals at the unit's flip-flops at WC and at BC (section "Port clock")
+transitions at WC and at BC     no pin above its largest transition (``max_transition`` of its library, 320 ps at every cell output)
+capacitance at WC and at BC     no pin above its largest load (``max_capacitance`` of its library, from 23.0 fF upward by cell)
+fanout at WC and at BC          no net above a fanout limit; neither the platform, its libraries nor ``syn/ks.sdc`` set one, so the report gives the limit as none
+limit counts                    the counts of each kind at WC and at BC agree with the timer's own count over both corners
 =============================== ===========================================================
+
+The counts come from ``report_check_types -violators`` at each corner (``signoff_limits_wc.rpt`` and ``signoff_limits_bc.rpt``), and the pin nearest to each limit from the same report without ``-violators`` (``signoff_limits_worst_*.rpt``). A kind has a section in the violator report only where a pin breaks its limit, so the script refuses any line that it cannot read, and the agreement with the timer's count tells an empty report from a report whose sections were not read. The timer sets no limit on a macro's input pins, although the fakeram7 Liberty files give a default of 227 ps, so these pins are not counted (document "Known issues").
 
 Sign-off run
 ~~~~~~~~~~~~
@@ -242,6 +248,34 @@ ks_soft_buffer  18,022     730.9, 782.9, 806.8     765.1    414.4, 479.7, 527.1 
 =============== ========== ======================= ======== ======================= ========
 
 ``make -j3 equiv EQUIV_THREADS=2`` then proved every routed netlist of this run equal to its RTL (section "Equivalence").
+
+Units under the limits
+~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were laid out again by ``make pnr-unit UNIT=<unit> PNR_CORES=1 SYNTH_THREADS=1`` on the RTL of the release and checked by ``make pnr-check`` with the limits on transitions, capacitance and fanout. Every one passed, with no pin above its limit at WC or at BC and no fanout limit set, and its four slacks are those of section "Sign-off run" to the tenth of a picosecond. The pin nearest to its limit is given as its transition and load at WC and at BC. ks_soft_slot passed the same check on its layout of ``make pnr-unit UNIT=ks_soft_slot PNR_CORES=3``. ks_mapper, ks_ingest, ks_seq, ks_dec_slice and ks_dec_core were not laid out under the new check.
+
+=============== ======== ======== ======== ======== ======== ===================== ==================== ==========
+unit            setup WC hold BC  setup BC hold WC  pins or  nearest transition    nearest load (fF),   wall (s)
+                                                    nets     (ps), WC / BC         WC / BC
+                                                    over
+=============== ======== ======== ======== ======== ======== ===================== ==================== ==========
+ks_top_glue     451.4    7.7      542.2    57.3     0        68.0 / 35.0           1.6 / 1.7            570
+ks_csr_absent   538.2    27.0     580.6    67.8     0        35.7 / 16.5           1.1 / 1.3            163
+ks_cal_hold     524.9    10.2     573.8    73.4     0        82.6 / 41.3           4.6 / 5.5            241
+ks_host_master  324.9    2.8      472.0    78.1     0        173.1 / 89.1          11.2 / 13.3          111
+ks_dispatcher   401.6    4.7      510.1    78.0     0        194.7 / 93.8          0.7 / 0.8            134
+ks_code_table   104.0    13.0     469.6    63.3     0        181.3 / 23.0          5.0 / 5.5            131
+ks_llr_tables   90.2     5.9      351.1    81.1     0        188.0 / 107.4         2.7 / 2.8            905
+ks_writeback    310.0    14.6     463.0    56.2     0        210.9 / 104.2         1.4 / 1.5            333
+ks_slot_alloc   131.2    5.8      420.8    86.0     0        200.4 / 9.4           3.6 / 4.0            210
+ks_front_end    144.4    8.3      416.6    69.5     0        196.4 / 10.0          1.7 / 1.8            152
+ks_calib        306.4    21.9     467.0    53.2     0        223.5 / 15.8          8.5 / 9.4            1,201
+ks_soft_slot    438.3    19.4     603.7    63.2     0        260.7 / 137.7         15.2 / 15.6          not timed
+=============== ======== ======== ======== ======== ======== ===================== ==================== ==========
+
+The wall time includes synthesis and the check, on a machine at a load average of 35 to 60. The nearest load is that of the pin with the least capacitance slack, so it is small wherever that pin has a small limit.
+
+A probe outside the project timed the routed ks_soft_slot, ks_code_table, ks_slot_alloc and ks_front_end once more with a limit of 320 ps on every pin of the design (``set_max_transition``), which also reaches the macros' input pins, where the timer sets no limit of its own. ks_code_table, ks_slot_alloc and ks_front_end had no pin above it. ks_soft_slot had 27 at WC and 12 at BC, all address and write-data pins of its macros (15 and 12 at WC), the worst at 615.7 ps at WC and 580.3 ps at BC (document "Known issues").
 
 Macro pins and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -840,7 +874,72 @@ flow time                                   85 s of the clock tree (the second t
 Full size
 ^^^^^^^^^
 
-``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` does not limit (document "Known issues").
+``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` did not limit at the release. The settings now add a repair of slews and loads after global routing (section "Slews and loads").
+
+Slews and loads
+^^^^^^^^^^^^^^^
+
+``make pnr-check`` limits every pin to the largest transition and capacitance that the libraries give it (section "Layout"), so the 917 pins of the full size above 320 ps must be repaired without the flow's design repair after global routing, whose buffers overfilled the routing. ``syn/soft_buffer_grt.tcl`` therefore repairs slews and loads only on the nets that come within 20% of a limit at WC or at BC on the parasitics of the global routes, with ``repair_design -slew_margin 20 -cap_margin 20`` while every other net is held by ``set_dont_touch``. The nets are taken from ``report_check_types`` at each corner, whose reports stay beside the flow's (``5_1_grt_limits_wc.rpt`` and ``5_1_grt_limits_bc.rpt``). The timing repair of the third trial follows, and the same repair of slews and loads runs again after it, because a resized or buffered path can move a net back over the margin. Each repair is routed incrementally before the next is timed, so that its new nets have wires. The floorplan, the clock tree hook and the timing repair stay as in section "Full size".
+
+The arithmetic before the first run with this repair is below. The slices' abstracts give 2,327 signal pins each, 37,232 in all, on the channel's two edges. The channel's tracks are those of section "Floorplan". Each buffer is a BUFx2 to BUFx8 cell of 0.07 to 0.18 um2 on one row. A buffer splits a net that is already routed, so it adds the wire from the route to its pins and a via stack down to M1, but no new crossing of the channel.
+
+=========================================== ============================================================
+item                                        figure
+=========================================== ============================================================
+slice pins in the channel's edges           37,232 (16 x 2,327), 1,537 of them a slice's read word and strobe
+tracks along the channel of 280 um          4,375 on M4 and 2,821 on M6 after the router's reduction
+tracks across one column of 212.8 um        4,434 on M3, 3,133 on M5 and 2,339 on M7
+channel area, cells before the repair       485,660 um2 (1,734.5 x 280 um), 19,779 um2 of cells (4%)
+pins above 320 ps in the last layout        917, at read-word outputs of the slices and at inputs of
+                                            buffers of the earlier repairs
+read-word nets that cross the channel       12,288 (8 column pairs x 1,536), the worst case of nets
+                                            to buffer
+buffers at one a net in that worst case     12,288, about 1,400 um2 of BUFx4f, 0.3% of the channel
+the flow's design repair, attempt A         43,142 buffers in 42,724 nets, 31,041 of them into or over
+                                            the slices
+=========================================== ============================================================
+
+The selection bounds the repair to the nets within the margin, so even if every read-word net that crosses the channel needs one buffer the repair adds about a quarter of the buffers of attempt A, and none on the nets that only pass over the slices.
+
+The repair was tried first on the routed slot slice, where it found 27 nets within 20% of a limit after global routing, buffered 11 of them, resized 22 cells, and left no pin within the margin after the timing repair. That was a trial outside the flow's make targets and is not a layout of the project.
+
+The first layout with the repair was started by ``make pnr-layout UNIT=ks_soft_buffer PNR_CORES=3`` from the slice's abstract of ``make pnr-unit UNIT=ks_soft_slot``, on a machine shared with simulations and compilations at a load average of 35 to 60. Synthesis, the floorplan, placement and the clock tree repeated the figures of attempt A and of the later trials (38,344 buffers in 25,432 nets after placement, 139 hold buffers, 2,535,604 tracks of overflow after the first global routes). The stages took 34 s of floorplan, 22 minutes of placement (20.6 of global placement) and 222 s of clock tree. The kernel then ended the router for want of memory (signal 9, at 3.0 GB of the router's own, while the machine's 24 GB were taken), in the parasitics estimate after global routing and before the hook, so this run gave no figure of the repair and is not counted as an attempt. The layout was resumed from the clock tree by the flow's own make call with the same settings, which redoes global routing and every later stage. Since the stages before it give the same layout for the same netlist and settings (section "Full size"), the resumed run stands for a run of ``make pnr-layout``.
+
+The resumed run is the first attempt with the repair. It routed without a violation and met setup and hold at both corners, but ``make pnr-check`` failed it on 11 pins above their transition limit at WC and 1 at BC, from 917 without the repair. Every one is the input pin of a buffer that a repair added (8 by a timing repair and 3 by a repair of slews and loads), where the extracted wires give a slower edge than the estimate of the global routes on which the repair kept its margin.
+
+=========================================== ============================================================
+figure of the first attempt                 value
+=========================================== ============================================================
+first repair of slews and loads             7,793 nets within 20% of a limit, 6,694 buffers in 6,690
+                                            nets, 3,120 cells resized
+timing repair                               560 ends below the setup margin, 30,932 cells resized,
+                                            2,548 hold buffers
+second repair of slews and loads            1,505 nets, 1,193 buffers, 1,026 cells resized
+global routing after the repairs            5,618 tracks over on 4,378 gcell edges, all with free
+                                            tracks
+detailed routing, violations by pass        21,804, 5,492, 3,643, 2,451, 1,809, 83, 51, 12, then 0
+cells after layout                          178,264 with the 16 slices, 730,123 um2 with the slices
+nets routed, unrouted                       206,048, 0
+setup slack at WC                           93.5 ps
+hold slack at BC                            20.1 ps
+setup slack at BC                           406.8 ps
+hold slack at WC                            14.9 ps
+router violations, opens                    0, 0
+pins above their transition limit           11 at WC, the worst 367.8 ps at the input of rebuffer54423
+                                            (320 ps), and 1 at BC, the same pin at 321.0 ps
+pins above their load limit, fanout         0 and 0 at both corners, no fanout limit set
+port clock at WC, BC                        760.1 ps within 725.3 to 812.0 ps, 432.6 ps within
+                                            412.1 to 526.7 ps
+slice models                                16 of 16 slow at WC, 16 of 16 fast at BC
+equivalence                                 equal (exit 0), 43.7 s of checker time
+                                            (``make equiv-unit UNIT=ks_soft_buffer``), and the slice
+                                            equal (``make equiv-unit UNIT=ks_soft_slot``)
+flow time                                   2,535 s of global routing with the repairs (much of it
+                                            stalled while the machine ran short of memory), 1,161 s
+                                            of detailed routing and 433 s of the final report
+=========================================== ============================================================
+
+No second attempt was run within the time set for this work, so the first attempt is the best figure, and ``make pnr`` fails ks_soft_buffer on these pins (document "Known issues"). The pins lie above the margin only after extraction, so a larger margin, or the same selection made again on the parasitics of the final layout with a routed repair of those nets, would be the next step.
 
 Small build's size
 ^^^^^^^^^^^^^^^^^^
