@@ -4,7 +4,9 @@
 # on the nets that come within the margin of a library limit, every other net being held by
 # set_dont_touch for that repair, and timing is repaired on the parasitics of the global routes.
 # The moved cells are routed again.
-set limit_margin 20
+# The repairs keep 30% in hand, because the extracted wires of the final layout slow the edges
+# at the inputs of the buffers they add beyond the estimate of the global routes.
+set limit_margin 30
 
 # nets whose driver or load pins come within the margin of their slew or capacitance limit
 proc nets_near_limits {margin} {
