@@ -4,9 +4,10 @@
 # on the nets that come within the margin of a library limit, every other net being held by
 # set_dont_touch for that repair, and timing is repaired on the parasitics of the global routes.
 # The moved cells are routed again.
-# The repairs keep 30% in hand, because the extracted wires of the final layout slow the edges
-# at the inputs of the buffers they add beyond the estimate of the global routes.
-set limit_margin 30
+set limit_margin 20
+# The last repair keeps 30% in hand, because the extracted wires of the final layout slow the
+# edges at the inputs of the buffers that the timing repair adds beyond the global routes' estimate.
+set final_margin 30
 
 # nets whose driver or load pins come within the margin of their slew or capacitance limit
 proc nets_near_limits {margin} {
@@ -76,6 +77,6 @@ repair_timing -setup_margin 20 -hold_margin 0 -repair_tns 100 -verbose
 route_repairs
 
 # timing repair can move a net back over the margin
-repair_near_limits $limit_margin
+repair_near_limits $final_margin
 route_repairs
 write_guides $::env(RESULTS_DIR)/route.guide

@@ -907,6 +907,8 @@ The first layout with the repair was started by ``make pnr-layout UNIT=ks_soft_b
 
 The resumed run is the first attempt with the repair. It routed without a violation and met setup and hold at both corners, but ``make pnr-check`` failed it on 11 pins above their transition limit at WC and 1 at BC, from 917 without the repair. Every one is the input pin of a buffer that a repair added (8 by a timing repair and 3 by a repair of slews and loads), where the extracted wires give a slower edge than the estimate of the global routes on which the repair kept its margin.
 
+The second attempt is the soft buffer's layout within the sign-off run of ``make pnr`` (section "Sign-off run"). It keeps the floorplan, the clock tree hook, the timing repair and the first repair of slews and loads, and the last repair, after the timing repair, takes the nets within 30% of a limit instead of 20%, so that the buffers that the timing repair added are repaired with room for the slower edges of the extracted wires. Counted on the limit reports of the first attempt after its timing repair, 9,245 pins at WC and 528 at BC lie within 30% of their limits, against 1,788 and 229 within 20%, so the last repair works on up to about five times as many nets as in the first attempt (1,505). Each such repair sizes a driver or splits an already routed net with one BUFx2 to BUFx8 cell of 0.07 to 0.18 um2, which adds at most about 1,700 um2 of cells to the 729,688 um2 of the first attempt and a via stack and local wire a buffer, but no crossing of the channel, whose M4 and M6 tracks the first attempt's global routing left with free tracks on every edge.
+
 =========================================== ============================================================
 figure of the first attempt                 value
 =========================================== ============================================================
