@@ -102,19 +102,19 @@ Every figure names the make target that measured it. Targets are the requirement
 | --- | --- | --- | --- |
 | decoder core, cycles per codeword at 8 iterations on the default code, back to back | 4,662 | at most 5,200 | `make test-one TB=tb_dec_core` |
 | decoder core, cycles per codeword at 8 iterations on the adverse-order test codes, back to back, with the bypass (without it, measured before the core was built of lane slices) | 1,060 (1,215) overlapping layers, 1,836 (2,471) column degree 16, 476 (551) Mb of 2, 2,380 (2,535) row degrees 4 and 64 | fewer with the bypass | `make test-one TB=tb_dec_core` |
-| large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,801 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
-| large build, the same run with every stream port at one beat a cycle | 514,801, slots held 16.00 on average and 16 at peak, tready low under a valid beat in 0 of 1,864,800 port cycles | at least 461,538 | `make load` (tb_top_large_load_full_rate_long) |
-| large parameter set with 8, 6, 4 and 2 slots instead of 16, the same run at one beat a cycle | 514,798, 514,801, 514,801 and 514,799, every slot held | none (these builds are not shipped) | `make load` (tb_top_large_slots8_load_full_rate_long and the 6, 4 and 2 forms) |
-| large build with calibration enabled, over 400 completions, one job in 16 at a budget of 12 iterations so that loads meet claimed frames (mean 8.22 iterations) | 502,253 (1,194.6 cycles a codeword), longest load 283 cycles, 4 of 448 loads held behind calibration reads | at least 461,538, and every load within its columns, latency and one claimed frame's information columns (144 + 11 + 128) | `make load` (tb_top_large_load_cal_long) |
+| large build, codewords a second at 600 MHz, every decode at 8 iterations, steady state over 400 completions | 514,798 (1,165.5 cycles a codeword) | at least 461,538 (5,200 cycles a codeword a core) | `make load` (tb_top_large_load_long) |
+| large build, the same run with every stream port at one beat a cycle | 514,802, slots held 16.00 on average and 16 at peak, tready low under a valid beat in 0 of 1,864,796 port cycles | at least 461,538 | `make load` (tb_top_large_load_full_rate_long) |
+| large parameter set with 8, 6, 4 and 2 slots instead of 16, the same run at one beat a cycle | 514,799, 514,798, 514,801 and 514,801, every slot held | none (these builds are not shipped) | `make load` (tb_top_large_slots8_load_full_rate_long and the 6, 4 and 2 forms) |
+| large build with calibration enabled, over 400 completions, one job in 16 at a budget of 12 iterations so that loads meet claimed frames (mean 8.21 iterations) | 500,335 (1,199.2 cycles a codeword), longest load 283 cycles, 3 of 448 loads held behind calibration reads | at least 461,538, and every load within its columns, latency and one claimed frame's information columns (144 + 11 + 128) | `make load` (tb_top_large_load_cal_long) |
 | the same, short form | 513,237 (1,169.0 cycles a codeword), longest load 155 cycles, no load held | the same | `make test-one TB=tb_top_large_load_cal` |
 | small build, the same run over 100 completions | 128,701 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
-| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.60 iterations), over 400 completions | 623,777 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
-| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.56 iterations), every stream port at one beat a cycle, over 400 completions | 696,084 (862.0 cycles a codeword), tready low under a valid beat in 0 of 1,379,144 port cycles | none, held by the streams at 864 cycles a codeword | `make load` (tb_top_large_load_snr_full_rate_long) |
+| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.61 iterations), over 400 completions | 628,768 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
+| large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.63 iterations), every stream port at one beat a cycle, over 400 completions | 690,640 (868.8 cycles a codeword), tready low under a valid beat in 0 of 1,390,016 port cycles | none, held by the streams at 864 cycles a codeword | `make load` (tb_top_large_load_snr_full_rate_long) |
 | the same with the soft buffer's port registers and group copies (read latency 7), short form | 689,695 (870.0 cycles a codeword), tready low under a valid beat in 0 of 139,192 port cycles | none | `make test-one TB=tb_top_large_load_snr_full_rate` |
 | the block's own stream backpressure on codes beyond the full-rate limits (Z of 128 with 8 circulants a column, Z of 256 with 16), every completion and data byte compared with the model | tready low under a valid beat in 528 cycles (small build) and 1,968 (large build) | above 0 | `make test-one TB="tb_top_backpressure tb_top_large_backpressure"` |
 | ingest at one beat a cycle on every port with packets back to back, codes at the full-rate limits (12 circulants a column at Z of 256, 6 at Z of 128) | tready never low under a valid beat | never low | `make test-one TB=tb_ingest_rate_limits` |
-| large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,801, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
-| large build with one dead die and one job in eight on it, over 400 completions | 558,067, of which 484,123 for jobs on other dies | at least 461,538 | `make load` (tb_top_large_load_dead_die_long) |
+| large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,799, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
+| large build with one dead die and one job in eight on it, over 400 completions | 561,920, of which 487,466 for jobs on other dies | at least 461,538 | `make load` (tb_top_large_load_dead_die_long) |
 | fixed point against floating-point sum-product at FER 1e-2, one replica | 0.07 dB | at most 0.25 dB | `make fer` |
 | fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.06 dB | at most 0.25 dB | `make fer` |
 | gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
@@ -129,7 +129,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured under the simulator alone (`make load SIMULATORS=sim`, 12 runs passed) on the RTL before the soft buffer took its port words into port registers and its read latency rose from 5 to 7 cycles, and have not been measured again. The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
+The figures of `make load` were measured under the simulator alone on the current RTL (`make load SIMULATORS=sim JOBS=3`, 12 runs passed in 37 minutes on three cores). The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
 
 `make pnr` lays out the block unit by unit, every unit of PNR_UNITS at its full size, and `make equiv` checks the equivalence of each routed netlist with its RTL. ks_dec_core and ks_soft_buffer are laid out after their leaf blocks (a lane slice and a slot slice). The design document's section on implementation gives the layout figures of each unit (section "Sign-off run" under "Layout"): setup and hold slack at WC and at BC, router violations and clock arrival. The block's clock insertion delay is given in the interface specification, section "Timing".
 
