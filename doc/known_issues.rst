@@ -53,7 +53,7 @@ Implementation
 
 - ks_soft_buffer is laid out at its full size without the flow's design repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``), because at the full size that repair buffered 42,724 nets running into or over the slices and left global routing over capacity. The layout of the release therefore kept 917 pins above the library's largest transition of 320 ps in the flow's final report, the worst at 490.5 ps, at read-word outputs of the slices and at inputs of buffers that the repairs added. ``make pnr-check`` now fails a unit on any pin above its transition or capacitance limit at WC or at BC, so the soft buffer's settings repair slews and loads after global routing on the nets within 20% of a limit alone (design document, section "Slews and loads" of the implementation). The one attempt with that repair so far (``make pnr-layout UNIT=ks_soft_buffer``, resumed from the clock tree by the flow's own make call after the first run was ended for want of memory) routed without a violation and met setup and hold at both corners (93.5, 20.1, 406.8 and 14.9 ps), but kept 11 pins above 320 ps at WC, the worst at 367.8 ps, and 1 at BC at 321.0 ps, each the input of a buffer that a repair added. ``make pnr-check`` fails it, so ``make pnr`` fails ks_soft_buffer. Its routed netlist was proved equal to its RTL (``make equiv-unit UNIT=ks_soft_buffer``, exit 0). A second attempt was not run within the time set for this work.
 - The timer sets no transition limit on the input pins of the fakeram7 macros, although their Liberty files give a default of 227 ps, so ``make pnr-check`` does not count these pins and no repair of the flow works on them. A probe that put a limit of 320 ps on every pin found 27 macro address and write-data pins above it in the routed ks_soft_slot at WC, the worst at 615.7 ps, and 12 at BC, and none in ks_code_table, ks_slot_alloc or ks_front_end. The other units with macros (ks_seq, ks_calib, ks_dec_slice, ks_dec_core) were not probed. The macros' timing at these pins is read past the range of their tables. A limit there would take ``set_max_transition`` in the constraints, so that every repair of the flow sees it, and a new layout of every unit with macros.
-- Of the units of PNR_UNITS, ks_ingest, ks_seq and ks_dec_core, with the lane slice, have not been laid out under the limits on transitions, capacitance and fanout. The flow's final reports of the release listed no pin above the libraries' limits in them.
+- Of the units of PNR_UNITS, ks_seq and ks_dec_core, with the lane slice, have not been laid out under the limits on transitions, capacitance and fanout. The flow's final reports of the release listed no pin above the libraries' limits in them.
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps).
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized at its full size within ``make pnr``, the soft buffer meets the clock with 39 ps to spare by the estimate, and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.

@@ -252,7 +252,7 @@ ks_soft_buffer  18,022     730.9, 782.9, 806.8     765.1    414.4, 479.7, 527.1 
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The units below were laid out again by ``make pnr-unit UNIT=<unit> PNR_CORES=1 SYNTH_THREADS=1`` on the RTL of the release and checked by ``make pnr-check`` with the limits on transitions, capacitance and fanout. Every one passed, with no pin above its limit at WC or at BC and no fanout limit set, and its four slacks are those of section "Sign-off run" to the tenth of a picosecond. The pin nearest to its limit is given as its transition and load at WC and at BC. ks_soft_slot passed the same check on its layout of ``make pnr-unit UNIT=ks_soft_slot PNR_CORES=3``. ks_ingest, ks_seq, ks_dec_slice and ks_dec_core were not laid out under the new check.
+The units below were laid out again by ``make pnr-unit UNIT=<unit> PNR_CORES=1 SYNTH_THREADS=1`` on the RTL of the release and checked by ``make pnr-check`` with the limits on transitions, capacitance and fanout. Every one passed, with no pin above its limit at WC or at BC and no fanout limit set, and its four slacks are those of section "Sign-off run" to the tenth of a picosecond. The pin nearest to its limit is given as its transition and load at WC and at BC. ks_soft_slot passed the same check on its layout of ``make pnr-unit UNIT=ks_soft_slot PNR_CORES=3``. ks_seq, ks_dec_slice and ks_dec_core were not laid out under the new check.
 
 =============== ======== ======== ======== ======== ======== ===================== ==================== ==========
 unit            setup WC hold BC  setup BC hold WC  pins or  nearest transition    nearest load (fF),   wall (s)
@@ -271,6 +271,7 @@ ks_slot_alloc   131.2    5.8      420.8    86.0     0        200.4 / 9.4        
 ks_front_end    144.4    8.3      416.6    69.5     0        196.4 / 10.0          1.7 / 1.8            152
 ks_calib        306.4    21.9     467.0    53.2     0        223.5 / 15.8          8.5 / 9.4            1,201
 ks_mapper       353.8    6.6      473.6    77.9     0        211.5 / 112.4         4.4 / 5.0            568
+ks_ingest       240.3    10.9     432.0    53.8     0        200.6 / 139.8         11.6 / 12.3          about 410
 ks_soft_slot    438.3    19.4     603.7    63.2     0        260.7 / 137.7         15.2 / 15.6          not timed
 =============== ======== ======== ======== ======== ======== ===================== ==================== ==========
 
