@@ -34,8 +34,8 @@ def build(key, tests, args, root):
     start = time.monotonic()
     if not (root / test["files"]).is_file():
         return key, f"missing file list {test['files']}", binary, 0.0
-    status, binary, _ = run_tests.verilator_build(test, Namespace(out=args.tests_out), root, log,
-                                                  args.build_cpu_seconds)
+    settings = Namespace(out=args.tests_out, jobs=args.jobs)
+    status, binary, _ = run_tests.verilator_build(test, settings, root, log, args.build_cpu_seconds)
     verdict = None if status == 0 else f"build exit {status}, log {log}"
     return key, verdict, binary, time.monotonic() - start
 

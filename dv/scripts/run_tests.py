@@ -17,6 +17,9 @@ from pathlib import Path
 
 SIMULATORS = ("sim", "verilator")
 
+# compiler levels that a build may name with opt=LEVEL, each passed as -O<LEVEL>
+OPT_LEVELS = ("0", "1", "2", "s")
+
 
 def parse_tests(path):
     tests = []
@@ -27,7 +30,7 @@ def parse_tests(path):
         if len(words) < 2:
             raise SystemExit(f"{path}:{number}: expected a name and a file list")
         test = {"name": words[0], "files": words[1], "top": words[0], "seed": 1,
-                "module": None, "timeout": None, "plus": []}
+                "module": None, "timeout": None, "plus": [], "opt": None}
         for word in words[2:]:
             key, _, value = word.partition("=")
             if not value:
@@ -40,9 +43,20 @@ def parse_tests(path):
                 test["timeout"] = int(value)
             elif key == "plus":
                 test["plus"].append(value)
+            elif key == "opt" and value in OPT_LEVELS:
+                test["opt"] = value
             else:
                 raise SystemExit(f"{path}:{number}: unknown option {word}")
         tests.append(test)
+
+    # one build serves every test of its file list and top, so they must agree on its level
+    levels = {}
+    for test in tests:
+        key = (test["files"], test["top"])
+        first = levels.setdefault(key, test)
+        if first["opt"] != test["opt"]:
+            raise SystemExit(f"{path}: {first['name']} and {test['name']} share a build but give "
+                             f"opt={first['opt']} and opt={test['opt']}")
     return tests
 
 
@@ -171,13 +185,15 @@ def verilator_build(test, args, root, log, cpu_seconds):
     with entry["lock"]:
         if entry["status"] is None:
             work.mkdir(parents=True, exist_ok=True)
-            # the top-level builds take every core (-j 0), as they take longest
-            threads = "0" if test["files"].startswith("dv/tb/") else "2"
             entry["usage"] = {}
             build = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                     "--x-initial", "unique", "-j", threads, "--top-module", test["top"],
-                     "-f", test["files"], "-Mdir", str(work), "-o", binary]
+                     "--x-initial", "unique", "-j", str(max(1, args.jobs)),
+                     "--top-module", test["top"], "-f", test["files"], "-Mdir", str(work),
+                     "-o", binary]
+            if test["opt"]:
+                build += [word for variable in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")
+                          for word in ("-MAKEFLAGS", f"{variable}=-O{test['opt']}")]
             entry["status"] = execute(build, log, root, None, cpu_seconds, build_env(args.out, root),
                                       entry["usage"])
             entry["log"] = log
