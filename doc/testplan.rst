@@ -1243,7 +1243,7 @@ CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` o
 
 Since that run, ``make lint`` also checks the register header ``sw/include/ks_regs.h`` against the interface specification (``make lint-regs``, ``dv/scripts/regs_check.py``, under a second). The header must compile alone as C99 with -Wall and -Werror, and its values must agree with the register tables: the region bases, the offset of every register and register array, every field mask, shift and single bit, and every reset value that it gives. The same holds for the fields of the code image words, the status, reject-cause and flag codes of the completion entry, and the limits that a register row states (the ring size range, the least TIMEOUT, the saturation of CAL_COUNT and the number of dies). Every register of the tables must be in the header, because the header holds the whole map. The header's other limits, the commit results, the AXI4-Lite responses, the descriptor and completion layouts and the flash request and transfer ids are given in prose and are not compared.
 
-The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target.
+The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. Each Verilator build passes the job count of the test target (``JOBS``) to Verilator's -j, which sets the number of its compile jobs, so that a build on two cores runs two compiles at once. No build takes every core of the machine (-j 0), because two top-level builds would then each run one compile a core, far more than two cores and their memory can hold. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target. Because -j is part of the build command, this holds only where both targets get the same ``JOBS``, as in CI, and a different ``JOBS`` makes ``make coverage`` build and run again.
 
 ``make test`` runs every test of ``dv/tests.list`` under Verilator, and the unit tests and four top-level tests also under the simulator: tb_top_single, tb_top_random_init and tb_top_random_init_seed5 on the small build and tb_top_large_random_init on the large build. The random-start tests are the ones kept in four states, because an unknown value that a reset fails to clear shows there first. Every other top-level test is listed in ``dv/tests_verilator_only.list`` and runs under Verilator alone, where its line and branch coverage and its cover points are counted as before. ``make test-full`` runs every test under both simulators.
 
@@ -1280,7 +1280,133 @@ The figures below were measured on the current lists on a machine of 8 cores, wi
      - 387.0 s
      - 46 mutants under the simulator, 5 equivalent, 40 killed and 1 waived, in 306 s of wall time (``make mutants JOBS=2``)
 
-The Verilator builds take far more processor time than their unit tests' runs, and the longest runs are those of the large build's calibration edge tests. At -O0 instead of the default -Os, the build of tb_dec_core took 99 s of processor time instead of 191 s, and its run 116 s instead of 21 s, so -O0 suits only the builds whose runs take a few seconds. At -O1 its run took 14 s, and its build 178 s of user time, but that build also recorded 192 s of system time on the loaded machine, against 7 s for the build at -O0, so its figure is not compared. The builds keep -Os until these levels are compared on the large build, whose comparison did not end.
+Compiler level of the Verilator builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator compiles the generated model, its runtime and the C reference model at the levels of its own makefile, which are -Os for the per-cycle code, the runtime and the C model and no optimization for the code that runs once. A line of ``dv/tests.list`` can set one level for all three with ``opt=0``, ``opt=1``, ``opt=2`` or ``opt=s`` (the compiler's -O0, -O1, -O2 or -Os), passed to the makefile as OPT_FAST, OPT_SLOW and OPT_GLOBAL. Every test of a shared build must give the same level, or the test runner refuses the list. A build without the keyword keeps the makefile's levels, and so do the two top-level builds, whose levels have not been compared. Verilator inserts the line and branch coverage points before the compile, so the level does not change them. The coverage data of tb_ks_fifo, tb_ks_ram, tb_ks_popcount, tb_ks_model, tb_host_master, tb_mapper, tb_dispatcher and tb_code_table held the same points and counts at the default level and at -O0.
+
+Each unit build takes the level that gave the least processor time for its build and the runs of all its tests. The figures below were measured with the test runner that ``make test-one`` calls, under Verilator alone and with one job slot (``dv/scripts/run_tests.py --simulators verilator --jobs 1``), with the level set for all three variables through ``MAKEFLAGS`` (for example ``OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1``), and before the levels were written into the test list. The levels ran side by side, each in an output folder and compiler cache of its own, on two cores that other work also used at a load average of 12 to 42. The first build of each level (tb_ks_fifo) therefore also compiled the Verilator runtime, which took about 30 s at the default level and at -O1 and about 24 s at -O0. In CI the top-level builds compile the runtime at the default level, so the levels below add one compile of the runtime at -O0 and one at -O1. Under this load a figure of a few seconds varies by about a second between runs, so the choice for tb_ks_csr_slave, tb_ks_model and tb_ks_popcount carries no weight, and the three figures of tb_writeback lie within 4 s of each other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 17 17 17 23
+
+   * - build (tests)
+     - default level, build + run (s)
+     - -O0, build + run (s)
+     - -O1, build + run (s)
+     - level taken
+   * - tb_ks_fifo
+     - 38.0 + 0.0
+     - 28.4 + 0.2
+     - 36.4 + 0.0
+     - -O0
+   * - tb_ks_fifo_fold
+     - 8.1 + 0.0
+     - 5.1 + 0.0
+     - 6.5 + 0.0
+     - -O0
+   * - tb_ks_skid
+     - 6.8 + 0.0
+     - 4.5 + 0.1
+     - 5.0 + 0.0
+     - -O0
+   * - tb_ks_rr_arb
+     - 7.7 + 0.0
+     - 4.9 + 0.2
+     - 6.1 + 0.0
+     - -O0
+   * - tb_ks_ram
+     - 53.8 + 0.3
+     - 33.1 + 1.0
+     - not measured
+     - -O0
+   * - tb_ks_popcount
+     - 12.0 + 0.3
+     - 10.3 + 0.9
+     - not measured
+     - -O0
+   * - tb_ks_onehot_enc
+     - 5.1 + 0.0
+     - 3.9 + 0.0
+     - not measured
+     - -O0
+   * - tb_ks_csr_slave
+     - 6.1 + 0.0
+     - 5.4 + 0.4
+     - not measured
+     - -O0
+   * - tb_ks_model
+     - 13.0 + 0.6
+     - 12.0 + 1.1
+     - not measured
+     - -O0
+   * - tb_host_master
+     - 14.5 + 0.2
+     - 7.9 + 1.2
+     - not measured
+     - -O0
+   * - tb_code_table
+     - 83.5 + 0.2
+     - 42.0 + 1.2
+     - not measured
+     - -O0
+   * - tb_front_end
+     - 138.5 + 0.1
+     - 44.6 + 0.7
+     - not measured
+     - -O0
+   * - tb_front_end_small
+     - 136.4 + 0.1
+     - 48.3 + 0.8
+     - not measured
+     - -O0
+   * - tb_calib
+     - 84.5 + 0.7
+     - 36.8 + 7.5
+     - 74.1 + 0.4
+     - -O0
+   * - tb_seq
+     - 114.9 + 1.5
+     - 55.8 + 15.0
+     - 103.8 + 1.4
+     - -O0
+   * - tb_sense_path
+     - 135.6 + 2.5
+     - 54.9 + 19.6
+     - 111.3 + 1.7
+     - -O0
+   * - tb_sense_path_small
+     - 99.1 + 1.2
+     - 44.3 + 8.3
+     - 90.4 + 1.4
+     - -O0
+   * - tb_writeback
+     - 44.3 + 2.9
+     - 29.1 + 18.0
+     - 41.3 + 2.2
+     - -O1
+   * - tb_dec_core
+     - 206.4 + 20.5
+     - not measured
+     - 157.8 + 10.1
+     - -O1
+   * - tb_dec_findings (tb_dec_parity_slices, tb_dec_stop_in_flight, tb_dec_core_largest)
+     - 212.0 + 3.3 for the build and tb_dec_parity_slices, the other two runs not measured
+     - not measured
+     - 155.3 + 16.3
+     - -O1
+   * - tb_dispatcher
+     - 30.5 + 0.4
+     - 27.5 + 3.2
+     - 35.3 + 0.6
+     - default
+
+Over the 19 changed builds whose figures are complete at both levels, the builds and runs took 1,239.4 s of processor time at the default level and 711.8 s at the levels taken. tb_dec_findings took at least 215.3 s at the default level against 171.6 s at -O1, since its build alone took 212.0 s. An earlier measurement on the loaded machine gave 99 s for the build of tb_dec_core at -O0 and 116 s for its run, so -O0 was not tried on the decoder builds.
+
+The other unit builds keep the default level, because their default-level figures were not measured in the time available: tb_mapper, tb_ingest_channel, tb_ingest_channel_small, tb_soft_buffer, tb_soft_buffer_small and the five builds of the property tests (``dv/formal/*/bind.f``). Some of them had long runs at -O0 (tb_sense_path_props 62.9 + 22.2 s), but without the default figure no level is set for them. The effect of the levels on the whole test target, and of -j on the two top-level builds, has not been measured with ``make test``.
+
+After the levels were written into the test list, ``make test-one TB="tb_ks_onehot_enc tb_host_master" SIMULATORS=verilator JOBS=2`` built both at -O0 and passed (builds of 31.0 s and 34.4 s, each compiling the runtime into the empty cache, runs of 0.0 s and 1.3 s). ``dv/scripts/coverage.py --only tb_ks_onehot_enc --only tb_host_master --jobs 2`` then took both builds (0.2 s each, nothing rebuilt) and both runs from that test run and read their coverage data.
 
 A Verilator build may take 3,600 s of processor time in each of its processes, and a proof 1,800 s in each of its processes (``FORMAL_CPU_SECONDS``). These limits are in processor time because a loaded machine stretches wall time without any fault. The runs of ``dv/tests.list`` keep their wall-clock timeouts, and a build or run that passes its limit is ended with every process that it started.
 
