@@ -1406,7 +1406,7 @@ Over the 19 changed builds whose figures are complete at both levels, the builds
 
 The other unit builds keep the default level, because their default-level figures were not measured in the time available: tb_mapper, tb_ingest_channel, tb_ingest_channel_small, tb_soft_buffer, tb_soft_buffer_small and the five builds of the property tests (``dv/formal/*/bind.f``). Some of them had long runs at -O0 (tb_sense_path_props 62.9 + 22.2 s), but without the default figure no level is set for them. The effect of the levels on the whole test target, and of -j on the two top-level builds, has not been measured with ``make test``.
 
-After the levels were written into the test list, ``make test-one TB="tb_ks_onehot_enc tb_host_master" SIMULATORS=verilator JOBS=2`` built both at -O0 and passed (builds of 31.0 s and 34.4 s, each compiling the runtime into the empty cache, runs of 0.0 s and 1.3 s). ``dv/scripts/coverage.py --only tb_ks_onehot_enc --only tb_host_master --jobs 2`` then took both builds (0.2 s each, nothing rebuilt) and both runs from that test run and read their coverage data.
+After the levels were written into the test list, ``make test-one TB="tb_ks_onehot_enc tb_host_master" SIMULATORS=verilator JOBS=2`` built both at -O0 and passed (builds of 31.0 s and 34.4 s, each compiling the runtime into the empty cache, runs of 0.0 s and 1.3 s). ``dv/scripts/coverage.py --only tb_ks_onehot_enc --only tb_host_master --jobs 2`` then took both builds (0.2 s each, nothing rebuilt) and both runs from that test run and read their coverage data. ``make test-one TB=tb_writeback SIMULATORS=verilator JOBS=2`` then built tb_writeback at -O1 and passed (a build of 66.7 s, which also compiled the runtime at -O1, and a run of 1.6 s).
 
 A Verilator build may take 3,600 s of processor time in each of its processes, and a proof 1,800 s in each of its processes (``FORMAL_CPU_SECONDS``). These limits are in processor time because a loaded machine stretches wall time without any fault. The runs of ``dv/tests.list`` keep their wall-clock timeouts, and a build or run that passes its limit is ended with every process that it started.
 
