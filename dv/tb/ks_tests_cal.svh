@@ -1489,6 +1489,8 @@ class ks_tests_cal;
     int last_before = -1000;
     int first_after = 1 << 30;
     longint unsigned added;
+    longint unsigned unseen = 0;
+    longint unsigned issued;
     longint unsigned start;
     longint unsigned done;
     ks_job job;
@@ -1505,7 +1507,11 @@ class ks_tests_cal;
     submit_until_packets(job, "timed frame", delivered);
     if (!delivered) return;
     start = packet_end;
-    do fw.read_ok(R_CAL_FRAMES, frames); while (frames == 0 && cycle - start < 20000);
+    do begin
+      issued = cycle;
+      fw.read_ok(R_CAL_FRAMES, frames);
+      if (frames == 0) unseen = issued - start;
+    end while (frames == 0 && cycle - start < 20000);
     added = cycle - start;
     env.wait_done();
     if (!job.calibrated || frames != 1) begin
@@ -1513,9 +1519,14 @@ class ks_tests_cal;
       return;
     end
     check_counts("after the timed frame");
-    $display("calibration: CAL_FRAMES read 1 at %0d cycles after the packets of the frame ended", added);
+    $display("calibration: CAL_FRAMES of the timed frame read 0 from %0d and 1 at %0d cycles after its packets ended",
+             unseen, added);
 
-    for (int offset = int'(added) - 24; offset <= int'(added) + 6; offset++) begin
+    // A CLEAR presented after the read of 1 was answered can only follow the timed frame's add,
+    // so the sweep ends with the first such write. The add of a swept frame can come several
+    // cycles before the timed frame's last read of 0, so the sweep starts 24 cycles before the
+    // read of 1.
+    for (int offset = int'(added) - 24; offset <= int'(added); offset++) begin
       int landed;
       string when = $sformatf("CLEAR %0d cycles after the packets ended", offset);
 
@@ -1601,6 +1612,8 @@ class ks_tests_cal;
     int tag = 10;
     int swap_after;
     longint unsigned took;
+    longint unsigned unseen;
+    longint unsigned issued;
     longint unsigned swapped;
     longint unsigned start;
     longint unsigned done;
@@ -1627,7 +1640,12 @@ class ks_tests_cal;
       derive_after_load(default_frame_job(2), 20 * probe, "timed take", delivered, swapped);
       if (!delivered) return;
       start = packet_end;
-      do fw.read_ok(R_LLR_STATUS, status); while (!status[1] && cycle - start < 20000);
+      unseen = 0;
+      do begin
+        issued = cycle;
+        fw.read_ok(R_LLR_STATUS, status);
+        if (!status[1]) unseen = issued - start;
+      end while (!status[1] && cycle - start < 20000);
       if (cycle - start > swapped + 40) begin
         took = cycle - start;
         swap_after = 20 * probe;
@@ -1640,12 +1658,13 @@ class ks_tests_cal;
       tb_error("no swap was held back by the load of the frame");
       return;
     end
-    $display("calibration: with the swap %0d cycles after the packets of the frame ended, LLR_STATUS showed the take at %0d",
-             swap_after, took);
+    $display("calibration: with the swap %0d cycles after the packets of the frame ended, LLR_STATUS read no take from %0d and the take at %0d",
+             swap_after, unseen, took);
 
+    // a write presented after the read of the take was answered can only follow the timed take
     foreach (names[variant]) begin
       int offsets[$];
-      for (int offset = int'(took) - 14; offset <= int'(took) + 4; offset++) offsets.push_back(offset);
+      for (int offset = int'(took) - 14; offset <= int'(took); offset++) offsets.push_back(offset);
 
       // the walk reads each class once, so CLEAR is also swept over the walk
       if (variant == 0) for (int offset = int'(took) + 8; offset < int'(took) + 500; offset += 24) offsets.push_back(offset);
