@@ -41,7 +41,7 @@ Verification gaps
 - The top-level check that calibration reads only the slot it holds (design review finding 4) is active in every top-level test, but only the tb_top_cal tests and the load test tb_top_large_load_cal enable calibration.
 - cal_held_frames runs a stream of frames through three derivations on each build, and each derivation held exactly one frame, because a held frame stays claimed until it is added (make test-one TB="tb_top_cal_held_frames tb_top_large_cal_held_frames"). Its derivations pass no class, because a load of the stream may fall on either side of the swap. More than one frame held by one derivation is not reached.
 - The testbench cannot see the count itself. tb_top_cal_reset_count resets a fixed default-code frame 24, 60 and 120 cycles before the measured end of its claim, and these resets are taken to fall inside its count.
-- The sweeps of cal_clear_count_edge and cal_take_edge end with the first write presented after the read that showed the timed frame's add or take, so they rely on the swept frames' event coming no later than the timed frame's, which the interface specification does not bound. On the small build the swept frames' add came at least 2 cycles before the timed frame's last read without it, and their take within the timed frame's reads (make test-one TB="tb_top_cal_clear_count_edge tb_top_cal_take_edge" SIMULATORS=sim). On the large build the swept frames took the tables about one cycle after the timed frame had shown the take (writes of CAL_SCALE answered at 190 and of CAL_MIN_COUNT answered at 189 still came first, with the take read at 190, make test-one TB=tb_top_large_cal_take_edge SIMULATORS=sim), so the last point of cal_take_edge's sweeps is the first write that must follow the take, with no spare point after it. The start of cal_clear_count_edge's sweep, 24 cycles before the read of the add, is not derived from any bound either.
+- The sweeps of cal_clear_count_edge and cal_take_edge end with the first write presented after the read that showed the timed frame's add or take, so they rely on the swept frames' event coming no later than the timed frame's, which the interface specification does not bound. On the small build the swept frames' add came at least 2 cycles before the timed frame's last read without it, and their take within the timed frame's reads (make test-one TB="tb_top_cal_clear_count_edge tb_top_cal_take_edge" SIMULATORS=sim). On the large build the swept frames took the tables about one cycle after the timed frame had shown the take (in the run before the cut, writes of CAL_SCALE answered at 190 and of CAL_MIN_COUNT answered at 189 still came first, with the take read at 190, make test-one TB=tb_top_large_cal_take_edge SIMULATORS=sim), so the last point of cal_take_edge's sweeps is the first write that must follow the take, with no spare point after it. The start of cal_clear_count_edge's sweep, 24 cycles before the read of the add, is not derived from any bound either.
 - CAL_FRAMES and the frame field of CAL_STATUS never saturate in simulation. The model's self-test checks saturated counts, a saturated class total and the frame threshold, but not the saturation of the frame counts.
 - The equivalence proofs of mutants M018, M020, M021, M047 and M060 are not rerun by ``make mutants``, which counts their committed results. ``make mutant-proofs`` reruns them, about 70 minutes on 2 jobs, so it runs outside CI, and a change to one of their modules needs it run again (it passed on the release RTL, document "Mutants"). ks_ingest_syndrome has changed since, with its hard and packet queues back to six entries, and the proof of M021 has not been run to its end on it. A run on one job was stopped after 129 of 7,196 partitions had passed, at a rate that would have taken over two hours, so ``make mutants`` counts M021 as equivalent on the proof of the eight-entry queues.
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed. At the top level, tb_top_cq_error has three failed completion writes written again back to back.
