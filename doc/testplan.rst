@@ -384,7 +384,7 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
      - Classes 2 and 29. The time from the end of the second packet of a fixed default-code frame to the answer of the first read of CAL_FRAMES that shows 1 is measured, and CLEAR is then written at every cycle from 24 cycles before that time up to it (25 points), one frame a point, with the register bus otherwise idle and the counts of an earlier frame in place. A write presented after that answer can only follow the add of the timed frame, so the sweep ends with the first such write. The lower end is not moved, because the swept frames add earlier than the timed one: on the small build the timed frame still read 0 from a read issued 1,400 cycles after its packets ended and read 1 at 1,410, while the swept frames' outcome changed between a CLEAR answered at 1,398 and one answered at 1,399. The order is free, so either outcome is taken: CAL_FRAMES of 1 with the counts of that frame alone in both classes, or CAL_FRAMES of 0 with every count zero, and the model is set to the outcome read before all 512 counts, BUSY and the frame field of CAL_STATUS are compared with it. The sweep ran from 24 before to 6 after (31 points) until it was cut to its present end. On the small build under the simulator that took the run from 359,199 to 293,574 cycles, while its processor time read 51.3 s before and 56.4 s after (``make test-one TB=tb_top_cal_clear_count_edge SIMULATORS=sim``). The two runs were made at different loads of the shared machine, which processor time does not remove, so the cycle counts are the figure to compare. On the large build the timed frame read 0 from a read issued at 1,405 and 1 at 1,415, the swept frames' outcome changed around CLEARs answered at 1,401 and 1,402 (a CLEAR answered at 1,401 followed the add and one answered at 1,402 preceded it), and the run after the cut took 285,886 cycles and 280.9 s of processor time under Verilator (``make test-one TB=tb_top_large_cal_clear_count_edge SIMULATORS=verilator``). Its run before the cut was not measured on the large build. The small build's run after the cut took 89.2 s of processor time under Verilator (``make test-one TB=tb_top_cal_clear_count_edge SIMULATORS=verilator``).
      - cal clear before the frame's counts were added, cal clear after the frame's counts were added
    * - cal_take_edge
-     - Classes 2 and 29, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. A derivation waits for firmware's lock, and firmware swaps while the load of a fixed default-code frame runs, so the take follows the end of that load. The swap time is found from the end of the frame's packets, and so is the take, as the answer of the first read of LLR_STATUS that shows it. CAL_SCALE (9 to 14), CAL_MIN_COUNT (2,048 to 0xFFFFFFFF) and CLEAR are each written at every cycle from 14 before the take up to it (15 points each), and CLEAR also every 24 cycles from 8 to 488 cycles after it, over the walk (21 points). A write presented after the read of the take was answered can only follow the take of the timed frame, so each sweep ends with the first such write. On the small build the last read without the take was issued 180 cycles after the packets ended and the take was read at 190. A write takes 5 cycles from its presentation to its answer, so the first point, presented at 176, is the last that must come before the take, and CAL_SCALE and CAL_MIN_COUNT changed outcome between writes answered at 187 and 188. On the large build the take was also read at 190, and in the run before the cut the outcome changed between writes answered at 190 and 191 (CAL_SCALE) and at 189 and 190 (CAL_MIN_COUNT), so the swept frames took at least a cycle later than the timed one and the last point is the first write that must follow their take. After CAL_SCALE or CAL_MIN_COUNT, both copies of every class must hold the model's tables for the old value or for the new one, never a mix, and the next derivation must use the new value. After CLEAR, each class must hold its earlier table or the one derived from the counts before CLEAR, and every count must be zero. The sweeps near the take ran from 14 before to 4 after it (19 points each) until they were cut to their present end. On the small build under the simulator that took the run from 1,055,287 to 894,341 cycles and its processor time from 84.2 s to 83.0 s (``make test-one TB=tb_top_cal_take_edge SIMULATORS=sim``), at different loads of the shared machine. On the large build under the simulator it took the run from 1,031,525 to 875,674 cycles and from 286.7 s to 248.8 s of processor time (``make test-one TB=tb_top_large_cal_take_edge SIMULATORS=sim``). Under Verilator the large build's run after the cut took 981.9 s of processor time on the same loaded machine (``make test-one TB=tb_top_large_cal_take_edge SIMULATORS=verilator``), and its run before the cut was not measured there.
+     - Classes 2 and 29, CAL_MIN_COUNT of 2,048 and CAL_SCALE of 9. A derivation waits for firmware's lock, and firmware swaps while the load of a fixed default-code frame runs, so the take follows the end of that load. The swap time is found from the end of the frame's packets, and so is the take, as the answer of the first read of LLR_STATUS that shows it. CAL_SCALE (9 to 14), CAL_MIN_COUNT (2,048 to 0xFFFFFFFF) and CLEAR are each written at every cycle from 14 before the take up to it (15 points each), and CLEAR also every 24 cycles from 8 to 488 cycles after it, over the walk (21 points). A write presented after the read of the take was answered can only follow the take of the timed frame, so each sweep ends with the first such write. On the small build the last read without the take was issued 180 cycles after the packets ended and the take was read at 190. A write takes 5 cycles from its presentation to its answer, so the first point, presented at 176, is the last that must come before the take, and CAL_SCALE and CAL_MIN_COUNT changed outcome between writes answered at 187 and 188. On the large build the take was also read at 190, and in the run before the cut the outcome changed between writes answered at 190 and 191 (CAL_SCALE) and at 189 and 190 (CAL_MIN_COUNT), so the swept frames took at least a cycle later than the timed one and the last point is the first write that must follow their take. After CAL_SCALE or CAL_MIN_COUNT, both copies of every class must hold the model's tables for the old value or for the new one, never a mix, and the next derivation must use the new value. After CLEAR, each class must hold its earlier table or the one derived from the counts before CLEAR, and every count must be zero. The sweeps near the take ran from 14 before to 4 after it (19 points each) until they were cut to their present end. On the small build under the simulator that took the run from 1,055,287 to 894,341 cycles and its processor time from 84.2 s to 83.0 s (``make test-one TB=tb_top_cal_take_edge SIMULATORS=sim``), at different loads of the shared machine. On the large build under the simulator it took the run from 1,031,525 to 875,674 cycles and from 286.7 s to 248.8 s of processor time (``make test-one TB=tb_top_large_cal_take_edge SIMULATORS=sim``). Under Verilator the large build's run after the cut took 981.9 s of processor time on the same loaded machine (``make test-one TB=tb_top_large_cal_take_edge SIMULATORS=verilator``), and its run before the cut was not measured there. The small build's run after the cut took 273.0 s under Verilator (``make test-one TB=tb_top_cal_take_edge SIMULATORS=verilator``).
      - cal CAL_SCALE written before the take, cal CAL_SCALE written after the take, cal CAL_MIN_COUNT written before the take, cal CAL_MIN_COUNT written after the take, cal class derived from counts before CLEAR, cal class kept after CLEAR, cal interrupt
    * - cal_threshold_edge
      - Classes 5 and 6 and CAL_MIN_COUNT of 0xFFFFFFFF, so that derivations change no table. The add of a fixed test-code frame (the cycle CAL_FRAMES steps) is found by reads of CAL_FRAMES from the end of its packets. With the frames since the last derivation at 0 (CLEAR before each point), CAL_FRAME_THRESHOLD is then written at every cycle from 12 before to 6 after that interval, one frame a point, raised from 1 to 2 and lowered from 2 to 1. Raised, the frame reaches only the old value, so one derivation or none is taken, and a write answered 4 cycles or more before the interval must give none and one accepted 4 cycles or more after it one. Lowered, exactly one derivation must start. The model follows the outcome read, and every count, CAL_FRAMES, CAL_STATUS and both copies of every table are compared with it at every point. Both builds.
