@@ -249,6 +249,35 @@ ks_soft_buffer  18,022     730.9, 782.9, 806.8     765.1    414.4, 479.7, 527.1 
 
 ``make -j3 equiv EQUIV_THREADS=2`` then proved every routed netlist of this run equal to its RTL (section "Equivalence").
 
+Run on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+One run of ``make -j3 pnr PNR_CORES=2`` laid out every unit of PNR_UNITS again on the RTL after release 1.0 (the flash request port that serves responses and packet ends in turn, the FIFO's fold and the ingest's six-entry queues) under the layout check with its limits on transitions, capacitance and fanout at both corners. It ran 71 minutes on four cores of a loaded machine. Every unit but ks_soft_buffer passed ``make pnr-check``, both leaf blocks included, with no pin above its transition or capacitance limit and no router violation or open. The platform sets no fanout limit, so none is counted. The units whose netlists did not change repeated the figures of section "Sign-off run", and ks_seq and ks_ingest are laid out from their new netlists. The transition columns give the count of pins above 320 ps and, in parentheses, the slowest transition in picoseconds.
+
+=============== ======== ====== ========= ======== ======== ======== ======== ======== ========= =========
+unit            cells    macros die (um2) setup WC hold BC  setup BC hold WC  slew WC  slew BC   DRC, opens
+=============== ======== ====== ========= ======== ======== ======== ======== ======== ========= =========
+ks_front_end    20,751   2      8,061     144.4    8.3      416.6    69.5     0(196.4) 0(10.0)   0, 0
+ks_host_master  8,500    0      1,795     324.9    2.8      472.0    78.1     0(173.1) 0(89.1)   0, 0
+ks_seq          101,111  13     43,609    228.0    16.5     411.3    45.8     0(212.5) 0(127.7)  0, 0
+ks_ingest       57,753   0      19,036    285.2    12.2     453.6    67.9     0(203.7) 0(125.2)  0, 0
+ks_top_glue     511      0      189       451.4    7.7      542.2    57.3     0(68.0)  0(35.0)   0, 0
+ks_code_table   5,897    9      78,569    104.0    13.0     469.6    63.3     0(181.3) 0(23.0)   0, 0
+ks_dispatcher   14,842   0      3,866     401.6    4.7      510.1    78.0     0(194.7) 0(93.8)   0, 0
+ks_llr_tables   16,568   0      5,778     90.2     5.9      351.1    81.1     0(188.0) 0(107.4)  0, 0
+ks_slot_alloc   21,220   2      8,045     131.2    5.8      420.8    86.0     0(200.4) 0(9.4)    0, 0
+ks_writeback    27,038   0      8,237     310.0    14.6     463.0    56.2     0(210.9) 0(104.2)  0, 0
+ks_cal_hold     98       0      47        524.9    10.2     573.8    73.4     0(82.6)  0(41.3)   0, 0
+ks_csr_absent   49       0      18        538.2    27.0     580.6    67.8     0(35.7)  0(16.5)   0, 0
+ks_calib        57,393   12     21,668    306.4    21.9     467.0    53.2     0(223.5) 0(15.8)   0, 0
+ks_mapper       67,031   0      18,750    353.8    6.6      473.6    77.9     0(211.5) 0(112.4)  0, 0
+ks_dec_slice    37,176   36     49,600    68.4     16.6     434.0    30.6     0(286.1) 0(183.7)  0, 0
+ks_dec_core     106,082  13     517,777   16.5     11.9     340.5    45.5     0(82.6)  0(49.6)   0, 0
+ks_soft_slot    12,746   6      44,301    438.3    19.4     603.7    63.2     0(260.7) 0(137.7)  0, 0
+=============== ======== ====== ========= ======== ======== ======== ======== ======== ========= =========
+
+SOFTBUFFER_PLACEHOLDER
+
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~
 
