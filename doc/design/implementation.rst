@@ -276,7 +276,7 @@ ks_dec_core     106,082  13     517,777   16.5     11.9     340.5    45.5     0(
 ks_soft_slot    12,746   6      44,301    438.3    19.4     603.7    63.2     0(260.7) 0(137.7)  0, 0
 =============== ======== ====== ========= ======== ======== ======== ======== ======== ========= =========
 
-ks_soft_buffer is the second attempt with the repair of slews and loads (section "Slews and loads"), whose last repair worked on 6,334 nets within 30% of a limit. Its final report stopped when the machine's disk filled while it wrote the extracted parasitics, and the flow's own make call then ran the final report, the final netlist and the GDS again from the routed layout, and ``make pnr-check UNIT=ks_soft_buffer`` checked it. It routed without a violation or an open and met setup and hold at both corners (73.9 ps setup and 20.9 ps hold at WC, 406.2 ps setup and 21.7 ps hold at BC), with 181,437 cells with its 16 slices, 730,333 um2 of cells in a die of 1,317,079 um2, and no pin above its capacitance limit. It kept 14 pins above the transition limit of 320 ps at WC, the worst at 376.0 ps, and none at BC, where the slowest is 312.2 ps, so ``make pnr-check`` fails it and ``make pnr`` ended with exit 2. The first attempt kept 11 pins at WC and 1 at BC, the worst at 367.8 ps. Both attempts miss, and the first, with 12 pins, is the better. ``make -j3 equiv EQUIV_THREADS=2`` then checked every routed netlist of this run against its RTL (section "Equivalence").
+ks_soft_buffer is the second attempt with the repair of slews and loads (section "Slews and loads"), whose last repair worked on 6,334 nets within 30% of a limit. Its final report stopped when the machine's disk filled while it wrote the extracted parasitics, and the flow's own make call then ran the final report, the final netlist and the GDS again from the routed layout, and ``make pnr-check UNIT=ks_soft_buffer`` checked it. It routed without a violation or an open and met setup and hold at both corners (73.9 ps setup and 20.9 ps hold at WC, 406.2 ps setup and 21.7 ps hold at BC), with 181,437 cells with its 16 slices, 730,333 um2 of cells in a die of 1,317,079 um2, and no pin above its capacitance limit. It kept 14 pins above the transition limit of 320 ps at WC, the worst at 376.0 ps, and none at BC, where the slowest is 312.2 ps, so ``make pnr-check`` fails it and ``make pnr`` ended with exit 2. The first attempt kept 11 pins at WC and 1 at BC, the worst at 367.8 ps. Both attempts miss, and the first, with 12 pins, is the better. ``make -j3 equiv EQUIV_THREADS=2`` then proved all 18 routed netlists of this run equal to their RTL with x free (exit 0, 393 s), the soft buffer's among them.
 
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~
