@@ -112,7 +112,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | small build, the same run over 100 completions | 128,701 (4,662.0 cycles a codeword) | at least 115,385 | `make load` (tb_top_load_long) |
 | large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.61 iterations), over 400 completions | 628,768 | none, held by the test streams at 0.9 beats a cycle | `make load` (tb_top_large_load_snr_long) |
 | large build at an SNR of 1.8 to 3.0 dB with early stop (mean 3.63 iterations), every stream port at one beat a cycle, over 400 completions | 690,640 (868.8 cycles a codeword), tready low under a valid beat in 0 of 1,390,016 port cycles | none, held by the streams at 864 cycles a codeword | `make load` (tb_top_large_load_snr_full_rate_long) |
-| the same with the soft buffer's port registers and group copies (read latency 7), short form | 689,695 (870.0 cycles a codeword), tready low under a valid beat in 0 of 139,192 port cycles | none | `make test-one TB=tb_top_large_load_snr_full_rate` |
+| the same, short form | 670,279 (895.1 cycles a codeword), tready low under a valid beat in 0 of 143,224 port cycles | none | `make test-one TB=tb_top_large_load_snr_full_rate` |
 | the block's own stream backpressure on codes beyond the full-rate limits (Z of 128 with 8 circulants a column, Z of 256 with 16), every completion and data byte compared with the model | tready low under a valid beat in 528 cycles (small build) and 1,968 (large build) | above 0 | `make test-one TB="tb_top_backpressure tb_top_large_backpressure"` |
 | ingest at one beat a cycle on every port with packets back to back, codes at the full-rate limits (12 circulants a column at Z of 256, 6 at Z of 128) | tready never low under a valid beat | never low | `make test-one TB=tb_ingest_rate_limits` |
 | large build with replica B sensed 6 to 10 packet times after A, over 400 completions | 514,799, slots held 16.00 on average and 16 at peak | at least 461,538 | `make load` (tb_top_large_load_skew_long) |
