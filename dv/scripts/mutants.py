@@ -146,13 +146,27 @@ def shuffled(items, count, seed):
     return [items[int(word)] for word in result.stdout.split()]
 
 
+def added_lines(path, since):
+    """Line numbers of a file that are new or changed since a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     tests = run_tests.parse_tests("dv/tests.list")
     pools = {"control": [], "data": []}
     for path in args.files:
+        new = added_lines(path, args.since) if args.since else None
         for number, text, kind in candidate_lines(path):
+            if new is not None and number not in new:
+                continue
             if (path, str(number)) not in taken:
                 pools[kind].append((path, number, text))
     control_count = (args.count + 1) // 2
@@ -271,6 +285,7 @@ def main():
     draw_mode = modes.add_parser("draw")
     draw_mode.add_argument("--count", type=int, required=True)
     draw_mode.add_argument("--seed", type=int, default=1)
+    draw_mode.add_argument("--since", help="draw only from lines added or changed since this commit")
     draw_mode.add_argument("files", nargs="+")
     run_mode = modes.add_parser("run")
     run_mode.add_argument("--ids", nargs="*")
