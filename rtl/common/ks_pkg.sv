@@ -94,6 +94,7 @@ package ks_pkg;
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [ENTRY_W-1:0] entry_t;
+  typedef logic signed [7:0] offset_t;
 
   // weight codes
   localparam weight_t WEIGHT_ZERO = 2'd0;
@@ -284,6 +285,19 @@ package ks_pkg;
     zcount_t        zcount;
   } ingest_report_t;
 
+  // tracked offset change, calibration to sequencer
+  typedef struct packed {
+    logic    enable;
+    class_t  class_id;
+    offset_t value;
+  } track_change_t;
+
+  // offsets a replica was sensed at
+  typedef struct packed {
+    logic    level;
+    offset_t hard;
+  } sense_record_t;
+
   // decode job, sequencer to dispatcher and on to the writeback
   typedef struct packed {
     tag_t     tag;
@@ -294,6 +308,8 @@ package ks_pkg;
     weight_t  weight_b;
     class_t   class_a;
     class_t   class_b;
+    sense_record_t record_a;
+    sense_record_t record_b;
     iter_t    budget;
     addr_t    dest;
   } decode_job_t;
