@@ -49,6 +49,8 @@ module ks_seq
     output logic                         o_result_ready,
     input  pass_result_t                 i_result,
     input  config_t                      i_config,
+    input  logic                         i_track_valid,
+    input  track_change_t                i_track_change,
     input  csr_req_t                     i_csr_req,
     output csr_rsp_t                     o_csr_rsp,
     output logic           [RECIPES-1:0] o_recipe_valid
@@ -75,8 +77,12 @@ module ks_seq
   logic        [         DIES-1:0] owned;
   logic                            recipe_rd_en;
   logic        [RECIPE_ADDR_W-1:0] recipe_rd_addr;
-  offsets_t                        recipe_rd_data;
+  recipe_entry_t                   recipe_rd_data;
   class_t                          die_class      [DIES];
+  logic                            track_valid_r;
+  track_change_t                   track_change_r;
+  offset_t                         tracked        [DIE_CLASSES];
+  logic                            track_enable;
   logic                            unblock_valid;
   die_t                            unblock_die;
   logic                            unblock_done;
@@ -84,6 +90,16 @@ module ks_seq
   logic                            late;
   logic                            expired;
   logic                            miscorrection;
+
+  // tracked offset changes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) track_valid_r <= 1'b0;
+    else track_valid_r <= i_track_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_track_valid) track_change_r <= i_track_change;
+  end
 
   ks_seq_engine #(
       .NUM_TAGS (NUM_TAGS),
@@ -130,6 +146,8 @@ module ks_seq
       .o_recipe_rd_addr    (recipe_rd_addr),
       .i_recipe_rd_data    (recipe_rd_data),
       .i_die_class         (die_class),
+      .i_tracked           (tracked),
+      .i_track_enable      (track_enable),
       .i_config            (i_config),
       .o_miscorrection     (miscorrection)
   );
@@ -204,6 +222,10 @@ module ks_seq
       .i_recipe_rd_addr(recipe_rd_addr),
       .o_recipe_rd_data(recipe_rd_data),
       .o_die_class     (die_class),
+      .i_track_valid   (track_valid_r),
+      .i_track_change  (track_change_r),
+      .o_tracked       (tracked),
+      .o_track_enable  (track_enable),
       .o_unblock_valid (unblock_valid),
       .o_unblock_die   (unblock_die),
       .i_unblock_done  (unblock_done),
@@ -222,6 +244,11 @@ module ks_seq
   })]);
   a_owned_not_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (owned & blocked) == '0);
+
+  // the prepare stage of a pass start samples the mirror in the cycle it changes
+  c_mirror_update_at_issue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_valid_r && engine.s2_valid_r && engine.s2_event_r.kind == EVENT_DIES);
 `endif
 
 endmodule

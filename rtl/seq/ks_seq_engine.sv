@@ -47,8 +47,10 @@ module ks_seq_engine
     output slot_t                             o_slot_free_slot,
     output logic                              o_recipe_rd_en,
     output logic          [RECIPE_ADDR_W-1:0] o_recipe_rd_addr,
-    input  offsets_t                          i_recipe_rd_data,
+    input  recipe_entry_t                     i_recipe_rd_data,
     input  class_t                            i_die_class         [DIES],
+    input  offset_t                           i_tracked           [DIE_CLASSES],
+    input  logic                              i_track_enable,
     input  config_t                           i_config,
     output logic                              o_miscorrection
 );
@@ -68,7 +70,10 @@ module ks_seq_engine
     job_ctx_t      ctx;
     class_t        class_a;
     class_t        class_b;
-    offsets_t      offsets;
+    recipe_entry_t entry;
+    logic          first_pass;
+    logic          track_enable;
+    offset_t [1:0] tracked;
     iter_t         budget;
     weight_t [1:0] weight;
     logic [1:0]    erased;
@@ -446,9 +451,23 @@ module ks_seq_engine
 
     prep.class_a = i_die_class[die_index(ctx.locator_a.channel[3:0], ctx.locator_a.die[2:0])];
     prep.class_b = i_die_class[die_index(ctx.locator_b.channel[3:0], ctx.locator_b.die[2:0])];
-    prep.offsets = ctx.pass == '0 ? '0 : i_recipe_rd_data;
+    prep.first_pass   = ctx.pass == '0;
+    prep.entry        = prep.first_pass ? '0 : i_recipe_rd_data;
+    prep.track_enable = i_track_enable;
+    prep.tracked[0]   = i_tracked[prep.class_a];
+    prep.tracked[1]   = i_tracked[prep.class_b];
     prep.ctx = ctx;
     prep.event_data = s2_event_r;
+  end
+
+  // The tracked offset is looked up in the prepare stage and added here, so the issue keeps its
+  // release 1.0 latency.
+  offsets_t [1:0] sense;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      sense[r] = sense_offsets(s3_r.entry, s3_r.first_pass, s3_r.track_enable, s3_r.tracked[r]);
+    end
   end
 
   // decide stage
@@ -486,8 +505,9 @@ module ks_seq_engine
           actions.cmd[r].kind = KIND_SENSE;
           actions.cmd[r].replica = r == 1;
           actions.cmd[r].locator = r == 0 ? next.locator_a : next.locator_b;
-          actions.cmd[r].offsets = s3_r.offsets;
+          actions.cmd[r].offsets = sense[r];
           actions.cmd[r].xfer = '0;
+          next.record[r] = sense_record(sense[r]);
         end
         if (s3_r.event_data.blocked == 2'b11) begin
           next.excluded = 2'b11;
@@ -612,6 +632,8 @@ module ks_seq_engine
     actions.dispatch.weight_b  = s3_r.weight[1];
     actions.dispatch.class_a   = s3_r.class_a;
     actions.dispatch.class_b   = s3_r.class_b;
+    actions.dispatch.record_a  = next.record[0];
+    actions.dispatch.record_b  = next.record[1];
     actions.dispatch.budget    = s3_r.budget;
     actions.dispatch.dest      = next.dest;
   end
@@ -805,6 +827,83 @@ module ks_seq_engine
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_job_ready && !o_result_ready && !o_cpl_valid && !o_dispatch_valid
       && !o_slot_req_valid && !o_slot_close_valid && !o_slot_free_valid);
+
+  // sense offsets restated in integers
+  logic issue;
+  int   expected [2][3];
+  int   entry_plane [3];
+  int   sum;
+  logic [1:0] saturated_high;
+  logic [1:0] saturated_low;
+
+  assign issue = s3_valid_r && s3_r.event_data.kind == EVENT_DIES;
+
+  always_comb begin
+    entry_plane[0] = int'(s3_r.entry.offsets.hard);
+    entry_plane[1] = int'(s3_r.entry.offsets.strobe1);
+    entry_plane[2] = int'(s3_r.entry.offsets.strobe2);
+    saturated_high = '0;
+    saturated_low  = '0;
+    for (int r = 0; r < 2; r++) begin
+      for (int p = 0; p < 3; p++) begin
+        sum = entry_plane[p] + int'(s3_r.tracked[r]);
+        if (!s3_r.track_enable) expected[r][p] = s3_r.first_pass ? 0 : entry_plane[p];
+        else if (s3_r.first_pass) expected[r][p] = int'(s3_r.tracked[r]);
+        else if (!s3_r.entry.relative) expected[r][p] = entry_plane[p];
+        else if (sum > 127) expected[r][p] = 127;
+        else if (sum < -128) expected[r][p] = -128;
+        else expected[r][p] = sum;
+        if (s3_r.track_enable && !s3_r.first_pass && s3_r.entry.relative) begin
+          if (sum > 127) saturated_high[r] = 1'b1;
+          if (sum < -128) saturated_low[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_sense_checks
+    a_sense_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue |-> int'(sense[r].hard) == expected[r][0] && int'(sense[r].strobe1) == expected[r][1]
+        && int'(sense[r].strobe2) == expected[r][2]);
+    a_sense_release_1_0 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !s3_r.track_enable
+        |-> sense[r] == (s3_r.first_pass ? offsets_t'('0) : s3_r.entry.offsets));
+    a_sense_leaves :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !s3_r.event_data.blocked[r]
+        |=> o_cmd_valid[r] && o_cmd[r].kind == KIND_SENSE && o_cmd[r].offsets == $past(sense[r])
+        && w_ctx_r.record[r] == sense_record(o_cmd[r].offsets));
+    a_record_level :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue |-> next.record[r].level == (sense[r].strobe1 == sense[r].hard
+        && sense[r].strobe2 == sense[r].hard));
+
+    c_pass0_enabled :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !s3_r.event_data.blocked[r] && s3_r.track_enable && s3_r.first_pass
+        && s3_r.tracked[r] != '0);
+    c_relative_high :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !s3_r.event_data.blocked[r] && saturated_high[r]);
+    c_relative_low :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !s3_r.event_data.blocked[r] && saturated_low[r]);
+    c_absolute_enabled :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !s3_r.event_data.blocked[r] && s3_r.track_enable && !s3_r.first_pass
+        && !s3_r.entry.relative && s3_r.tracked[r] != '0);
+    c_disabled_tracked :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue && !s3_r.event_data.blocked[r] && !s3_r.track_enable && s3_r.tracked[r] != '0);
+  end
+
+  a_dispatch_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_valid_r && w_actions_r.dispatch_valid
+      |-> w_actions_r.dispatch.record_a == w_ctx_r.record[0]
+      && w_actions_r.dispatch.record_b == w_ctx_r.record[1]);
 `endif
 
 endmodule

@@ -29,6 +29,12 @@ package ks_seq_pkg;
     zcount_t        zcount;
   } replica_ctx_t;
 
+  // recipe table entry, bit 24 of RECIPE_DATA
+  typedef struct packed {
+    logic     relative;
+    offsets_t offsets;
+  } recipe_entry_t;
+
   // job context, one RAM word per tag
   typedef struct packed {
     job_state_e          state;
@@ -47,6 +53,7 @@ package ks_seq_pkg;
     logic [FLAGS_W-1:0]  flags;
     logic [1:0]          excluded;
     iter_t               iterations;
+    sense_record_t [1:0] record;
   } job_ctx_t;
 
   typedef enum logic [2:0] {
@@ -121,6 +128,36 @@ package ks_seq_pkg;
     logic      replica;
     req_kind_e kind;
   } die_owner_t;
+
+  function automatic offset_t sat8(input offset_t a, input offset_t b);
+    logic signed [8:0] sum;
+    sum = 9'(a) + 9'(b);
+    if (sum > 9'sd127) return 8'sd127;
+    if (sum < -9'sd128) return -8'sd128;
+    return offset_t'(sum[7:0]);
+  endfunction
+
+  // offsets of a sense from its entry and the tracked offset of the replica's class
+  function automatic offsets_t sense_offsets(input recipe_entry_t entry, input logic first_pass,
+                                             input logic enable, input offset_t tracked);
+    offsets_t offsets;
+    offsets = first_pass ? '0 : entry.offsets;
+    if (enable && first_pass) begin
+      offsets = '{hard: tracked, strobe1: tracked, strobe2: tracked};
+    end else if (enable && entry.relative) begin
+      offsets.hard    = sat8(entry.offsets.hard, tracked);
+      offsets.strobe1 = sat8(entry.offsets.strobe1, tracked);
+      offsets.strobe2 = sat8(entry.offsets.strobe2, tracked);
+    end
+    return offsets;
+  endfunction
+
+  function automatic sense_record_t sense_record(input offsets_t offsets);
+    sense_record_t record;
+    record.hard  = offsets.hard;
+    record.level = offsets.hard == offsets.strobe1 && offsets.hard == offsets.strobe2;
+    return record;
+  endfunction
 
   function automatic die_t die_index(input logic [3:0] channel, input logic [2:0] die);
     return {channel, die};

@@ -13,8 +13,12 @@ module ks_seq_regs
     output logic     [      RECIPES-1:0] o_recipe_valid,
     input  logic                         i_recipe_rd_en,
     input  logic     [RECIPE_ADDR_W-1:0] i_recipe_rd_addr,
-    output offsets_t                     o_recipe_rd_data,
+    output recipe_entry_t                o_recipe_rd_data,
     output class_t                       o_die_class     [DIES],
+    input  logic                         i_track_valid,
+    input  track_change_t                i_track_change,
+    output offset_t                      o_tracked       [DIE_CLASSES],
+    output logic                         o_track_enable,
     output logic                         o_unblock_valid,
     output die_t                         o_unblock_die,
     input  logic                         i_unblock_done,
@@ -55,6 +59,8 @@ module ks_seq_regs
   logic          [               2:0] select_pass_r;
   logic          [RECIPE_ENTRIES-1:0] entry_written_r;
   class_t                             die_class_r           [DIES];
+  offset_t                            tracked_r             [DIE_CLASSES];
+  logic                               track_enable_r;
   die_t                               unblock_die_r;
   logic          [              31:0] late_count_r;
   logic          [              31:0] timeout_count_r;
@@ -74,7 +80,7 @@ module ks_seq_regs
   logic                               csr_read;
   logic          [ RECIPE_ADDR_W-1:0] read_addr;
   logic          [ RECIPE_ADDR_W-1:0] read_addr_r;
-  offsets_t                           ram_rdata;
+  recipe_entry_t                      ram_rdata;
 
   assign offset = i_csr_req.addr[11:0];
   assign write = i_csr_req.write;
@@ -89,13 +95,13 @@ module ks_seq_regs
   assign read_addr = i_recipe_rd_en ? i_recipe_rd_addr : select_addr;
 
   ks_ram_1r1w #(
-      .WIDTH($bits(offsets_t)),
+      .WIDTH($bits(recipe_entry_t)),
       .DEPTH(RECIPE_ENTRIES)
   ) recipes (
       .i_clk    (i_clk),
       .i_wr_en  (recipe_write),
       .i_wr_addr(select_addr),
-      .i_wr_data(offsets_t'(i_csr_req.wdata[23:0])),
+      .i_wr_data(recipe_entry_t'(i_csr_req.wdata[$bits(recipe_entry_t)-1:0])),
       .i_rd_en  (i_recipe_rd_en || csr_read),
       .i_rd_addr(read_addr),
       .o_rd_data(ram_rdata)
@@ -211,6 +217,20 @@ module ks_seq_regs
   assign o_unblock_valid = access_r == ACCESS_UNBLOCK;
   assign o_unblock_die   = unblock_die_r;
 
+  // mirror of the tracked offsets and their enable
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_enable_r <= 1'b0;
+      for (int c = 0; c < DIE_CLASSES; c++) tracked_r[c] <= '0;
+    end else if (i_track_valid) begin
+      if (i_track_change.enable) track_enable_r <= unsigned'(i_track_change.value[0]);
+      else tracked_r[i_track_change.class_id] <= i_track_change.value;
+    end
+  end
+
+  assign o_tracked      = tracked_r;
+  assign o_track_enable = track_enable_r;
+
   // counters
   ks_popcount #(
       .WIDTH(DIES)
@@ -234,5 +254,18 @@ module ks_seq_regs
       blocked_count_r <= blocked_count;
     end
   end
+
+`ifndef SYNTHESIS
+  a_mirror_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_track_valid && !i_track_change.enable
+      |=> tracked_r[$past(i_track_change.class_id)] == $past(i_track_change.value));
+  a_mirror_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_track_valid && i_track_change.enable |=> track_enable_r == unsigned'($past(i_track_change.value[0])));
+  a_mirror_enable_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_track_valid && i_track_change.enable) |=> $stable(track_enable_r));
+`endif
 
 endmodule
