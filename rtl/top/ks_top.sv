@@ -291,6 +291,9 @@ module ks_top
   ks_mapper_pkg::llr_table_t cal_wr_table;
   logic             cal_swap_valid;
   logic             cal_irq;
+  logic             swap_pending;
+  logic             track_valid;
+  track_change_t    track_change;
 
   logic             dispatch_fire;
 
@@ -467,6 +470,8 @@ module ks_top
     .o_result_ready    (result_ready),
     .i_result          (result),
     .i_config          (config_regs),
+    .i_track_valid     (track_valid),
+    .i_track_change    (track_change),
     .i_csr_req         (csr_req),
     .o_csr_rsp         (csr_rsp_seq),
     .o_recipe_valid    (recipe_valid)
@@ -615,6 +620,7 @@ module ks_top
     .i_cal_wr_class      (cal_wr_class),
     .i_cal_wr_table      (cal_wr_table),
     .i_cal_swap_valid    (cal_swap_valid),
+    .o_swap_pending      (swap_pending),
     .i_csr_req           (csr_req),
     .o_csr_rsp           (csr_rsp_mapper)
   );
@@ -719,6 +725,9 @@ module ks_top
     .o_wr_class         (cal_wr_class),
     .o_wr_table         (cal_wr_table),
     .o_swap_valid       (cal_swap_valid),
+    .i_swap_pending     (swap_pending),
+    .o_track_valid      (track_valid),
+    .o_track_change     (track_change),
     .o_irq              (cal_irq),
     .i_csr_req          (csr_req),
     .o_csr_rsp          (csr_rsp_cal)
