@@ -9,10 +9,10 @@ module          role
 ks_seq_engine   event queues, arbitration and the read-modify-write pipeline on the job contexts
 ks_seq_dies     die ownership, the circulating wait ring and the reservation of the oldest pass
 ks_flash_port   request queues, sequence counts, credits, response matching, age counters, die blocks
-ks_seq_regs     register region 0x3, the recipe table and the die-class map
+ks_seq_regs     register region 0x3, the recipe table, the die-class map and the mirror of the tracked offsets
 =============== ============================================================================
 
-The ports are those of the table "Sequencer and flash port (ks_seq)" in the section "Unit boundaries". The unit adds no port. The private types are in ks_seq_pkg.
+The ports are those of the table "Sequencer and flash port (ks_seq)" in the section "Unit boundaries", with the two ports of read-threshold tracking below. The private types are in ks_seq_pkg.
 
 Event engine
 ------------
@@ -46,7 +46,7 @@ write   context RAM write, pushes to the output queues, slot close and miscorrec
 
 The slot free pulse follows the write stage by one cycle, so a pass that closes a transfer and frees its slot in one event gives the close first.
 
-The job contexts sit in one ks_ram_1r1w word per tag. A word holds the job state, the pass index and pass count, the descriptor fields (code, version, both locators, recipe, iteration field, destination), per replica a state, syndrome weight and zero count, the slot and generation of the pass, the sticky flags, the excluded replicas of the last classified pass and the iterations of the last decode. An accepted descriptor overwrites the whole word.
+The job contexts sit in one ks_ram_1r1w word per tag. A word holds the job state, the pass index and pass count, the descriptor fields (code, version, both locators, recipe, iteration field, destination), per replica a state, syndrome weight and zero count, the slot and generation of the pass, the sticky flags, the excluded replicas of the last classified pass, the iterations of the last decode and the sense record of each replica. An accepted descriptor overwrites the whole word.
 
 ========== ===============================================================
 job state  waits for
@@ -82,7 +82,49 @@ A DIE_UNBLOCK write is acknowledged once the die has no expiry pending, and ends
 Registers
 ---------
 
-The recipe table is a ks_ram_1r1w of 16 recipes by 8 passes. A bit per entry records whether it was written since reset, and an entry never written reads as zero. The engine reads the table in its read stage, and a register read of RECIPE_DATA waits for a cycle in which the engine does not. The die-class map is 128 registers of 5 bits. BLOCKED_DIES is a registered population count of the blocked dies and lags them by two cycles.
+The recipe table is a ks_ram_1r1w of 16 recipes by 8 passes, 25 bits an entry (the three offsets and the RELATIVE bit of RECIPE_DATA). A bit per entry records whether it was written since reset, and an entry never written reads as zero. The engine reads the table in its read stage, and a register read of RECIPE_DATA waits for a cycle in which the engine does not. The die-class map is 128 registers of 5 bits. BLOCKED_DIES is a registered population count of the blocked dies and lags them by two cycles.
+
+Read-threshold tracking
+-----------------------
+
+The sequencer adds calibration's tracked offset T of the replica's die class to the offsets of a sense. It keeps a mirror of calibration's table beside the die-class map in ks_seq_regs: 32 signed 8-bit offsets and the tracking enable, all reset to 0. Calibration sends every change of its table or enable as a one-cycle pulse, and the sequencer always takes it.
+
+=============== ====== ================ ==========================================================
+port            dir    type             meaning
+=============== ====== ================ ==========================================================
+i_track_valid   in     logic            one change this cycle
+i_track_change  in     track_change_t   enable bit (1: value[0] is the new enable, 0: offset change), class_id, value
+=============== ====== ================ ==========================================================
+
+The pulse is registered once at the port of ks_seq and written into the mirror at the next edge, so a pulse that is high in cycle u is in the mirror from cycle u + 2. Calibration raises the pulse in the first cycle of its new table value, and the mirror therefore holds every value exactly 2 cycles after calibration's table. ks_top connects the two units directly, with no register between them.
+
+Sense offsets
+~~~~~~~~~~~~~
+
+A sense of replica r takes its class c from the die-class map in the prepare stage of the pass's die-grant event, the same lookup that gives the class of release 1.0. T is the mirror of T[c] and E the mirror of the enable in that cycle. Each offset plane is formed as follows.
+
+=============== ============================ ==========================================
+E               entry                        offset of each plane
+=============== ============================ ==========================================
+0               pass 0                       0
+0               pass p >= 1                  entry p's own offset, RELATIVE ignored
+1               pass 0                       T
+1               pass p >= 1, RELATIVE set    entry plane + T, clamped to -128..127
+1               pass p >= 1, RELATIVE clear  entry p's own offset
+=============== ============================ ==========================================
+
+With E at 0 every sense therefore carries release 1.0's offsets, whatever T holds. An entry that was never written reads as zero offsets with RELATIVE clear.
+
+The look-up and the add are split over two existing stages so that the issue keeps its length. The prepare stage indexes the mirror with the two classes it already looks up and registers T for each replica with E, the recipe entry and a pass-0 flag. The decide stage forms the three saturating sums per replica and the sense command. No cycle is added to the issue. A sense command leaves the engine 5 cycles after the engine takes the die grant of its pass (the pass start event), and leaves at o_freq_valid 8 cycles after it at the earliest, with the flash port idle and a credit held. For pass 0 of a job accepted on an idle sequencer, the die grant comes 8 cycles after the accept and o_freq_valid 16 cycles after it.
+
+The prepare stage of a pass comes 3 cycles after its die grant. A pulse that is high in the cycle of the die grant or the cycle after it (u <= g + 1 for a grant in cycle g) is seen by that pass, and a later pulse is not. For pass 0 of a job accepted in cycle a on an idle sequencer, a pulse up to cycle a + 9 is seen and a pulse from cycle a + 10 on is not. A sense waits in the flash port queues after the prepare stage, so under load it can leave long after the mirror has changed. The sense record below gives calibration the offset that was actually sent.
+
+Sense record
+~~~~~~~~~~~~
+
+The decide stage of the die-grant event also writes a sense record per replica into the job context (9 bits each): the hard-plane offset of its sense, and a level bit that is set when all three planes carry the same offset. A blocked replica's record is written as well but never used, because its weight is 0. At classification the records of the pass are copied into record_a and record_b of decode_job_t, after class_b. Calibration takes them from the dispatch port. The dispatcher queue and its buffer registers hold decode_job_t whole, so they carry the records unchanged, and the writeback does not use them.
+
+Synthesis of ks_seq with these changes (``make synth-unit UNIT=ks_seq``) gives 95,265 cells, 25,536 registers, 13 macros and a setup slack of 13 ps by the layout estimate. The latest path is still in the flash port (serve_valid_r to pick_r), against 9 ps for the release's RTL in the implementation document.
 
 Queues
 ------
@@ -129,7 +171,17 @@ a_request_die_owned       ks_seq         a request on the flash port is for a di
 a_owned_not_blocked       ks_seq         no die is both owned and blocked
 a_grant_free              ks_seq_dies    dies are granted only while free and not blocked
 a_first_unique            ks_seq_dies    at most one waiting pass carries the first flag
+a_sense_rule              ks_seq_engine  each issued sense's offsets equal the offset rule, restated in integers, from the registered inputs
+a_sense_release_1_0       ks_seq_engine  with tracking disabled, a sense carries release 1.0's offsets
+a_sense_leaves            ks_seq_engine  the sense leaves the engine in the next cycle with those offsets, and the context holds its record
+a_record_level            ks_seq_engine  the level bit is set exactly when the three planes agree
+a_dispatch_record         ks_seq_engine  a dispatch carries the records of the job context
+a_mirror_offset           ks_seq_regs    an offset change is in the mirror after one edge
+a_mirror_enable           ks_seq_regs    an enable change is in the mirror after one edge
+a_mirror_enable_held      ks_seq_regs    the enable changes only on an enable change
 ========================= ============== ================================================================================
+
+Cover points mark, for each replica, pass 0 with tracking enabled and T nonzero, a relative sum that saturates at +127 and at -128, an absolute entry with tracking enabled and T nonzero, and tracking disabled with T nonzero (ks_seq_engine), and a mirror change in the cycle of a pass's prepare stage (ks_seq).
 
 The status rules of the sections "Replica classification" and "Pass result and status" are asserted at the top level rather than in the unit: the testbench binds a checker into ks_seq_engine that holds every completion decided in the last stage of the event pipeline to the pass result or classification behind it, and checkers into ks_writeback and ks_dec_write that hold each pass result to its CRC and its stop (test plan, section "Completion checkers").
 
@@ -141,7 +193,7 @@ tb_seq drives ks_seq with NUM_TAGS 32, NUM_SLOTS 4, FLASH_CREDITS 32 and a TIMEO
 ============================ ==========================================================================================
 test                         content
 ============================ ==========================================================================================
-registers                    reset values, recipe table and die-class map through RECIPE_SELECT and RECIPE_DATA, read-only and undefined addresses
+registers                    reset values, recipe table with its RELATIVE bit and die-class map through RECIPE_SELECT and RECIPE_DATA, read-only and undefined addresses
 single job                   one job through pass 0, every request and handshake checked
 classification               both erased, one erased, erased threshold and garbage threshold at their limits, garbage lone replica, misdirected second replica, each weight step, short and long packets, failed transfers, host error, miscorrection, erased plus sense or transfer timeout
 pass bound                   jobs of 1 to 8 passes that fail every pass, with each pass's recipe offsets, and one corrected in its last pass
@@ -154,11 +206,29 @@ credits                      credits held back until all 32 are out, then return
 response flood               24 random jobs with responses offered in every cycle, alternately of an unknown tag and of a tag with no request outstanding, each packet end taken within one cycle of its offer and LATE_RESPONSES exact
 random                       500 jobs in three runs on fixed seeds with random outcomes, delays and backpressure, one of them on three channels for heavy die contention
 reset                        reset with 40 jobs in flight, then a job, a response and a register read in the first cycle after reset
+mirror lag                   offset and enable changes, the mirror unchanged one cycle after the pulse and changed after two
+issue window                 a change pulse from 2 cycles before to 12 cycles after a job's accept, for an offset change and for disabling, with the pass-0 sense at the new value exactly up to accept + 9 and leaving 16 cycles after the accept
+tracked offsets              relative entries that saturate at +127 and -128 and an absolute entry, on three classes with tracking enabled
+tracking in random runs      the first and last random runs with tracking enabled and random T (0, +127 and -128 among them), the second with tracking disabled and T nonzero
 ============================ ==========================================================================================
+
+The flash model computes the offsets of every sense from the offset rule, the recipe table and its own copy of T and the enable, and checks the sense record of every replica sensed in a dispatched pass. Changes reach the mirror in the random runs only while the sequencer is idle. Only the issue-window test changes the mirror while a pass starts.
+
+The deliberate test bugs below were each applied to a copy of the RTL and run under the simulator with the assertions dropped, and the test failed on every one. Every cover point of tracking was reached in a run of the test under the simulator.
+
+=============================================================== ==========================================
+deliberate test bug                                             first failing check
+=============================================================== ==========================================
+relative sum wraps above +127 instead of saturating             sense offsets, tracked offsets test
+tracking enable ignored for relative entries                    sense offsets
+change pulse taken into the mirror without the port register    mirror lag
+level bit from the hard and first strobe planes only            dispatched sense record
+record_b of the dispatch taken from replica A                   dispatched sense record
+=============================================================== ==========================================
 
 The test runs with a random start state of ks_seq under the simulator and under Verilator. A further 18 one-line faults in the control logic were each caught by the test (classification thresholds, sequence increment, reservation, first flag, ring insertion, expiry and unblock ages, pending check, forwarding, interlock, credit check, release on failure and on a packet end, pass bound). Line coverage of the unit under Verilator misses only two unreachable case defaults.
 
-Synthesis of the large build (make synth-unit UNIT=ks_seq, slow corner) gives 91,900 cells, of them 24,700 registers and 13 macros, an area of 17,020 um² and the 1.667 ns clock met by the layout estimate. Most registers are the queues that are NUM_TAGS deep and small enough to stay in flops.
+Synthesis of the large build (make synth-unit UNIT=ks_seq, slow corner) gives 95,265 cells, of them 25,536 registers and 13 macros, an area of 17,501 um² and the 1.667 ns clock met by the layout estimate. Most registers are the queues that are NUM_TAGS deep and small enough to stay in flops.
 
 Open points
 -----------

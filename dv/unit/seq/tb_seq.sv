@@ -149,6 +149,8 @@ module tb_seq;
   csr_req_t                     csr_req = '0;
   csr_rsp_t                     csr_rsp;
   logic           [RECIPES-1:0] recipe_valid;
+  logic                         track_valid = 1'b0;
+  track_change_t                track_change = '0;
 
   ks_seq #(
       .NUM_TAGS     (NUM_TAGS),
@@ -198,10 +200,17 @@ module tb_seq;
       .o_result_ready      (result_ready),
       .i_result            (result),
       .i_config            (cfg),
+      .i_track_valid       (track_valid),
+      .i_track_change      (track_change),
       .i_csr_req           (csr_req),
       .o_csr_rsp           (csr_rsp),
       .o_recipe_valid      (recipe_valid)
   );
+
+  // The first change pulse that a pass-0 sense still misses comes this many cycles after the
+  // cycle its job is accepted, and the sense leaves at o_freq_valid this many cycles after it.
+  localparam int PULSE_MISSED_AFTER_ACCEPT = 10;
+  localparam int SENSE_AFTER_ACCEPT = 16;
 
   // random numbers on a fixed seed
   int unsigned rng_state = 32'h5EC0_0001;
@@ -228,7 +237,14 @@ module tb_seq;
 
   // register mirror
   class_t              mirror_class                [    DIES];
-  logic         [23:0] mirror_recipe               [ RECIPES] [8];
+  logic         [24:0] mirror_recipe               [ RECIPES] [8];
+  offset_t             model_tracked               [DIE_CLASSES];
+  bit                  model_enable;
+  logic         [23:0] expect_offsets              [ ENTRIES];
+  int                  sensed_pass                 [ ENTRIES];
+  int                  sense_cycle                 [ ENTRIES];
+  int                  override_tag = -1;
+  logic         [23:0] override_offsets;
 
   // job model
   job_plan_t           plan                        [NUM_TAGS];
@@ -251,6 +267,7 @@ module tb_seq;
   int                  expected_timeouts = 0;
   int                  expected_late = 0;
   int                  expected_miscorrections = 0;
+  int                  records_checked = 0;
 
   function automatic int replica_index(input int tag, input int replica);
     return 2 * tag + replica;
@@ -258,6 +275,30 @@ module tb_seq;
 
   function automatic int die_of(input locator_t locator);
     return 8 * int'(locator.channel) + int'(locator.die);
+  endfunction
+
+  function automatic int clamp8(input int value);
+    return value > 127 ? 127 : value < -128 ? -128 : value;
+  endfunction
+
+  // offsets of a sense, from the recipe entry and the tracked offset of the die's class
+  function automatic logic [23:0] rule_offsets(input int tag, input int pass, input int replica);
+    logic [24:0] entry;
+    int          tracked;
+    int          plane;
+    logic [23:0] offsets;
+    locator_t    locator;
+    locator = replica == 0 ? plan[tag].desc.locator_a : plan[tag].desc.locator_b;
+    entry = mirror_recipe[plan[tag].desc.recipe][pass];
+    tracked = int'(model_tracked[mirror_class[die_of(locator)]]);
+    for (int p = 0; p < 3; p++) begin
+      plane = int'($signed(entry[8*p+:8]));
+      if (!model_enable) plane = pass == 0 ? 0 : plane;
+      else if (pass == 0) plane = tracked;
+      else if (entry[24]) plane = clamp8(plane + tracked);
+      offsets[8*p+:8] = 8'(plane);
+    end
+    return offsets;
   endfunction
 
   function automatic locator_t locator_of(input int tag, input int replica);
@@ -535,6 +576,7 @@ module tb_seq;
     busy[tag] = 1'b1;
     accept_cycle[tag] = cycle;
     seen_closes[tag] = 0;
+    for (int r = 0; r < 2; r++) sensed_pass[replica_index(tag, r)] = -1;
     model_job(tag);
     jobs_accepted++;
     presenting = 1'b0;
@@ -605,8 +647,13 @@ module tb_seq;
         return;
       end
       pass = sense_q[index].pop_front();
-      if (freq_offsets != (pass == 0 ? 24'h0 : mirror_recipe[plan[tag].desc.recipe][pass])) begin
-        fail($sformatf("tag %0d pass %0d offsets %h", tag, pass, freq_offsets));
+      sensed_pass[index] = pass;
+      sense_cycle[index] = cycle;
+      if (tag == override_tag) expect_offsets[index] = override_offsets;
+      else expect_offsets[index] = rule_offsets(tag, pass, replica);
+      if (freq_offsets != expect_offsets[index]) begin
+        fail($sformatf("tag %0d pass %0d replica %0d offsets %h expected %h", tag, pass, replica,
+                       freq_offsets, expect_offsets[index]));
       end
       if (die_holder[die] != -1)
         fail($sformatf("sense to die %0d held by %0d", die, die_holder[die]));
@@ -791,6 +838,19 @@ module tb_seq;
     end
     if (dispatch.budget != expect_now.budget)
       fail($sformatf("tag %0d budget %0d", tag, dispatch.budget));
+    for (int r = 0; r < 2; r++) begin
+      sense_record_t record;
+      logic [23:0] offsets;
+      record = r == 0 ? dispatch.record_a : dispatch.record_b;
+      offsets = expect_offsets[replica_index(tag, r)];
+      if (sensed_pass[replica_index(tag, r)] == pass && (record.hard != offsets[23:16]
+          || record.level != (offsets[23:16] == offsets[15:8] && offsets[23:16] == offsets[7:0])))
+      begin
+        fail($sformatf("tag %0d pass %0d replica %0d record %h for offsets %h", tag, pass, r,
+                       record, offsets));
+      end
+    end
+    records_checked++;
     if (dispatch.code != plan[tag].desc.code || dispatch.version != plan[tag].desc.version
         || dispatch.dest != plan[tag].desc.dest) begin
       fail($sformatf("tag %0d dispatch fields", tag));
@@ -1190,6 +1250,7 @@ module tb_seq;
     clear_model();
     for (int d = 0; d < DIES; d++) mirror_class[d] = '0;
     for (int r = 0; r < RECIPES; r++) for (int p = 0; p < 8; p++) mirror_recipe[r][p] = '0;
+    clear_tracking();
 
     rst_n = 1'b0;
     wait_cycles(5);
@@ -1197,6 +1258,10 @@ module tb_seq;
 
     run_registers();
     run_single_job();
+    run_mirror_lag();
+    run_issue_window(1'b0);
+    run_issue_window(1'b1);
+    run_tracked_offsets();
     run_classification();
     run_pass_bound();
     run_timeouts();
@@ -1207,9 +1272,12 @@ module tb_seq;
     run_die_contention();
     run_credits();
     run_response_flood();
+    randomize_tracking(1'b1);
     run_random(1, 200, 16);
+    randomize_tracking(1'b0);
     run_random(3, 150, 3);
     run_reset_mid_traffic();
+    randomize_tracking(1'b1);
     run_random(2, 150, 16);
 
     wait_cycles(20);
@@ -1219,6 +1287,8 @@ module tb_seq;
     if (jobs_completed + jobs_dropped != jobs_accepted) fail("jobs lost");
     $display("tb_seq: %0d jobs accepted, %0d completed, %0d dropped by reset, %0d flash requests",
              jobs_accepted, jobs_completed, jobs_dropped, requests_issued);
+    $display("tb_seq: %0d dispatched sense records checked", records_checked);
+    if (records_checked == 0) fail("no sense record checked");
     if (errors == 0) $display("PASS tb_seq");
     else $display("FAIL tb_seq %0d errors", errors);
     $finish;
@@ -1247,10 +1317,10 @@ module tb_seq;
 
     for (int r = 0; r < RECIPES; r++) begin
       for (int p = 1; p < 8; p++) begin
-        value = 32'(rnd()) & 32'h00FF_FFFF;
+        value = 32'(rnd()) & 32'h01FF_FFFF;
         csr_write(RECIPE_SELECT, 32'(p << 4 | r));
-        csr_write(RECIPE_DATA, value | 32'hFF00_0000);
-        mirror_recipe[r][p] = value[23:0];
+        csr_write(RECIPE_DATA, value | 32'hFE00_0000);
+        mirror_recipe[r][p] = value[24:0];
       end
     end
     csr_write(RECIPE_SELECT, 32'(3 << 4 | 11));
@@ -1258,6 +1328,18 @@ module tb_seq;
     csr_expect(RECIPE_DATA, 32'(mirror_recipe[11][3]), "RECIPE_DATA 11/3");
     csr_write(RECIPE_SELECT, 32'(7 << 4 | 0));
     csr_expect(RECIPE_DATA, 32'(mirror_recipe[0][7]), "RECIPE_DATA 0/7");
+
+    // the relative bit reads back on its own and beside offsets
+    csr_write(RECIPE_SELECT, 32'(2 << 4 | 5));
+    csr_write(RECIPE_DATA, 32'h0100_0000);
+    csr_expect(RECIPE_DATA, 32'h0100_0000, "RECIPE_DATA 5/2 relative alone");
+    csr_write(RECIPE_DATA, 32'hFF80_7F01);
+    csr_expect(RECIPE_DATA, 32'h0180_7F01, "RECIPE_DATA 5/2 relative");
+    csr_write(RECIPE_DATA, 32'hFE80_7F01);
+    csr_expect(RECIPE_DATA, 32'h0080_7F01, "RECIPE_DATA 5/2 absolute");
+    mirror_recipe[5][2] = 25'h080_7F01;
+    csr_write(RECIPE_SELECT, 32'(6 << 4 | 9));
+    csr_expect(RECIPE_DATA, 32'(mirror_recipe[9][6]), "RECIPE_DATA 9/6");
 
     for (int d = 0; d < DIES; d++) begin
       mirror_class[d] = class_t'(pick(0, 31));
@@ -1723,6 +1805,170 @@ module tb_seq;
     csr_expect(FLASH_CREDITS_REG, 32'(FLASH_CREDITS), "FLASH_CREDITS after the returns");
   endtask
 
+  // tracked offsets, driven as calibration's change pulses
+  function automatic void clear_tracking();
+    for (int c = 0; c < DIE_CLASSES; c++) model_tracked[c] = '0;
+    model_enable = 1'b0;
+    override_tag = -1;
+  endfunction
+
+  task automatic track_pulse(input bit enable_change, input int class_id, input int value);
+    @(negedge clk);
+    track_valid = 1'b1;
+    track_change = '{enable: enable_change, class_id: class_t'(class_id), value: offset_t'(value)};
+    @(negedge clk);
+    track_valid = 1'b0;
+    track_change = '0;
+  endtask
+
+  // only while no pass is starting, so every sense sees the new value
+  task automatic track_set(input bit enable_change, input int class_id, input int value);
+    track_pulse(enable_change, class_id, value);
+    if (enable_change) model_enable = value[0];
+    else model_tracked[class_id] = offset_t'(value);
+    wait_cycles(2);
+  endtask
+
+  task automatic randomize_tracking(input bit enable);
+    for (int c = 0; c < DIE_CLASSES; c++) begin
+      int value;
+      case (pick(0, 5))
+        0: value = 127;
+        1: value = -128;
+        2: value = 0;
+        default: value = pick(-128, 127);
+      endcase
+      track_set(1'b0, c, value);
+    end
+    track_set(1'b1, 0, int'(enable));
+  endtask
+
+  // the mirror takes a change two cycles after the pulse
+  task automatic run_mirror_lag();
+    for (int i = 0; i < 6; i++) begin
+      int class_id;
+      int value;
+      offset_t previous;
+      bit enable_before;
+      bit enable_change;
+      class_id = pick(0, DIE_CLASSES - 1);
+      value = pick(-128, 127);
+      enable_change = i % 3 == 2;
+      if (enable_change) value = int'(!model_enable);
+      previous = dut.tracked[class_id];
+      enable_before = dut.track_enable;
+      track_pulse(enable_change, class_id, value);
+      if (dut.tracked[class_id] != previous || dut.track_enable != enable_before)
+        fail("mirror changed one cycle after the pulse");
+      @(negedge clk);
+      if (enable_change ? dut.track_enable != value[0]
+          : dut.tracked[class_id] != offset_t'(value) || dut.track_enable != enable_before) begin
+        fail($sformatf("mirror after two cycles: class %0d %0d enable %0d", class_id,
+                       dut.tracked[class_id], dut.track_enable));
+      end
+      if (enable_change) model_enable = value[0];
+      else model_tracked[class_id] = offset_t'(value);
+    end
+    track_set(1'b1, 0, 0);
+  endtask
+
+  // Puts both replicas of a job on dies of one class, and returns the plan.
+  task automatic class_job(input int tag, input int class_id, output job_plan_t job_plan);
+    int die_a;
+    int die_b;
+    die_a = 8 * pick(0, 7) + pick(0, 7);
+    die_b = 8 * ((die_a / 8 + pick(1, 15)) % 16) + pick(0, 7);
+    job_plan = base_plan(tag, die_a, die_b);
+    for (int r = 0; r < 2; r++) begin
+      int d;
+      d = r == 0 ? die_a : die_b;
+      mirror_class[d] = class_t'(class_id);
+      csr_write(DIE_CLASS0 + 16'(4 * d), 32'(class_id));
+    end
+  endtask
+
+  // A change pulse meets the prepare stage of a pass 0 at every offset around the window, for an
+  // offset change and for disabling.
+  task automatic run_issue_window(input bit enable_change);
+    for (int k = -2; k <= PULSE_MISSED_AFTER_ACCEPT + 2; k++) begin
+      job_plan_t job_plan;
+      int tag;
+      int class_id;
+      int old_value;
+      int new_value;
+      int accept;
+      logic [23:0] seen;
+      tag = 4 + (k + 2) % 8;
+      class_id = pick(0, DIE_CLASSES - 1);
+      old_value = pick(-128, 127);
+      new_value = old_value == 0 ? 1 : -old_value / 2;
+      track_set(1'b1, 0, 1);
+      track_set(1'b0, class_id, old_value);
+      class_job(tag, class_id, job_plan);
+      job_plan.desc.passes = 4'd1;
+      wait_cycles(4);
+
+      seen = k <= PULSE_MISSED_AFTER_ACCEPT - 1 ? (enable_change ? 24'h0 : {3{8'(new_value)}})
+                                                : {3{8'(old_value)}};
+      override_tag = tag;
+      override_offsets = seen;
+      for (int i = (k < 0 ? k : 0); i <= (k > 0 ? k : 0); i++) begin
+        @(negedge clk);
+        if (i == 0) begin
+          plan[tag] = job_plan;
+          presented_tag = tag;
+          presenting = 1'b1;
+          job_valid = 1'b1;
+          job = job_plan.desc;
+        end
+        track_valid = i == k;
+        track_change = '{enable: enable_change, class_id: class_t'(class_id),
+                         value: offset_t'(enable_change ? 0 : new_value)};
+      end
+      @(negedge clk);
+      track_valid = 1'b0;
+      accept = accept_cycle[tag];
+      if (enable_change) model_enable = 1'b0;
+      else model_tracked[class_id] = offset_t'(new_value);
+      wait_idle(20000);
+      override_tag = -1;
+      if (sense_cycle[replica_index(tag, 0)] - accept != SENSE_AFTER_ACCEPT) begin
+        fail($sformatf("sense left %0d cycles after the job was accepted",
+                       sense_cycle[replica_index(tag, 0)] - accept));
+      end
+    end
+    track_set(1'b1, 0, 0);
+  endtask
+
+  // relative entries saturating at both ends, an absolute entry and pass 0, with tracking on
+  task automatic run_tracked_offsets();
+    job_plan_t job_plan;
+    track_set(1'b1, 0, 1);
+    track_set(1'b0, 20, 100);
+    track_set(1'b0, 21, -100);
+    track_set(1'b0, 22, 37);
+
+    csr_write(RECIPE_SELECT, 32'(1 << 4 | 14));
+    csr_write(RECIPE_DATA, 32'h0164_9C1B);
+    mirror_recipe[14][1] = 25'h164_9C1B;
+    csr_write(RECIPE_SELECT, 32'(2 << 4 | 14));
+    csr_write(RECIPE_DATA, 32'h00F0_1020);
+    mirror_recipe[14][2] = 25'h0F0_1020;
+    csr_write(RECIPE_SELECT, 32'(3 << 4 | 14));
+    csr_write(RECIPE_DATA, 32'h019C_6480);
+    mirror_recipe[14][3] = 25'h19C_6480;
+
+    for (int i = 0; i < 3; i++) begin
+      class_job(10 + i, 20 + i, job_plan);
+      job_plan.desc.recipe = 4'd14;
+      job_plan.desc.passes = 4'd4;
+      for (int p = 0; p < 3; p++) job_plan.pass[p].decode = DEC_NOCONV;
+      submit(job_plan);
+      wait_idle(40000);
+    end
+    track_set(1'b1, 0, 0);
+  endtask
+
   task automatic run_random(input int seed, input int count, input int channels);
     int submitted;
     rng_state = 32'h9E37_79B9 * 32'(seed);
@@ -1770,6 +2016,7 @@ module tb_seq;
     job_valid = 1'b0;
     for (int d = 0; d < DIES; d++) mirror_class[d] = '0;
     for (int r = 0; r < RECIPES; r++) for (int p = 0; p < 8; p++) mirror_recipe[r][p] = '0;
+    clear_tracking();
     expected_timeouts = 0;
     expected_late = 0;
     expected_miscorrections = 0;
