@@ -94,7 +94,6 @@ package ks_pkg;
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [ENTRY_W-1:0] entry_t;
-  typedef logic signed [7:0] offset_t;
 
   // weight codes
   localparam weight_t WEIGHT_ZERO = 2'd0;
@@ -285,14 +284,15 @@ package ks_pkg;
     zcount_t        zcount;
   } ingest_report_t;
 
-  // tracked offset change, calibration to sequencer
+  // threshold tracking
+  typedef logic signed [7:0] offset_t;
+
   typedef struct packed {
     logic    enable;
     class_t  class_id;
     offset_t value;
   } track_change_t;
 
-  // offsets a replica was sensed at
   typedef struct packed {
     logic    level;
     offset_t hard;
@@ -300,18 +300,18 @@ package ks_pkg;
 
   // decode job, sequencer to dispatcher and on to the writeback
   typedef struct packed {
-    tag_t     tag;
-    slot_t    slot;
-    code_id_t code;
-    version_t version;
-    weight_t  weight_a;
-    weight_t  weight_b;
-    class_t   class_a;
-    class_t   class_b;
+    tag_t          tag;
+    slot_t         slot;
+    code_id_t      code;
+    version_t      version;
+    weight_t       weight_a;
+    weight_t       weight_b;
+    class_t        class_a;
+    class_t        class_b;
     sense_record_t record_a;
     sense_record_t record_b;
-    iter_t    budget;
-    addr_t    dest;
+    iter_t         budget;
+    addr_t         dest;
   } decode_job_t;
 
   // mapper load command
