@@ -24,8 +24,10 @@ module ks_seq_formal
     input logic         i_slot_req_ready,
     input logic         i_dispatch_ready,
     input logic         i_cpl_ready,
-    input offsets_t     i_recipe_rd_data,
+    input recipe_entry_t i_recipe_rd_data,
     input class_t       i_die_class       [DIES],
+    input offset_t      i_tracked         [DIE_CLASSES],
+    input logic         i_track_enable,
     input config_t      i_config
 );
 
@@ -109,6 +111,8 @@ module ks_seq_formal
       .o_recipe_rd_addr    (recipe_rd_addr),
       .i_recipe_rd_data    (i_recipe_rd_data),
       .i_die_class         (i_die_class),
+      .i_tracked           (i_tracked),
+      .i_track_enable      (i_track_enable),
       .i_config            (i_config),
       .o_miscorrection     (miscorrection)
   );
