@@ -115,9 +115,11 @@ E               entry                        offset of each plane
 
 With E at 0 every sense therefore carries release 1.0's offsets, whatever T holds. An entry that was never written reads as zero offsets with RELATIVE clear.
 
-The look-up and the add are split over two existing stages so that the issue keeps its length. The prepare stage indexes the mirror with the two classes it already looks up and registers T for each replica with E, the recipe entry and a pass-0 flag. The decide stage forms the three saturating sums per replica and the sense command. No cycle is added to the issue. A sense command leaves the engine 5 cycles after the engine takes the die grant of its pass (the pass start event), and leaves at o_freq_valid 8 cycles after it at the earliest, with the flash port idle and a credit held. For pass 0 of a job accepted on an idle sequencer, the die grant comes 8 cycles after the accept and o_freq_valid 16 cycles after it.
+The look-up and the add are split over two existing stages so that the issue keeps its length. The prepare stage indexes the mirror with the two classes it already looks up and registers T for each replica with E, the recipe entry and a pass-0 flag. The decide stage forms the three saturating sums per replica and the sense command. No cycle is added to the issue. A probe of the single-job test on the release's RTL saw the same cycles as the ones below.
 
-The prepare stage of a pass comes 3 cycles after its die grant. A pulse that is high in the cycle of the die grant or the cycle after it (u <= g + 1 for a grant in cycle g) is seen by that pass, and a later pulse is not. For pass 0 of a job accepted in cycle a on an idle sequencer, a pulse up to cycle a + 9 is seen and a pulse from cycle a + 10 on is not. A sense waits in the flash port queues after the prepare stage, so under load it can leave long after the mirror has changed. The sense record below gives calibration the offset that was actually sent.
+The die grant of a pass (the pass start event) enters the engine's skid register in cycle g. When the arbiter picks it in the next cycle, as it does with no other event waiting, the prepare stage is in cycle g + 3, the sense command leaves the engine in cycle g + 5, and o_freq_valid rises in cycle g + 8 at the earliest, with the flash port idle and a credit held. Each cycle in which the arbiter serves another event first delays all three by one. For pass 0 of a job accepted in cycle a on an idle sequencer, g is a + 8 and o_freq_valid rises in cycle a + 16.
+
+A sense takes the mirror as it holds in the prepare stage of its pass. A pulse that is high in cycle u is therefore seen by a pass whose prepare stage is in cycle u + 2 or later, and not by one whose prepare stage is in cycle u + 1 or earlier, when the mirror is being written. With the arbiter picking the grant at once, a pulse in cycle g + 1 or earlier is seen and one in cycle g + 2 or later is not. For pass 0 of a job accepted in cycle a on an idle sequencer, a pulse up to cycle a + 9 is seen and a pulse from cycle a + 10 on is not. A sense waits in the flash port queues after the prepare stage, so under load it can leave long after the mirror has changed. The sense record below gives calibration the offset that was actually sent.
 
 Sense record
 ~~~~~~~~~~~~
