@@ -20,6 +20,8 @@ Weaknesses
 - The slot proof assumes that a slot is never freed, nor its load ended, while a load read of it that the soft buffer took has not been answered by its data-valid strobe (m_load_end_answered and m_free_answered, design document, section "Formal proofs"). The mapper proof proves the load end half at the mapper's ports (a_load_end_answered), but the load end reaches the allocator through ks_cal_hold one or two cycles later, or at calibration's release, and the mapper can read the next load's slot in between. The assumption then rests on that slot being another one, because a slot is dispatched once between its grant and its release, which no proof covers. The frees come from the sequencer, which frees only a slot whose pass it did not dispatch, and that is not proved either. Neither assumption is checked by an assertion in the top-level tests, which bind only the mapper's property module, so the read port between the mapper and the soft buffer, which no proof holds whole, is checked there only from the mapper's side.
 - The slot proof's property module, bound into ks_sense_path of tb_top_many to check m_load_end_answered and m_free_answered in the block, failed its assertion a_grant_order 16 times under the simulator, from the 17th slot request on. Each time the module's own queue of requests read an unknown value at entry 16 or above, while the test's completions and data matched the model. The module is sized for the 32 tags of the small build there, as in tb_sense_path_small_props, which passes. The cause was not found and the run was not made under Verilator, so the module is not bound into the top-level tests.
 - Synthesis lint (``make elab``) reports reads that can pass the end of an array, and none of them can be reached. In both builds it reports the flop form of ``ks_ram_1r1w`` in the spine's 80-entry write tag queue and 160-entry rotation memories, because it judges the wrapper alone. The spine folds both addresses inside the arrays before they reach the wrapper. In both builds it also reports the read of the flop array of ``ks_fifo`` in the six-entry hard and packet queues of the ingest ports, whose index the FIFO folds inside the array in the same expression. Its check does not follow the fold, and tb_ks_fifo_fold reads every pointer value past the end of a six-entry queue at a real entry. In ks_small, with one core, ks_dispatcher reads its buffer states, and ks_writeback its done, job, unload valid and unload data inputs, at a one-bit index on arrays of one entry. The dispatcher's index and the writeback's done index come from the encoder of a one-input arbiter, which gives 0 in every state, and the writeback's core register is reset to 0 and loads only that index. The 100-entry ``ks_ram_1p`` of the common lint wrapper does read past its end at addresses 100 to 127 of the wrapper's address port. That wrapper is only linted and elaborated, and neither build has a flop ``ks_ram_1p`` of that shape. A read past the end gives x in the simulator and any value in the netlist, so a unit that gives either wrapper a depth that is not a power of two, or an array of one entry, must keep its indices inside the array. Verilator's lint reports only an index wider than its array needs, so it finds none of these reads. These verdicts come from reading the code, and no test or proof checks them.
+- A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
+- The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 
 Verification gaps
 -----------------
@@ -50,6 +52,7 @@ Verification gaps
 - ``make test`` runs every top-level test under Verilator alone except tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init (``dv/tests_verilator_only.list``), so CI runs the other top-level tests in two states only. ``make test-full`` runs them under both simulators (test plan, section "Regression run time").
 - CI misses the half hour held to two cores, and the 60 minutes of processor time, that it aims at. Two attempts were made on clean clones with an empty HOME, each held to two cores while the machine's other six cores ran the layouts of ``make pnr``, ``make load`` and further simulations at a load average of 8 to 35. The first, with every top-level test but tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init under Verilator alone, had not finished its test target after 95 minutes. Its builds and runs took 153.7 minutes of processor time in the 159 runs that had ended: 3,938 s in Verilator builds, 5,073 s in Verilator runs and 208 s under the simulator. The second added a compiler level for each unit-test build (``opt=`` of ``dv/tests.list``) and shorter sweeps of two calibration edge tests. After 45 minutes it had taken 78.7 minutes of processor time in 132 runs, 3,987 s of it in Verilator builds, and its test target ended at 181 runs, 87.1 minutes of processor time, when the machine's disk filled, so neither run is a complete measurement. Both runs passed every test that had ended, and their figures are inflated by the load, which raised the processor time of one run of tb_top_large_cal_take_edge to 1,359 s. The time goes to the Verilator builds (the large top alone takes 850 to 970 s, the small top 390 to 470 s, and 27 unit builds most of the rest) and to the Verilator runs of the large build's calibration edge tests, which sweep each event over every cycle of a window and read all 512 counts at each point. The threshold, derivation and enable edge tests, whose sweeps and 1,900-cycle waits before each BUSY read sit in ``dv/tb/ks_tests_order.svh``, are not shortened yet, and the top-level builds still compile at -Os. Ten unit builds keep the default level because their figures at other levels were not measured, each level adds one compile of the Verilator runtime, and ``make coverage`` reuses the builds of ``make test`` only when both are given the same JOBS, since the builds' -j now follows it.
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
+- In tb_seq, a change pulse meets a starting pass only in the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. The random runs change the mirror only while the sequencer is idle, so no unit test changes T while a later pass with relative entries starts or while the arbiter holds back a die grant. The assertion a_sense_rule holds every sense to the mirror value taken in its prepare stage in every run.
 
 Implementation
 --------------
@@ -63,6 +66,7 @@ Implementation
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.
 - The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free, as ``make equiv`` checks every routed netlist of ``make pnr``. The routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. ``ks_fifo`` folds a pointer past its last entry inside the array, but the flop form of ``ks_ram_1r1w`` still reads x at an address past the end, so a unit that gives that wrapper a depth that is no power of two must keep its addresses inside the array, as the spine and ``ks_fifo`` do. tb_ks_fifo_fold forces pointers past the end only in the flop form of ``ks_fifo``. The fold of its RAM form is covered by no test and no proof, and no unit of either build has a RAM-form queue whose depth is no power of two.
 - Every unit but the lane slice (20 ps) and ks_cal_hold (10 ps) repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. The flow's hold repair ends on the parasitics of the global route, and in an earlier layout the routed wires moved a path of the lane slice by 9.6 ps, to -8.2 ps of hold slack at WC, before it took its margin. In the sign-off run of ``make pnr`` the least hold slack is 2.8 ps at BC (ks_host_master) and 19.3 ps at WC (ks_soft_buffer) (design document, section "Sign-off run" of the implementation).
+- The sequencer with read-threshold tracking (a wider job context and recipe table, the mirror and its port register) has been synthesized (``make synth-unit UNIT=ks_seq``) but not laid out, and no equivalence check has been run on it.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 - Release 1.0 is signed off unit by unit. The ks_large and ks_small tops are not assembled, as the architecture has it, so the balance of the top's clock tree to every unit's registers, on which the port budgets of every unit rest, and the nets between units are not laid out or timed, and no routed netlist of a whole build exists to check or simulate.

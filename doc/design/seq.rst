@@ -124,7 +124,7 @@ A sense takes the mirror as it holds in the prepare stage of its pass. A pulse t
 Sense record
 ~~~~~~~~~~~~
 
-The decide stage of the die-grant event also writes a sense record per replica into the job context (9 bits each): the hard-plane offset of its sense, and a level bit that is set when all three planes carry the same offset. A blocked replica's record is written as well but never used, because its weight is 0. At classification the records of the pass are copied into record_a and record_b of decode_job_t, after class_b. Calibration takes them from the dispatch port. The dispatcher queue and its buffer registers hold decode_job_t whole, so they carry the records unchanged, and the writeback does not use them.
+The decide stage of the die-grant event also writes a sense record per replica into the job context (9 bits each): the hard-plane offset of its sense, and a level bit that is set when all three planes carry the same offset. A blocked replica's record is written as well but never used, because its weight is 0. At classification the records of the pass are copied into record_a and record_b of decode_job_t, after class_b. Calibration takes them from the dispatch port. The dispatcher queue and its buffer registers hold decode_job_t whole, so they carry the records unchanged, and the writeback does not use them. With the 18 bits of the records, ``make synth-unit UNIT=ks_dispatcher`` gives 11,468 cells and a setup slack of 20 ps.
 
 Synthesis of ks_seq with these changes (``make synth-unit UNIT=ks_seq``) gives 95,265 cells, 25,536 registers, 13 macros and a setup slack of 13 ps by the layout estimate. The latest path is still in the flash port (serve_valid_r to pick_r), against 9 ps for the release's RTL in the implementation document.
 
