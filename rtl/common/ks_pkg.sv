@@ -284,18 +284,34 @@ package ks_pkg;
     zcount_t        zcount;
   } ingest_report_t;
 
+  // threshold tracking
+  typedef logic signed [7:0] offset_t;
+
+  typedef struct packed {
+    logic    enable;
+    class_t  class_id;
+    offset_t value;
+  } track_change_t;
+
+  typedef struct packed {
+    logic    level;
+    offset_t hard;
+  } sense_record_t;
+
   // decode job, sequencer to dispatcher and on to the writeback
   typedef struct packed {
-    tag_t     tag;
-    slot_t    slot;
-    code_id_t code;
-    version_t version;
-    weight_t  weight_a;
-    weight_t  weight_b;
-    class_t   class_a;
-    class_t   class_b;
-    iter_t    budget;
-    addr_t    dest;
+    tag_t          tag;
+    slot_t         slot;
+    code_id_t      code;
+    version_t      version;
+    weight_t       weight_a;
+    weight_t       weight_b;
+    class_t        class_a;
+    class_t        class_b;
+    sense_record_t record_a;
+    sense_record_t record_b;
+    iter_t         budget;
+    addr_t         dest;
   } decode_job_t;
 
   // mapper load command
