@@ -30,6 +30,7 @@ module ks_mapper
     input  class_t                       i_cal_wr_class,
     input  llr_table_t                   i_cal_wr_table,
     input  logic                         i_cal_swap_valid,
+    output logic                         o_swap_pending,
     input  csr_req_t                     i_csr_req,
     output csr_rsp_t                     o_csr_rsp
 );
@@ -85,6 +86,7 @@ module ks_mapper
 
   // a pending swap goes first, so it lands between two loads
   assign o_load_ready = state_r == LOAD_IDLE && !swap_pending && i_rst_n;
+  assign o_swap_pending = swap_pending;
   assign o_load_rd_valid = state_r == LOAD_READ && i_rst_n;
   assign o_load_rd_slot = command_r.slot;
   assign o_load_rd_column = read_column_r;
