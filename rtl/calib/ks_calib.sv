@@ -44,7 +44,12 @@ module ks_calib
     output class_t     o_wr_class,
     output llr_table_t o_wr_table,
     output logic       o_swap_valid,
+    input  logic       i_swap_pending,
     output logic       o_irq,
+
+    // offset changes to the sequencer
+    output logic          o_track_valid,
+    output track_change_t o_track_change,
 
     // region 0x4
     input  csr_req_t i_csr_req,
@@ -90,6 +95,7 @@ module ks_calib
   slot_t                             claim_slot_r;
   class_t                            claim_class_r    [REPLICAS];
   logic                              claim_used_r     [REPLICAS];
+  sense_record_t                     claim_record_r   [REPLICAS];
   logic                              claim_take;
   logic                              hold_valid_r;
   logic                              reading_r;
@@ -130,6 +136,9 @@ module ks_calib
   logic                              store_write_r;
   logic                              store_write;
   logic                              frame_add;
+  logic                              pattern_use      [REPLICAS];
+  logic                              count_used_r     [REPLICAS];
+  logic                              commit_quiet;
 
   // derivation
   derive_state_e                     derive_state_r;
@@ -139,6 +148,22 @@ module ks_calib
   logic                              walk_done;
   logic                              walk_busy;
   class_t                            walk_class;
+  logic                              derive_wr_valid;
+  class_t                            derive_wr_class;
+  llr_table_t                        derive_wr_table;
+  logic                              derive_lock_req;
+  logic                              derive_grant;
+
+  // threshold tracking
+  logic                              derive_hold;
+  logic                              move_lock_req;
+  logic                              move_wr_valid;
+  class_t                            move_wr_class;
+  logic                              move_swap_valid;
+  logic                              pattern_clear;
+  class_t                            pattern_clear_class;
+  logic                              track_known;
+  logic          [   CSR_DATA_W-1:0] track_value;
 
   // register access
   logic                              csr_hit;
@@ -177,6 +202,8 @@ module ks_calib
       claim_class_r[1] <= i_dispatch.class_b;
       claim_used_r[0]  <= i_dispatch.weight_a != WEIGHT_ZERO;
       claim_used_r[1]  <= i_dispatch.weight_b != WEIGHT_ZERO;
+      claim_record_r[0] <= i_dispatch.record_a;
+      claim_record_r[1] <= i_dispatch.record_b;
     end
   end
 
@@ -264,9 +291,15 @@ module ks_calib
   assign o_cal_rd_slot = claim_slot_r;
 
   // commit, one class at a time, never while a derivation walks the counts
-  assign same_class = claim_used_r[0] && claim_used_r[1] && claim_class_r[0] == claim_class_r[1];
+  assign same_class = count_used_r[0] && count_used_r[1] && claim_class_r[0] == claim_class_r[1];
   assign commit_start = commit_state_r == COMMIT_IDLE && commit_pending_r &&
-      (derive_state_r == DERIVE_IDLE || (derive_state_r == DERIVE_WAIT && !i_lock_grant));
+      (derive_state_r == DERIVE_IDLE || (derive_state_r == DERIVE_WAIT && !derive_grant));
+  assign commit_quiet = commit_state_r == COMMIT_IDLE && !commit_start;
+
+  // the replicas that add pattern counts are fixed for the whole commit
+  always_ff @(posedge i_clk) begin
+    if (commit_start) count_used_r <= pattern_use;
+  end
   assign commit_write = commit_state_r == COMMIT_WRITE_A || commit_state_r == COMMIT_WRITE_B;
   assign commit_read = commit_state_r == COMMIT_READ_A || commit_state_r == COMMIT_READ_B;
 
@@ -275,8 +308,8 @@ module ks_calib
     case (commit_state_r)
       COMMIT_IDLE: begin
         if (commit_start) begin
-          if (claim_used_r[0]) commit_state_nxt = COMMIT_READ_A;
-          else if (claim_used_r[1]) commit_state_nxt = COMMIT_READ_B;
+          if (pattern_use[0]) commit_state_nxt = COMMIT_READ_A;
+          else if (pattern_use[1]) commit_state_nxt = COMMIT_READ_B;
           else commit_state_nxt = COMMIT_END;
         end
       end
@@ -285,7 +318,7 @@ module ks_calib
       COMMIT_SUM_A: commit_state_nxt = COMMIT_CARRY_A;
       COMMIT_CARRY_A: commit_state_nxt = COMMIT_WRITE_A;
       COMMIT_WRITE_A:
-      commit_state_nxt = claim_used_r[1] && !same_class ? COMMIT_READ_B : COMMIT_END;
+      commit_state_nxt = count_used_r[1] && !same_class ? COMMIT_READ_B : COMMIT_END;
       COMMIT_READ_B: commit_state_nxt = COMMIT_LOAD_B;
       COMMIT_LOAD_B: commit_state_nxt = COMMIT_SUM_B;
       COMMIT_SUM_B: commit_state_nxt = COMMIT_CARRY_B;
@@ -347,7 +380,9 @@ module ks_calib
   );
 
   always_ff @(posedge i_clk) begin
-    if (store_read) store_valid_r <= class_valid_r[store_read_class] && !clear_write;
+    if (store_read)
+      store_valid_r <= class_valid_r[store_read_class] && !clear_write &&
+          !(pattern_clear && pattern_clear_class == store_read_class);
   end
 
   assign row = store_valid_r ? store_data : '0;
@@ -391,8 +426,9 @@ module ks_calib
       class_valid_r <= '0;
     end else if (clear_write) begin
       class_valid_r <= '0;
-    end else if (store_write) begin
-      class_valid_r[commit_class_r] <= 1'b1;
+    end else begin
+      if (store_write) class_valid_r[commit_class_r] <= 1'b1;
+      if (pattern_clear) class_valid_r[pattern_clear_class] <= 1'b0;
     end
   end
 
@@ -411,7 +447,8 @@ module ks_calib
   // derivation: wait for the tables, walk the classes, swap
   assign derive_start = derive_state_r == DERIVE_IDLE &&
       (derive_write || (threshold_r != '0 && since_r >= threshold_r));
-  assign walk_start = derive_state_r == DERIVE_WAIT && i_lock_grant && commit_state_r == COMMIT_IDLE;
+  assign derive_grant = i_lock_grant && !derive_hold;
+  assign walk_start = derive_state_r == DERIVE_WAIT && derive_grant && commit_state_r == COMMIT_IDLE;
 
   always_comb begin
     derive_state_nxt = derive_state_r;
@@ -438,16 +475,54 @@ module ks_calib
       .o_row_read (walk_read),
       .o_row_class(walk_class),
       .i_row      (row),
-      .o_wr_valid (o_wr_valid),
-      .o_wr_class (o_wr_class),
-      .o_wr_table (o_wr_table),
+      .o_wr_valid (derive_wr_valid),
+      .o_wr_class (derive_wr_class),
+      .o_wr_table (derive_wr_table),
       .o_done     (walk_done),
       .o_busy     (walk_busy)
   );
 
-  assign o_lock_req = (derive_state_r == DERIVE_WAIT || derive_state_r == DERIVE_WALK) && i_rst_n;
-  assign o_swap_valid = derive_state_r == DERIVE_SWAP && i_rst_n;
-  assign o_irq = o_swap_valid;
+  // threshold tracking and its moves
+  ks_cal_track track (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_write              (csr_write),
+      .i_offset             (offset),
+      .i_wdata              (i_csr_req.wdata[TRACK_W-1:0]),
+      .i_clear              (clear_write),
+      .o_known              (track_known),
+      .o_rdata              (track_value),
+      .i_class              (claim_class_r),
+      .i_weighted           (claim_used_r),
+      .i_record             (claim_record_r),
+      .i_counts             (frame_counts),
+      .i_commit_start       (commit_start),
+      .i_commit_quiet       (commit_quiet),
+      .i_frame_add          (frame_add),
+      .o_pattern_use        (pattern_use),
+      .o_pattern_clear      (pattern_clear),
+      .o_pattern_clear_class(pattern_clear_class),
+      .i_derive_idle        (derive_state_r == DERIVE_IDLE),
+      .o_derive_hold        (derive_hold),
+      .o_lock_req           (move_lock_req),
+      .i_lock_grant         (i_lock_grant),
+      .o_wr_valid           (move_wr_valid),
+      .o_wr_class           (move_wr_class),
+      .o_swap_valid         (move_swap_valid),
+      .i_swap_pending       (i_swap_pending),
+      .o_track_valid        (o_track_valid),
+      .o_track_change       (o_track_change)
+  );
+
+  // the derivation and a move share the lock, the class writes and the swap request
+  assign derive_lock_req = (derive_state_r == DERIVE_WAIT || derive_state_r == DERIVE_WALK) &&
+      !derive_hold;
+  assign o_lock_req = (derive_lock_req || move_lock_req) && i_rst_n;
+  assign o_wr_valid = derive_wr_valid || move_wr_valid;
+  assign o_wr_class = move_wr_valid ? move_wr_class : derive_wr_class;
+  assign o_wr_table = move_wr_valid ? DEFAULT_TABLE : derive_wr_table;
+  assign o_swap_valid = (derive_state_r == DERIVE_SWAP || move_swap_valid) && i_rst_n;
+  assign o_irq = derive_state_r == DERIVE_SWAP && i_rst_n;
 
   // region 0x4, one acknowledge per request
   assign csr_selected = i_csr_req.addr[CSR_ADDR_W-1-:4] == REGION_CALIB;
@@ -468,7 +543,10 @@ module ks_calib
       REG_CAL_COUNT_SELECT: csr_value[CLASS_W+BIN_W-1:0] = select_r;
       REG_CAL_COUNT: ;
       REG_CAL_FRAMES: csr_value = frames_r;
-      default: csr_known = 1'b0;
+      default: begin
+        csr_known = track_known;
+        csr_value = track_value;
+      end
     endcase
   end
 
@@ -545,6 +623,14 @@ module ks_calib
   a_hold_before_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hold_valid |-> claimed_r && !decided_r && !o_release_valid);
+  a_one_table_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(derive_wr_valid && move_wr_valid) && !(derive_state_r == DERIVE_SWAP && move_swap_valid));
+  a_walk_not_in_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) derive_hold |-> !walk_busy);
+  a_move_clear_outside_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pattern_clear |-> commit_state_r == COMMIT_IDLE && !store_write_r);
   a_store_write_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_write_r |-> commit_write);
 
@@ -613,6 +699,10 @@ module ks_calib
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid);
   c_swap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_swap_valid);
+  c_derive_waits_for_move :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) derive_state_r == DERIVE_WAIT && derive_hold);
+  c_addition_meets_move :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_add && derive_hold);
   c_lock_contention :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       derive_state_r == DERIVE_WAIT && !i_lock_grant ##1 derive_state_r == DERIVE_WAIT && i_lock_grant);
