@@ -47,6 +47,7 @@ module ks_cal_track
   localparam int SUM_W = FRAME_COUNT_W + 1;
   localparam int BOTH_W = FRAME_COUNT_W + 2;
   localparam int PRODUCT_W = TRACK_LOG_W + TRACK_GAIN_W;
+  localparam int SCALED_W = PRODUCT_W - TRACK_GAIN_SHIFT;
   localparam int WIDE_W = 10;
 
   typedef enum logic [3:0] {
@@ -66,97 +67,97 @@ module ks_cal_track
   } move_state_e;
 
   // registers
-  logic                                enable_r;
-  track_count_t                        min_count_r;
-  logic          [   TRACK_GAIN_W-1:0] gain_r;
-  logic          [   TRACK_BAND_W-1:0] dead_band_r;
-  logic          [   TRACK_STEP_W-1:0] step_max_r;
-  logic          [   TRACK_STEP_W-1:0] limit_r;
-  logic          [     CSR_DATA_W-1:0] moves_r;
-  class_t                              select_r;
+  logic                             enable_r;
+  track_count_t                     min_count_r;
+  logic          [TRACK_GAIN_W-1:0] gain_r;
+  logic          [TRACK_BAND_W-1:0] dead_band_r;
+  logic          [TRACK_STEP_W-1:0] step_max_r;
+  logic          [TRACK_STEP_W-1:0] limit_r;
+  logic          [  CSR_DATA_W-1:0] moves_r;
+  class_t                           select_r;
 
   // per class state
-  offset_t                             offset_r          [DIE_CLASSES];
-  track_count_t                        low_r             [DIE_CLASSES];
-  track_count_t                        high_r            [DIE_CLASSES];
-  offset_t                             anchor_r          [DIE_CLASSES];
-  logic          [    DIE_CLASSES-1:0] anchored_r;
-  logic          [    DIE_CLASSES-1:0] pending_r;
-  logic          [    DIE_CLASSES-1:0] pending_nxt;
+  offset_t                          offset_r         [DIE_CLASSES];
+  track_count_t                     low_r            [DIE_CLASSES];
+  track_count_t                     high_r           [DIE_CLASSES];
+  offset_t                          anchor_r         [DIE_CLASSES];
+  logic          [ DIE_CLASSES-1:0] anchored_r;
+  logic          [ DIE_CLASSES-1:0] pending_r;
+  logic          [ DIE_CLASSES-1:0] pending_nxt;
 
   // firmware writes
-  logic                                offset_write;
-  class_t                              offset_class;
-  logic                                ctrl_write;
-  logic                                disable_write;
-  logic                                firmware_change;
-  logic          [    DIE_CLASSES-1:0] discard;
-  logic          [    DIE_CLASSES-1:0] cancel;
+  logic                             offset_write;
+  class_t                           offset_class;
+  logic                             ctrl_write;
+  logic                             disable_write;
+  logic                             firmware_change;
+  logic          [ DIE_CLASSES-1:0] discard;
+  logic          [ DIE_CLASSES-1:0] cancel;
 
   // frame addition
-  logic          [          SUM_W-1:0] low_add_r         [   REPLICAS];
-  logic          [          SUM_W-1:0] high_add_r        [   REPLICAS];
-  logic          [         BOTH_W-1:0] low_both_r;
-  logic          [         BOTH_W-1:0] high_both_r;
-  logic                                same_class;
-  logic                                eligible          [   REPLICAS];
-  logic                                hit               [   REPLICAS];
-  logic                                anchored_b;
-  offset_t                             anchor_b;
-  logic                                set_anchor        [   REPLICAS];
-  logic                                update            [   REPLICAS];
-  logic          [         BOTH_W-1:0] low_inc           [   REPLICAS];
-  logic          [         BOTH_W-1:0] high_inc          [   REPLICAS];
-  track_count_t                        low_new           [   REPLICAS];
-  track_count_t                        high_new          [   REPLICAS];
+  logic          [       SUM_W-1:0] low_add_r        [   REPLICAS];
+  logic          [       SUM_W-1:0] high_add_r       [   REPLICAS];
+  logic          [      BOTH_W-1:0] low_both_r;
+  logic          [      BOTH_W-1:0] high_both_r;
+  logic                             same_class;
+  logic                             eligible         [   REPLICAS];
+  logic                             hit              [   REPLICAS];
+  logic                             anchored_b;
+  offset_t                          anchor_b;
+  logic                             set_anchor       [   REPLICAS];
+  logic                             update           [   REPLICAS];
+  logic          [      BOTH_W-1:0] low_inc          [   REPLICAS];
+  logic          [      BOTH_W-1:0] high_inc         [   REPLICAS];
+  track_count_t                     low_new          [   REPLICAS];
+  track_count_t                     high_new         [   REPLICAS];
 
   // move decision, the cycle after the addition
-  logic                                decide_valid_r    [   REPLICAS];
-  class_t                              decide_class_r    [   REPLICAS];
-  track_count_t                        decide_low_r      [   REPLICAS];
-  track_count_t                        decide_high_r     [   REPLICAS];
-  logic                                decide            [   REPLICAS];
+  logic                             decide_valid_r   [   REPLICAS];
+  class_t                           decide_class_r   [   REPLICAS];
+  track_count_t                     decide_low_r     [   REPLICAS];
+  track_count_t                     decide_high_r    [   REPLICAS];
+  logic                             decide           [   REPLICAS];
 
   // move engine
-  move_state_e                         move_state_r;
-  move_state_e                         move_state_nxt;
-  class_t                              candidate;
-  logic                                move_take;
-  logic                                move_cancel;
-  logic                                move_cancelled_r;
-  logic                                move_equal;
-  logic                                move_apply;
-  logic                                move_finish;
-  class_t                              move_class_r;
-  track_count_t                        move_low_r;
-  track_count_t                        move_high_r;
-  offset_t                             move_anchor_r;
-  offset_t                             move_offset_r;
-  logic          [   TRACK_GAIN_W-1:0] move_gain_r;
-  logic          [   TRACK_BAND_W-1:0] move_dead_band_r;
-  logic          [   TRACK_STEP_W-1:0] move_step_max_r;
-  logic          [   TRACK_STEP_W-1:0] move_limit_r;
-  logic          [    TRACK_LOG_W-1:0] log_low_r;
-  logic          [    TRACK_LOG_W-1:0] log_high_r;
-  logic                                low_zero_r;
-  logic                                high_zero_r;
-  logic          [      TRACK_LOG_W:0] difference;
-  logic                                negative_r;
-  logic          [    TRACK_LOG_W-1:0] magnitude_r;
-  logic                                inside_r;
-  logic          [      PRODUCT_W-1:0] product_r;
-  logic          [PRODUCT_W-TRACK_GAIN_SHIFT-1:0] scaled;
-  logic                                product_unused;
-  logic          [   TRACK_STEP_W-1:0] limited;
-  offset_t                             step_r;
-  logic signed   [         WIDE_W-1:0] wide;
-  logic signed   [         WIDE_W-1:0] limit_wide;
-  logic          [    TRACK_LOG_W-1:0] magnitude;
-  offset_t                             new_offset_r;
+  move_state_e                      move_state_r;
+  move_state_e                      move_state_nxt;
+  class_t                           candidate;
+  logic                             move_take;
+  logic                             move_cancel;
+  logic                             move_cancelled_r;
+  logic                             move_equal;
+  logic                             move_apply;
+  logic                             move_finish;
+  class_t                           move_class_r;
+  track_count_t                     move_low_r;
+  track_count_t                     move_high_r;
+  offset_t                          move_anchor_r;
+  offset_t                          move_offset_r;
+  logic          [TRACK_GAIN_W-1:0] move_gain_r;
+  logic          [TRACK_BAND_W-1:0] move_dead_band_r;
+  logic          [TRACK_STEP_W-1:0] move_step_max_r;
+  logic          [TRACK_STEP_W-1:0] move_limit_r;
+  logic          [ TRACK_LOG_W-1:0] log_low_r;
+  logic          [ TRACK_LOG_W-1:0] log_high_r;
+  logic                             low_zero_r;
+  logic                             high_zero_r;
+  logic          [   TRACK_LOG_W:0] difference;
+  logic                             negative_r;
+  logic          [ TRACK_LOG_W-1:0] magnitude_r;
+  logic                             inside_r;
+  logic          [   PRODUCT_W-1:0] product_r;
+  logic          [    SCALED_W-1:0] scaled;
+  logic                             product_unused;
+  logic          [TRACK_STEP_W-1:0] limited;
+  offset_t                          step_r;
+  logic signed   [      WIDE_W-1:0] wide;
+  logic signed   [      WIDE_W-1:0] limit_wide;
+  logic          [ TRACK_LOG_W-1:0] magnitude;
+  offset_t                          new_offset_r;
 
   // change pulse
-  logic                                change_valid_r;
-  track_change_t                       change_r;
+  logic                             change_valid_r;
+  track_change_t                    change_r;
 
   // register decode
   assign offset_write = i_write && i_offset[9:CLASS_W] == REG_TRACK_OFFSET[9:CLASS_W];
@@ -192,7 +193,8 @@ module ks_cal_track
         o_rdata[9]   = pending_r[select_r];
       end
       default: begin
-        if (i_offset[9:CLASS_W] == REG_TRACK_OFFSET[9:CLASS_W]) o_rdata[7:0] = unsigned'(offset_r[offset_class]);
+        if (i_offset[9:CLASS_W] == REG_TRACK_OFFSET[9:CLASS_W])
+          o_rdata[7:0] = unsigned'(offset_r[offset_class]);
         else o_known = 1'b0;
       end
     endcase
@@ -229,7 +231,7 @@ module ks_cal_track
   end
 
   // The weak-band sums are taken at the commit start, when the frame counts are final, so the
-  // addition itself needs only one adder a class.
+  // addition itself needs one adder per replica.
   always_ff @(posedge i_clk) begin
     if (i_commit_start) begin
       for (int r = 0; r < REPLICAS; r++) begin
@@ -425,8 +427,7 @@ module ks_cal_track
   assign difference = (TRACK_LOG_W + 1)'(log_low_r) - (TRACK_LOG_W + 1)'(log_high_r);
   assign scaled = product_r[PRODUCT_W-1:TRACK_GAIN_SHIFT];
   assign product_unused = ^product_r[TRACK_GAIN_SHIFT-1:0];
-  assign limited = scaled > (PRODUCT_W - TRACK_GAIN_SHIFT)'(move_step_max_r) ?
-      move_step_max_r : scaled[TRACK_STEP_W-1:0];
+  assign limited = scaled > SCALED_W'(move_step_max_r) ? move_step_max_r : scaled[TRACK_STEP_W-1:0];
   assign magnitude = difference[TRACK_LOG_W] ? TRACK_LOG_W'(-difference) :
       difference[TRACK_LOG_W-1:0];
   assign wide = WIDE_W'(move_anchor_r) - WIDE_W'(step_r);
@@ -505,9 +506,12 @@ module ks_cal_track
   end
 
   always_ff @(posedge i_clk) begin
-    if (offset_write) change_r <= '{enable: 1'b0, class_id: offset_class, value: offset_t'(i_wdata[7:0])};
+    if (!i_rst_n) change_r <= '0;
+    else if (offset_write)
+      change_r <= '{enable: 1'b0, class_id: offset_class, value: offset_t'(i_wdata[7:0])};
     else if (ctrl_write) change_r <= '{enable: 1'b1, class_id: '0, value: offset_t'(i_wdata[0])};
-    else if (move_apply) change_r <= '{enable: 1'b0, class_id: move_class_r, value: new_offset_r};
+    else if (move_apply)
+      change_r <= '{enable: 1'b0, class_id: move_class_r, value: new_offset_r};
   end
 
   assign o_track_valid  = change_valid_r && i_rst_n;
@@ -538,13 +542,14 @@ module ks_cal_track
   a_move_class_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       move_state_r != MOVE_IDLE && !move_cancelled_r |-> pending_r[move_class_r]);
-  a_step_within_limit :
+  a_step_within_step_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       move_state_r == MOVE_OFFSET |-> step_r <= offset_t'(move_step_max_r) &&
       step_r >= -offset_t'(move_step_max_r));
-  a_change_pulse_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_track_valid |-> $past(firmware_change || move_apply));
+  a_change_pulse_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_track_valid |-> $past(
+      firmware_change || move_apply
+  ));
 
   // cancel phases: pending only, step arithmetic, waiting for the tables, entries written,
   // change held

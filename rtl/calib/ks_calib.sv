@@ -93,9 +93,9 @@ module ks_calib
   logic                              claimed_r;
   tag_t                              claim_tag_r;
   slot_t                             claim_slot_r;
-  class_t                            claim_class_r    [REPLICAS];
-  logic                              claim_used_r     [REPLICAS];
-  sense_record_t                     claim_record_r   [REPLICAS];
+  class_t                            claim_class_r       [REPLICAS];
+  logic                              claim_used_r        [REPLICAS];
+  sense_record_t                     claim_record_r      [REPLICAS];
   logic                              claim_take;
   logic                              hold_valid_r;
   logic                              reading_r;
@@ -104,7 +104,7 @@ module ks_calib
   logic                              read_match;
   logic                              frame_end;
   logic                              counting_busy;
-  frame_row_t                        frame_counts     [REPLICAS];
+  frame_row_t                        frame_counts        [REPLICAS];
 
   // count storage, a valid bit per class so that reset and clear need not touch the RAM
   logic          [  DIE_CLASSES-1:0] class_valid_r;
@@ -136,8 +136,8 @@ module ks_calib
   logic                              store_write_r;
   logic                              store_write;
   logic                              frame_add;
-  logic                              pattern_use      [REPLICAS];
-  logic                              count_used_r     [REPLICAS];
+  logic                              pattern_use         [REPLICAS];
+  logic                              count_used_r        [REPLICAS];
   logic                              commit_quiet;
 
   // derivation
@@ -196,12 +196,12 @@ module ks_calib
 
   always_ff @(posedge i_clk) begin
     if (claim_take) begin
-      claim_tag_r      <= i_dispatch.tag;
-      claim_slot_r     <= i_dispatch.slot;
-      claim_class_r[0] <= i_dispatch.class_a;
-      claim_class_r[1] <= i_dispatch.class_b;
-      claim_used_r[0]  <= i_dispatch.weight_a != WEIGHT_ZERO;
-      claim_used_r[1]  <= i_dispatch.weight_b != WEIGHT_ZERO;
+      claim_tag_r       <= i_dispatch.tag;
+      claim_slot_r      <= i_dispatch.slot;
+      claim_class_r[0]  <= i_dispatch.class_a;
+      claim_class_r[1]  <= i_dispatch.class_b;
+      claim_used_r[0]   <= i_dispatch.weight_a != WEIGHT_ZERO;
+      claim_used_r[1]   <= i_dispatch.weight_b != WEIGHT_ZERO;
       claim_record_r[0] <= i_dispatch.record_a;
       claim_record_r[1] <= i_dispatch.record_b;
     end
@@ -300,8 +300,9 @@ module ks_calib
   always_ff @(posedge i_clk) begin
     if (commit_start) count_used_r <= pattern_use;
   end
+
   assign commit_write = commit_state_r == COMMIT_WRITE_A || commit_state_r == COMMIT_WRITE_B;
-  assign commit_read = commit_state_r == COMMIT_READ_A || commit_state_r == COMMIT_READ_B;
+  assign commit_read  = commit_state_r == COMMIT_READ_A || commit_state_r == COMMIT_READ_B;
 
   always_comb begin
     commit_state_nxt = commit_state_r;
