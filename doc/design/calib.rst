@@ -66,32 +66,137 @@ After class 31, calibration drops its request and sends the swap pulse, which gi
 
 The stored counts are not added to while a walk runs, so the walk sees the counts as they were when it took the tables. A frame whose verdict is good during a walk is flagged at once, and its counts are added after the walk. A walk does not start while such an addition is running.
 
+Threshold tracking
+------------------
+
+Threshold tracking (ks_cal_track) holds the tracked offset T of each of the 32 die classes, the tracking enable and the tracking parameters of region 0x4, and moves the offset of a class toward the point where the weak bands either side of the hard threshold balance. It works from the frame counts that calibration already forms for each claimed frame, so it sees only frames that calibration claims and counts. The arithmetic of a move is that of the design document's section on the tracking step.
+
+State
+~~~~~
+
+============== ================ ===========================================================
+state          size             meaning
+============== ================ ===========================================================
+T              32 x 8 bits      tracked offset of each class, signed, reset 0
+enable         1 bit            TRACK_CTRL.ENABLE, reset 0
+L, H           32 x 2 x 24 bits tracking counts of each class, saturating at 0xFFFFFF
+A              32 x (8 + 1)     anchor offset of each class and its set bit
+pending        32 bits          a move of the class is decided and neither done nor cancelled
+TRACK_MOVES    32 bits          moves that changed T, wrapping
+============== ================ ===========================================================
+
+Every item is held in flip-flops with a synchronous reset, so reset leaves T at 0, tracking disabled, every L, H and A cleared, no move pending and TRACK_MOVES at 0. The parameters reset to the values of the register table. A write of 0 to TRACK_MIN_COUNT stores 1.
+
+Pattern counts
+~~~~~~~~~~~~~~
+
+The claim registers also take the sense record of each replica (hard offset and level bit) from the dispatched job. When the commit of a corrected frame starts, each replica with a nonzero weight code adds its pattern counts if tracking is disabled, or if its read is level and its hard offset equals T of its class. T and the enable are taken as they are at the start of the commit's first cycle. The choice is kept for the whole commit and the same-class merge uses it. A frame in which neither replica adds counts still goes through COMMIT_END, so CAL_FRAMES and the frames since the last derivation step as before. While tracking is disabled the rule is exactly that of release 1.0.
+
+Tracking counts
+~~~~~~~~~~~~~~~
+
+The weak-band sums of each replica are registered in the commit's first cycle from its frame counts: L_r is pattern 5 with bit 0 plus pattern 2 with bit 1, and H_r is pattern 4 with bit 1 plus pattern 3 with bit 0. Their sum over both replicas is registered as well, so the addition needs one saturating 24-bit adder per replica path.
+
+The tracking addition takes place in the cycle in which the frame is added (COMMIT_END without a CLEAR, the cycle in which CAL_FRAMES steps), while the enable is set at the start of that cycle. Replica A is taken first. A replica with a nonzero weight code and a level read whose class has no pending move sets A of its class to its hard offset if A is not set, and adds L_r and H_r to the class if its hard offset equals A. Replica B compares with the anchor that A set in the same cycle when both are in one class, and the two additions are then made in one step. The new L, H and A can be read from the following cycle.
+
+Move decision
+~~~~~~~~~~~~~
+
+A move is decided in the cycle after the addition, from the sums that the addition wrote: a class that was added to gets its pending bit if L + H is at or above TRACK_MIN_COUNT and tracking is still enabled at the start of that cycle. The pending bit is seen from the second cycle after the addition (TRACK_STATE bit 9). A cancel of the class in the decision cycle (a write of its TRACK_OFFSET, a write of TRACK_CTRL with ENABLE 0, or CLEAR) drops the decision. A pending class adds no tracking counts, but its frames are claimed, counted and loaded as usual.
+
+Move engine
+~~~~~~~~~~~
+
+The engine serves one move at a time, the lowest pending class first, and takes a class only while tracking is enabled. In the cycle in which it takes the class it registers L, H, A and T of the class and TRACK_GAIN, TRACK_DEAD_BAND, TRACK_STEP_MAX and TRACK_LIMIT. The step is then computed in registered stages, one a state, so no stage holds more than a leading-one search, a 9-bit subtraction, an 8 x 8 multiply or a 10-bit clamp.
+
+============= ==========================================================================
+state         action
+============= ==========================================================================
+MOVE_IDLE     takes the lowest pending class and registers its state and the parameters
+MOVE_LOG      leading-one logarithms of L and H, and their zero flags
+MOVE_DIFF     difference of the logarithms, its sign and magnitude, and the dead-band test
+MOVE_SCALE    magnitude times TRACK_GAIN
+MOVE_STEP     product shifted right by 5, limited to TRACK_STEP_MAX and signed, or the largest step for a zero count
+MOVE_OFFSET   A minus the step, 10 bits wide, clamped to plus or minus TRACK_LIMIT (N)
+MOVE_CHECK    N equal to T clears L, H, A and the pending bit and ends the move, otherwise the move goes on
+MOVE_WAIT     waits until no derivation is in progress
+MOVE_LOCK     raises the lock request of the shadow tables and waits for the grant
+MOVE_WRITE    writes the reset table (12 0 3 -3 3 -3 0 -12) into the class through o_wr_valid
+MOVE_SWAP     requests the swap, which gives the tables back
+MOVE_SETTLE   waits until i_swap_pending is low, so the swap has taken effect
+MOVE_CHANGE   changes T in a cycle in which the commit machine is idle and not starting and no firmware change is taken
+============= ==========================================================================
+
+In the cycle in which the change is made, T of the class takes N, the change pulse is registered, the valid bit of the class in the count store is cleared, so its pattern counts read as zero, L, H, A and the pending bit are cleared and TRACK_MOVES steps. The CALIBRATION interrupt is raised only by a derivation's swap (o_irq), never by a move. When nothing holds it back and the swap takes effect in the cycle after its request, a move changes T 16 cycles after the cycle of the frame's addition, and its change pulse leaves a cycle later.
+
+The engine enters MOVE_LOCK only from a cycle in which the derivation is idle. A derivation that starts while the move is in MOVE_LOCK to MOVE_CHANGE waits (BUSY) with its lock request held back, and its walk cannot start, until the move has changed T. It therefore waits a few cycles beyond the swap, for the commit machine. A walk that read the class before the change would otherwise derive its entries from reads at the old offset and write them back over the restored table. A move that becomes ready while a derivation waits, walks or swaps waits in MOVE_WAIT until the derivation is over. The calibration lock request is the OR of both requests, and o_wr_valid, o_wr_class, o_wr_table and o_swap_valid are shared, since the two never hold the tables together.
+
+Cancels
+~~~~~~~
+
+A write of TRACK_OFFSET c clears L, H and A of class c and cancels its move. A write of TRACK_CTRL with ENABLE 0 cancels every move and keeps T, L, H and A. CLEAR clears L, H and A of every class and cancels every move. A cancel clears the pending bit in the cycle of the write, and acts on a move in progress as follows.
+
+=============================== ============================================================
+move state at the write         outcome
+=============================== ============================================================
+MOVE_IDLE (pending only)        the pending bit is cleared and the class is not taken
+MOVE_LOG to MOVE_LOCK           the move ends in the same cycle, nothing is written and the lock request drops in the next cycle, also when the grant arrives in the cycle of the write
+MOVE_WRITE, MOVE_SWAP           the class write and the swap go ahead, so the class keeps the reset table, and the engine ends after the swap has taken effect without changing T
+MOVE_SETTLE                     the engine ends when the swap has taken effect, without changing T
+MOVE_CHANGE                     the engine ends in the same cycle without changing T, also when the change would have been made in that cycle
+=============================== ============================================================
+
+Meetings with a frame's addition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register value that a decision uses is the one at the start of the cycle. The table below gives the outcome where a write meets a frame's addition (cycle t, in which CAL_FRAMES steps) or its move decision (cycle t + 1).
+
+===================================== ===============================================================
+write                                 outcome
+===================================== ===============================================================
+TRACK_OFFSET c in cycle t             the addition is made and L, H and A of c are then cleared, so they read 0, no move is decided
+TRACK_OFFSET c in cycle t + 1         L, H and A of c are cleared and no move is decided
+TRACK_OFFSET c at the commit start    the pattern-count rule uses the old T
+TRACK_CTRL ENABLE 0 in cycle t        the addition is made with the old enable, no move is decided, L, H and A keep the addition
+TRACK_CTRL ENABLE 1 in cycle t        no addition is made (tracking was disabled at the start of the cycle)
+CLEAR in cycle t                      the frame is not added at all, as for CAL_FRAMES, and L, H and A of every class are cleared
+CLEAR in cycle t + 1                  the addition is made, then every L, H and A is cleared, and no move is decided
+TRACK_MIN_COUNT in cycle t + 1        the decision uses the old minimum
+===================================== ===============================================================
+
+Change pulse
+~~~~~~~~~~~~
+
+Each change of T or of the enable is sent to the sequencer as one pulse of o_track_valid with o_track_change, from registers, in the cycle after the change is taken, which is the first cycle in which the table holds the new value. A write of TRACK_OFFSET c always sends (class c, value), even when the value is unchanged, and a write of TRACK_CTRL always sends an enable change with the new enable in bit 0 of the value. A move's change waits a cycle whenever a firmware change is taken in the cycle in which it would be made. Register accesses are at least two cycles apart, so a waiting move is never held for more than one cycle at a time by firmware, and at most one change leaves in any cycle.
+
 Reset
 -----
 
-Reset clears the valid bits of the counts, CAL_FRAMES, the frames since the last derivation, the claim and the walk. The mapper's tables are reset by the same reset, which frees the lock and loads the default table into both copies, so a half-written class never becomes active.
+Reset clears the valid bits of the counts, CAL_FRAMES, the frames since the last derivation, the claim, the walk and the tracking state of section "State" above. The mapper's tables are reset by the same reset, which frees the lock and loads the default table into both copies, so a half-written class never becomes active.
 
 Ports
 -----
 
-============================================================= ====== ============ =========================================
-port                                                          dir    type         meaning
-============================================================= ====== ============ =========================================
-i_dispatch_valid, i_dispatch                                  in     decode_job_t dispatch handshake of the sequencer
-o_hold_valid, o_hold_slot                                     out                 pulse a cycle after the claim, registered
-o_release_valid                                               out                 pulse, the held slot can be released
-i_read_start, i_read_tag, i_read_slot, i_read_z256            in                  start of a CRC read of the writeback
-i_read_valid, i_read_column, i_read_data[LANES]               in                  one returned column of the CRC read
-i_crc_valid, i_crc_good                                       in                  verdict, good when converged and matching
-o_claimed_read                                                out                 the frame being read is the claimed one
-o_cal_rd_valid/i_cal_rd_ready, o_cal_rd_slot, o_cal_rd_column out/in              soft-buffer reads
-i_cal_rd_data_valid, i_rd_data[REPLICAS][PLANES]              in                  soft planes on the shared read bus, SOFT_READ_LATENCY cycles later
-o_lock_req, i_lock_grant                                      out/in              shadow-table lock
-o_wr_valid, o_wr_class, o_wr_table                            out    llr_table_t  pulse, one whole class
-o_swap_valid                                                  out                 pulse, swap request
-o_irq                                                         out                 pulse, CALIBRATION event
-i_csr_req, o_csr_rsp                                          in/out              region 0x4
-============================================================= ====== ============ =========================================
+============================================================= ====== ============== =========================================
+port                                                          dir    type           meaning
+============================================================= ====== ============== =========================================
+i_dispatch_valid, i_dispatch                                  in     decode_job_t   dispatch handshake of the sequencer
+o_hold_valid, o_hold_slot                                     out                   pulse a cycle after the claim, registered
+o_release_valid                                               out                   pulse, the held slot can be released
+i_read_start, i_read_tag, i_read_slot, i_read_z256            in                    start of a CRC read of the writeback
+i_read_valid, i_read_column, i_read_data[LANES]               in                    one returned column of the CRC read
+i_crc_valid, i_crc_good                                       in                    verdict, good when converged and matching
+o_claimed_read                                                out                   the frame being read is the claimed one
+o_cal_rd_valid/i_cal_rd_ready, o_cal_rd_slot, o_cal_rd_column out/in                soft-buffer reads
+i_cal_rd_data_valid, i_rd_data[REPLICAS][PLANES]              in                    soft planes on the shared read bus, SOFT_READ_LATENCY cycles later
+o_lock_req, i_lock_grant                                      out/in                shadow-table lock
+o_wr_valid, o_wr_class, o_wr_table                            out    llr_table_t    pulse, one whole class
+o_swap_valid                                                  out                   pulse, swap request of a derivation or a move
+i_swap_pending                                                in                    the tables' pending swap, the swap has taken effect when low
+o_irq                                                         out                   pulse, CALIBRATION event
+o_track_valid, o_track_change                                 out    track_change_t pulse, one change of T or of the enable, registered
+i_csr_req, o_csr_rsp                                          in/out                region 0x4
+============================================================= ====== ============== =========================================
 
 Verification
 ------------
