@@ -95,14 +95,14 @@ The claim registers also take the sense record of each replica (hard offset and 
 Tracking counts
 ~~~~~~~~~~~~~~~
 
-The weak-band sums of each replica are registered in the commit's first cycle from its frame counts: L_r is pattern 5 with bit 0 plus pattern 2 with bit 1, and H_r is pattern 4 with bit 1 plus pattern 3 with bit 0. Their sum over both replicas is registered as well, so the addition needs one saturating 24-bit adder per replica path.
+The weak-band sums of each replica are registered in the commit's first cycle from its frame counts. L_r is the count of pattern 5 with bit 0 plus that of pattern 2 with bit 1, and H_r the count of pattern 4 with bit 1 plus that of pattern 3 with bit 0. Their sum over both replicas is registered as well, so the addition needs one saturating 24-bit adder per replica path.
 
-The tracking addition takes place in the cycle in which the frame is added (COMMIT_END without a CLEAR, the cycle in which CAL_FRAMES steps), while the enable is set at the start of that cycle. Replica A is taken first. A replica with a nonzero weight code and a level read whose class has no pending move sets A of its class to its hard offset if A is not set, and adds L_r and H_r to the class if its hard offset equals A. Replica B compares with the anchor that A set in the same cycle when both are in one class, and the two additions are then made in one step. The new L, H and A can be read from the following cycle.
+The tracking addition takes place in the cycle in which the frame is added (COMMIT_END without a CLEAR, the cycle in which CAL_FRAMES steps), if the enable is set at the start of that cycle. Replica A is taken first. A replica with a nonzero weight code and a level read whose class has no pending move sets A of its class to its hard offset if A is not set, and adds L_r and H_r to the class if its hard offset equals A. Replica B compares with the anchor that A set in the same cycle when both are in one class, and the two additions are then made in one step. The new L, H and A can be read from the following cycle.
 
 Move decision
 ~~~~~~~~~~~~~
 
-A move is decided in the cycle after the addition, from the sums that the addition wrote: a class that was added to gets its pending bit if L + H is at or above TRACK_MIN_COUNT and tracking is still enabled at the start of that cycle. The pending bit is seen from the second cycle after the addition (TRACK_STATE bit 9). A cancel of the class in the decision cycle (a write of its TRACK_OFFSET, a write of TRACK_CTRL with ENABLE 0, or CLEAR) drops the decision. A pending class adds no tracking counts, but its frames are claimed, counted and loaded as usual.
+A move is decided in the cycle after the addition, from the sums that the addition wrote. A class that was added to gets its pending bit if its L + H is at or above TRACK_MIN_COUNT and tracking is still enabled at the start of that cycle. The pending bit is seen from the second cycle after the addition (TRACK_STATE bit 9). A cancel of the class in the decision cycle (a write of its TRACK_OFFSET, a write of TRACK_CTRL with ENABLE 0, or CLEAR) drops the decision. A pending class adds no tracking counts, but its frames are claimed, counted and loaded as usual.
 
 Move engine
 ~~~~~~~~~~~
@@ -121,7 +121,7 @@ MOVE_OFFSET   A minus the step, 10 bits wide, clamped to plus or minus TRACK_LIM
 MOVE_CHECK    N equal to T clears L, H, A and the pending bit and ends the move, otherwise the move goes on
 MOVE_WAIT     waits until no derivation is in progress
 MOVE_LOCK     raises the lock request of the shadow tables and waits for the grant
-MOVE_WRITE    writes the reset table (12 0 3 -3 3 -3 0 -12) into the class through o_wr_valid
+MOVE_WRITE    writes the reset table (12 0 3 -3 3 -3 0 -12 for patterns 0 to 7) into the class through o_wr_valid
 MOVE_SWAP     requests the swap, which gives the tables back
 MOVE_SETTLE   waits until i_swap_pending is low, so the swap has taken effect
 MOVE_CHANGE   changes T in a cycle in which the commit machine is idle and not starting and no firmware change is taken
@@ -203,6 +203,8 @@ Verification
 
 tb_calib drives ks_calib with the mapper's ks_llr_tables, a soft-buffer model with the latency SOFT_READ_LATENCY and a writeback model that returns the columns of a CRC read with random gaps. It keeps its own count of every claimed frame, with random soft planes and decoded bits, Z of 128 and 256, weight codes of 0, both replicas in one class, frames not claimed and failing verdicts, and compares all 512 counts and CAL_FRAMES through the registers. Derived tables are compared, through the mapper's read-back registers, with ks_cal_derive of the reference model over DPI, fed with the same counts. The test also covers the register map, a derivation held back while firmware holds the lock, a derivation in which no class passes, the frame threshold, CLEAR, and a reset during a walk and during a count. CLEAR is also written at each of the 24 cycles after the verdict of a frame with both replicas counted, which covers the whole addition of its counts, and either outcome is then taken from CAL_FRAMES and compared in full. A second instance of ks_cal_derive is fed preset counts from the testbench, a cycle after each read as from the RAM, which reach the saturated count, zero counts, totals that saturate and classes exactly at and just below the minimum, and every written entry is compared with ks_cal_entry and every class decision with ks_cal_total. Counts that saturate in the stored counts themselves are not reached, because that takes 2^32 counted bits.
 
-Synthesized alone (``make synth-unit UNIT=ks_calib``), ks_calib has 48,408 cells, 6,270 of them registers, and 12 macros, and meets the 1,667 ps clock by the synthesis estimate (+14 ps). The worst path is the same-class select into the frame counts to add (add_r). The two steps of the saturating add are not among the 500 latest endpoints of the timing with ideal clocks.
+tb_calib runs with tracking disabled, so it checks that calibration keeps its release 1.0 behaviour, and no test of the suite checks tracking yet (document "Known issues", section "Verification gaps").
+
+Synthesized alone (``make synth-unit UNIT=ks_calib``), ks_calib has 67,413 cells, 11,463 of them registers, and 12 macros, and meets the 1,667 ps clock by the synthesis estimate (+11 ps). The RTL before tracking, synthesized by the same target, had 51,653 cells, 8,847 registers and +6 ps. The latest path runs from the address of a register request through the decode of a TRACK_OFFSET or TRACK_CTRL write, which holds a move's change back, into the clear of a class's tracking counts. The same-class select into the frame counts to add (add_r) follows with +17.7 ps. The two steps of the saturating add are not among the 500 latest endpoints of the timing with ideal clocks.
 
 At the top level, ks_top checks that every calibration read targets the claimed slot while the allocator still counts it as granted, under the generation the slot had when the frame was claimed (design review finding 4).
