@@ -134,16 +134,16 @@ The engine enters MOVE_LOCK only from a cycle in which the derivation is idle. A
 Cancels
 ~~~~~~~
 
-A write of TRACK_OFFSET c clears L, H and A of class c and cancels its move. A write of TRACK_CTRL with ENABLE 0 cancels every move and keeps T, L, H and A. CLEAR clears L, H and A of every class and cancels every move. A cancel clears the pending bit in the cycle of the write, and acts on a move in progress as follows.
+A write of TRACK_OFFSET c clears L, H and A of class c and cancels its move. A write of TRACK_CTRL with ENABLE 0 cancels every move and keeps T, L, H and A. CLEAR clears L, H and A of every class and cancels every move. A cancel clears the pending bit at the end of the cycle of the write, and acts on a move in progress as follows. A write of TRACK_OFFSET of another class, or of TRACK_CTRL with ENABLE 1, does not cancel the move, and a write of a tracking parameter does not affect a move that has already taken its class.
 
 =============================== ============================================================
 move state at the write         outcome
 =============================== ============================================================
 MOVE_IDLE (pending only)        the pending bit is cleared and the class is not taken
-MOVE_LOG to MOVE_LOCK           the move ends in the same cycle, nothing is written and the lock request drops in the next cycle, also when the grant arrives in the cycle of the write
+MOVE_LOG to MOVE_LOCK           the engine is idle from the next cycle, nothing is written, and the lock request drops in the next cycle, also when the grant arrives in the cycle of the write
 MOVE_WRITE, MOVE_SWAP           the class write and the swap go ahead, so the class keeps the reset table, and the engine ends after the swap has taken effect without changing T
 MOVE_SETTLE                     the engine ends when the swap has taken effect, without changing T
-MOVE_CHANGE                     the engine ends in the same cycle without changing T, also when the change would have been made in that cycle
+MOVE_CHANGE                     the engine is idle from the next cycle and T is not changed by the move, also when the change would have been made in the cycle of the write
 =============================== ============================================================
 
 Meetings with a frame's addition
