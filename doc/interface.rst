@@ -96,7 +96,7 @@ Job flow
 
 Firmware writes descriptors into the submission ring and advances SQ_TAIL. While CTRL.SQ_ENABLE is set and the fetch is not halted, the block reads descriptors in ring order and advances SQ_HEAD as each is read. Each descriptor is checked. A rejected descriptor is answered by a completion with status rejected and takes no tag. An accepted descriptor becomes a job bound to the current version of its code, and its tag stays busy until its completion write is issued.
 
-A job runs up to its pass count of passes. Pass 0 senses both replicas with zero threshold offsets. Pass p (1 or more) senses with entry p of the job's recipe. After both senses of a pass have settled the block transfers the sensed pages, classifies the replicas, and decodes the merged LLRs unless no replica is usable. A corrected pass writes the K / 8 data bytes to the destination and then the completion. The outcome rules are those of the design document, sections "Replica classification" and "Pass result and status".
+A job runs up to its pass count of passes. Pass 0 senses both replicas with zero threshold offsets, or at the tracked offset of each replica's die class while read-threshold tracking is enabled. Pass p (1 or more) senses with entry p of the job's recipe, which tracking can shift as well (section "Region 0x3, sequencer and flash"). After both senses of a pass have settled the block transfers the sensed pages, classifies the replicas, and decodes the merged LLRs unless no replica is usable. A corrected pass writes the K / 8 data bytes to the destination and then the completion. The outcome rules are those of the design document, sections "Replica classification" and "Pass result and status".
 
 Completions are posted in the order jobs finish, not in submission order. Rejections are posted in ring order among themselves.
 
@@ -319,7 +319,7 @@ offset name              access reset  fields
 ====== ================= ====== ====== =============================================================
 0x3000 RECIPE_VALID      RW     0x1    15:0 recipes that descriptors may name
 0x3004 RECIPE_SELECT     RW     0      3:0 recipe, 6:4 pass (1 to 7)
-0x3008 RECIPE_DATA       RW     0      offsets of the selected entry: 23:16 hard, 15:8 strobe 1, 7:0 strobe 2 (signed)
+0x3008 RECIPE_DATA       RW     0      offsets of the selected entry: 23:16 hard, 15:8 strobe 1, 7:0 strobe 2 (signed), 24 RELATIVE (the offsets are added to the tracked offset)
 0x3010 DIE_UNBLOCK       WO     0      6:0 die (channel x 8 + die); ends the block of that die within a few cycles
 0x3014 FLASH_CREDITS     RO     build  credits held
 0x3018 LATE_RESPONSES    RO     0      responses that matched no outstanding request
@@ -329,7 +329,25 @@ offset name              access reset  fields
 0x3200 DIE_CLASS0..127   RW     0      at 0x3200 + 4 x die: 4:0 die class
 ====== ================= ====== ====== =============================================================
 
-The offsets of a pass are read when its senses are issued, and the die classes and thresholds when its replicas are classified.
+The recipe entry of a pass, its tracked offsets and the tracking enable are read when its senses are formed, in the event that grants the pass its dies. The die classes of the merge and the thresholds are read when its replicas are classified.
+
+The offsets of a sense depend on the tracking enable E and the tracked offset T of the class c that the die-class map gives the replica's die when the senses are formed. Both come from the sequencer's own copy of TRACK_CTRL.ENABLE and TRACK_OFFSET (section "Region 0x4, calibration").
+
+====== ======================== ==========================================================
+E      pass                     offsets of hard, strobe 1 and strobe 2
+====== ======================== ==========================================================
+0      0                        0, 0, 0
+0      1 or more                the entry's three offsets, RELATIVE ignored
+1      0                        T, T, T
+1      1 or more, RELATIVE 1    sat(o + T) on each plane, o being the entry's offset on that plane
+1      1 or more, RELATIVE 0    the entry's three offsets
+====== ======================== ==========================================================
+
+The sum is signed and sat clamps it to -128..127. An entry that was never written reads as zero offsets with RELATIVE 0, so with tracking enabled it senses at 0, 0, 0. With E at 0 every sense carries exactly the offsets of release 1.0. The lookup of T and the sums add no cycle to the issue of a sense.
+
+A sense keeps the offsets formed at its pass's die grant, also while it waits in the request queue for a credit. The sequencer's copy holds each tracked offset and the enable two cycles after calibration does, so a value that calibration holds from cycle t is used by passes granted their dies from cycle t + 2 on. At the ports this means that pass 0 of a job whose descriptor is read after the response of a TRACK_OFFSET or TRACK_CTRL write senses with the written value, and so does every pass that follows a pass of its job whose sense left the port after that response, unless a move changes the value in between.
+
+For each replica the sequencer records the offset of the hard plane of its sense and whether the sense is level, that is whether all three planes carry the same offset. The record goes with the frame to calibration, where it decides the tracking counts. A replica whose die is blocked has no sense, and its record is not used because its weight code is 0.
 
 Region 0x4, calibration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,7 +355,7 @@ Region 0x4, calibration
 ====== =================== ====== ====== ============================================================
 offset name                access reset  fields
 ====== =================== ====== ====== ============================================================
-0x4000 CAL_CTRL            RW     0      0 ENABLE (claim frames); 1 DERIVE (write 1 to start a derivation, ignored while BUSY, reads 0); 2 CLEAR (write 1 to clear every count, CAL_FRAMES and the frames since the last derivation, reads 0)
+0x4000 CAL_CTRL            RW     0      0 ENABLE (claim frames); 1 DERIVE (write 1 to start a derivation, ignored while BUSY, reads 0); 2 CLEAR (write 1 to clear every count, CAL_FRAMES, the frames since the last derivation and the tracking counts of every class, and to cancel every pending move, reads 0)
 0x4004 CAL_MIN_COUNT       RW     4096   31:0 least total count of a class for it to be derived
 0x4008 CAL_SCALE           RW     6      7:0 scale of the derivation
 0x400C CAL_FRAME_THRESHOLD RW     0      15:0 a derivation starts by itself when the frames counted since the last derivation reach this value, 0 never
@@ -345,13 +363,25 @@ offset name                access reset  fields
 0x4014 CAL_COUNT_SELECT    RW     0      4:0 class, 7:5 pattern, 8 decoded bit
 0x4018 CAL_COUNT           RO     0      the selected count, saturating at 0xFFFFFFFF
 0x401C CAL_FRAMES          RO     0      frames counted since reset or CLEAR, saturating at 0xFFFFFFFF
+0x4020 TRACK_CTRL          RW     0      0 ENABLE (read-threshold tracking)
+0x4024 TRACK_MIN_COUNT     RW     4096   23:0 L + H at which a move of the class is decided, a write of 0 stores 1
+0x4028 TRACK_GAIN          RW     16     7:0 gain of the step, unsigned
+0x402C TRACK_DEAD_BAND     RW     2      7:0 dead band of the step in eighths of log2 of L / H
+0x4030 TRACK_STEP_MAX      RW     16     6:0 largest step in offset units
+0x4034 TRACK_LIMIT         RW     64     6:0 largest magnitude of a tracked offset set by a move
+0x4038 TRACK_MOVES         RO     0      31:0 moves that changed a tracked offset, wraps
+0x403C TRACK_SELECT        RW     0      4:0 class read through TRACK_LOW, TRACK_HIGH and TRACK_STATE
+0x4040 TRACK_LOW           RO     0      23:0 L of the selected class, saturating at 0xFFFFFF
+0x4044 TRACK_HIGH          RO     0      23:0 H of the selected class, saturating at 0xFFFFFF
+0x4048 TRACK_STATE         RO     0      7:0 anchor A of the selected class (signed, 0 while not set), 8 ANCHOR_SET, 9 PENDING (a move of the class is decided and has neither completed nor been cancelled)
+0x4080 TRACK_OFFSET0..31   RW     0      at 0x4080 + 4 x die_class: 7:0 tracked offset T of the class (signed)
 ====== =================== ====== ====== ============================================================
 
 Every other offset of region 0x4 gets SLVERR, as in the other regions.
 
 While ENABLE is 1 and no frame is claimed, the next frame dispatched to a core is claimed. Clearing ENABLE stops new claims only. No frame, core or load waits for calibration, and throughput is the same with ENABLE set. The claimed frame keeps its soft-buffer slot until it is counted or dropped.
 
-A claimed frame is counted only if its decode converged and its CRC matched. For every information bit i (codeword bits 0 to (Nb - Mb) x Z - 1) and for each replica r whose weight code is nonzero, count(class_r, pattern_r(i), decoded bit i) is incremented. The pattern is {strobe 2, strobe 1, hard} after descrambling, which is the pattern the mapper looks up, class_r is the die class of replica r used for the merge of that pass, and the decoded bit is the bit written to the host. If both replicas have the same class, that class counts both. A frame's counts are added only when its CRC is known to be good. A claimed frame that does not converge or fails the CRC adds nothing, is not flagged, and frees calibration for the next claim. A counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation. Counts saturate and never wrap.
+A claimed frame is counted only if its decode converged and its CRC matched. For every information bit i (codeword bits 0 to (Nb - Mb) x Z - 1) and for each replica r whose weight code is nonzero, count(class_r, pattern_r(i), decoded bit i) is incremented. The pattern is {strobe 2, strobe 1, hard} after descrambling, which is the pattern the mapper looks up, class_r is the die class of replica r used for the merge of that pass, and the decoded bit is the bit written to the host. If both replicas have the same class, that class counts both. While read-threshold tracking is enabled, a replica also needs a level read at the tracked offset of its class (section "Read-threshold tracking" below). A frame's counts are added only when its CRC is known to be good. A claimed frame that does not converge or fails the CRC adds nothing, is not flagged, and frees calibration for the next claim. A counted frame adds 1 to CAL_FRAMES and to the frames since the last derivation. Counts saturate and never wrap.
 
 A derivation starts on a write of DERIVE, or when the frames since the last derivation reach a nonzero CAL_FRAME_THRESHOLD, and starting it resets the frames since the last derivation to 0. It waits (BUSY) until firmware does not hold the shadow tables and no swap is pending, then takes them (LLR_STATUS bit 1). It computes the entries of every class whose total count (the sum of its 16 counts, saturating) is at least CAL_MIN_COUNT, by the design document's section "Calibration derivation", and writes each such class whole into the shadow tables. A class below CAL_MIN_COUNT is not written and keeps its entries. The derivation uses CAL_SCALE and CAL_MIN_COUNT as they are when it takes the tables, and the counts as they are then unless CLEAR is written during it (below). It does not clear the counts. It then requests a swap, which gives the tables back, sets the CALIBRATION interrupt and ends BUSY. A derivation in which no class passes still requests the swap and raises the interrupt. The swap takes effect between two loads, as a firmware swap does.
 
@@ -375,6 +405,66 @@ A test at the ports cannot place a write on a given cycle, only within the windo
 
 After reset every count, CAL_FRAMES and the frames since the last derivation read 0, no frame is claimed and calibration does not hold the shadow tables.
 
+Read-threshold tracking
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Tracking moves the read threshold of each die class toward the offset at which the hard-decision errors on its two sides balance, using the frames that calibration counts. Calibration holds a tracked offset T[c] for every class c (TRACK_OFFSET, signed, in the offset unit of the flash request) and the tracking enable (TRACK_CTRL.ENABLE). While tracking is enabled, pass 0 senses at T[c] and relative recipe entries are added to it (section "Region 0x3, sequencer and flash"). While it is disabled, which is its reset state, the block behaves exactly as release 1.0. No sense then uses T, no tracking count or move changes, and the pattern counts follow the rule above. T can be written in either state, so firmware can preload it before it enables tracking. Tracking gathers only frames that calibration claims and counts, so it needs CAL_CTRL.ENABLE as well. Without it T is still applied to the senses but never moves.
+
+Tracking counts
+'''''''''''''''
+
+For a counted frame, n_r(p, b) is the number of information bits of replica r with pattern p and decoded bit b, as added to the pattern counts. The frame gives each replica two sums:
+
+L_r = n_r(5, 0) + n_r(2, 1)
+
+H_r = n_r(4, 1) + n_r(3, 0)
+
+Under the pattern assumption of section "Region 0x2, LLR mapper", L counts cells read in the weak band just below the hard threshold whose decoded state is the upper one, and H counts cells read in the weak band just above it whose decoded state is the lower one. Calibration keeps for each class the totals L[c] and H[c], 24 bits wide and saturating at 0xFFFFFF, and the anchor A[c], the hard offset at which they are gathered. An anchor is either set or not set.
+
+While tracking is enabled, a counted frame makes its tracking additions in the cycle in which it is added (the cycle CAL_FRAMES steps), replica A first and then replica B. Replica r, of class c (its class for the merge), takes part if its weight code is nonzero, its read is level and class c has no pending move. If A[c] is not set, the replica's hard offset x becomes A[c]. Then, if x equals A[c], L_r is added to L[c] and H_r to H[c]. Reads at another offset and reads that are not level add nothing. A recipe pass that corrects a frame where pass 0 cannot therefore still feeds tracking. With both replicas in one class, replica A sets the anchor and replica B adds only if it was read at the same offset. A frame whose addition is cancelled by CLEAR makes no tracking addition.
+
+While tracking is enabled, a replica adds to the pattern counts only if its weight code is nonzero and its read is level at T[c] as calibration holds it when the frame's addition starts. Where both replicas share a class, only those that pass are counted. The frame counts in CAL_FRAMES, in the frames since the last derivation and in the CALIBRATED flag whether or not either replica adds pattern counts. A derivation therefore sees only reads at the offset that the class's entries serve.
+
+Moves
+'''''
+
+After an addition, every class whose L + H is at or above TRACK_MIN_COUNT gets a pending move (TRACK_STATE.PENDING), in the cycle of the addition. A pending move stops the tracking additions of its class until it completes or is cancelled. It never holds back a claim, the pattern counts of a frame, CAL_FRAMES or a load.
+
+Calibration carries out one move at a time, the lowest pending class first, and only while tracking is enabled. When it takes class c it uses L[c], H[c], A[c], T[c], TRACK_GAIN, TRACK_DEAD_BAND, TRACK_STEP_MAX and TRACK_LIMIT as they are in that cycle, and computes the new offset N as the design document's section "Tracking step" gives it. N lies within plus or minus TRACK_LIMIT. If N equals T[c], the move clears L[c], H[c], A[c] and the pending bit, and nothing else. Otherwise the class's LLR entries, which were derived for reads at T[c], are replaced before T[c] changes:
+
+1. The move waits until no derivation is in progress. It then takes the shadow tables as a derivation does (LLR_STATUS bit 1), which it can do only while firmware does not hold them and no swap is pending.
+2. It writes the default table into the shadow table of class c and requests a swap, which gives the tables back.
+3. Once the swap has taken effect, in a cycle in which no frame's addition is in progress or starting and no firmware change of T or of the enable is taken, it sets T[c] to N, clears the pattern counts of class c, L[c], H[c], A[c] and the pending bit, and adds 1 to TRACK_MOVES.
+
+A sense at the new offset is therefore always loaded with the default entries of its class, and later derivations refine them from reads at that offset. Note that while tracking is enabled, entries that firmware writes for a class are replaced by the default table when that class moves. The swap of a move makes active every class written since the last swap, as any swap does. A move raises no interrupt and does not set BUSY.
+
+A derivation and a move never hold the shadow tables together. A derivation that starts while a move holds or waits for the tables, or waits for its swap, waits (BUSY) until that swap has taken effect. A move waits while a derivation is in progress, from its start until its swap is requested. A firmware lock request comes first, as it does against a derivation.
+
+A write of TRACK_OFFSET c stores T[c], clears L[c], H[c] and A[c] and cancels a pending move of class c. A write of TRACK_CTRL with ENABLE 0 cancels every pending move and keeps T, L, H and A. CLEAR clears L, H and A of every class along with the pattern counts, and cancels every pending move. A move cancelled before it has written the shadow table of its class gives up its lock request without writing. A move cancelled after that write still requests the swap, so the class's entries become the default table, but T[c], the pattern counts of the class and TRACK_MOVES do not change.
+
+The sequencer senses with its own copy of T and of the enable. Every write of TRACK_OFFSET or TRACK_CTRL, also one that stores the value already held, and every move that changes T sends the new value to it, one change a cycle. A move's change waits a cycle when a firmware change is taken in the same cycle. A value that calibration holds from cycle t is in the sequencer's copy from cycle t + 2.
+
+Calibration takes the tracking registers, like its other registers, in one cycle and acts on the new value from the next. A decision taken in a cycle uses the registers, counts and anchors as they were at the start of that cycle. Where a write meets one of the tracking events, the outcome is as follows.
+
+================================================ ========================================================================
+requests that meet                               outcome
+================================================ ========================================================================
+TRACK_OFFSET c write and a frame added           the write takes effect after the addition, so L[c], H[c] and A[c] are clear in the next cycle, and the frame's pattern counts follow T[c] as it was when its addition started
+TRACK_OFFSET c write and a move of class c       the move is cancelled in every phase, also in the cycle in which it would set T[c], and T[c] keeps the written value
+TRACK_OFFSET c write and a move of another class both take effect, and the move's change of T waits a cycle if it falls in the cycle of the write
+TRACK_CTRL write and a frame added               the tracking additions use the enable as it was before the write, and the pattern counts the enable of the cycle in which the frame's addition started
+TRACK_CTRL write of ENABLE 0 and a move          the move is cancelled in every phase
+TRACK_MIN_COUNT write and a frame added          the decision uses TRACK_MIN_COUNT as it was at the start of the cycle of the addition
+TRACK_GAIN to TRACK_LIMIT write and a move       the move uses the values of the cycle in which it takes its class
+CLEAR and a frame added                          L, H and A of every class are clear in the cycle after the CLEAR, whatever addition meets it
+CLEAR and a move                                 the move is cancelled in every phase
+a move and a derivation                          the first to ask holds the tables first, and the other waits for its swap or end
+TRACK_OFFSET or TRACK_CTRL write and a sense     the sense uses the sequencer's copy, two cycles behind calibration
+a move and a sense                               the sense uses the sequencer's copy, two cycles behind calibration
+================================================ ========================================================================
+
+After reset every tracked offset is 0 in calibration and in the sequencer's copy, tracking is disabled, L and H are 0, no anchor is set, no move is pending and TRACK_MOVES reads 0.
+
 Region 0x5, sense path
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -394,7 +484,7 @@ Flash request port
 
 Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 sense, 1 transfer), bit 14 the replica (0 A, 1 B) and bits 13:0 a sequence count that the block keeps per tag and increments on every request of that tag, across jobs. A request is issued only while the block holds a credit. It takes one credit, and each i_fcredit pulse returns one. The block never has two requests outstanding to one die.
 
-A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2, each signed). The block passes the offsets unchanged, and their unit is that of the channel controller. The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
+A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2, each signed). The offsets are those of the recipe entry and the tracked offset as section "Region 0x3, sequencer and flash" combines them, and their unit is that of the channel controller. The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
 
 A response is taken in a cycle in which i_fresp_valid and o_fresp_ready are both high, and the controller must hold i_fresp_valid, i_fresp_id and i_fresp_status unchanged until then. Responses and packet ends share one lookup, which takes one of them a cycle. Once it has taken a response, the next packet end goes first, and o_fresp_ready is low in the cycle in which that packet end is taken, whether or not a response is offered. o_fresp_ready is therefore low only in a cycle in which the block takes a packet end and never in two cycles in a row, so a response is taken no later than the cycle after it is first offered. A response whose id matches no outstanding request, or that comes after its request expired, is dropped and counted in LATE_RESPONSES, and so is an OK response to a transfer. A response status of 2 or 3 counts as FAIL. Sequence counts restart at 0 for every tag after reset.
 
@@ -492,7 +582,11 @@ ENABLE write and a dispatch                     the claim uses ENABLE as it was 
 completion of a tag and a new descriptor for it the tag is free from the cycle its completion write is issued; a descriptor checked before that cycle is rejected as TAG_BUSY
 SQ_TAIL write and the fetch                     the fetch sees the new tail the cycle after the write
 CQ_HEAD write and a completion waiting for room the completion is written after the write, in order
-recipe or die-class write and jobs in flight    taken by passes whose senses are issued or whose replicas are classified after the write
+recipe or die-class write and jobs in flight    taken by passes whose senses are formed or whose replicas are classified after the write, the die class of the tracked offset by passes whose senses are formed after it
+change of T or the tracking enable and a pass   taken by passes granted their dies from two cycles after calibration holds the new value, whether a write or a move made the change (section "Region 0x3, sequencer and flash"), and CLEAR changes neither
+TRACK_OFFSET, TRACK_CTRL or CLEAR and a move    as stated in section "Region 0x4, calibration"
+TRACK_OFFSET, TRACK_CTRL or CLEAR and a frame   as stated in section "Region 0x4, calibration"
+a move and a derivation or a firmware lock      one holder of the shadow tables at a time, firmware first, as stated in section "Region 0x4, calibration"
 threshold register write and jobs in flight     taken by passes classified after the write
 a packet end and the expiry of its transfer     delivered or timed out, and counted in DROPPED_PACKETS or not, within the windows of section "Timeouts", and the completion says which
 two ports starting one transfer                 the lower port wins
@@ -503,6 +597,6 @@ a late response and a new request of the tag    the sequence count differs, so t
 Reset
 -----
 
-i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, o_m_rready and o_m_bready are high from that cycle on, and so is o_fresp_ready, except for the single cycles of section "Flash request port" in which a packet end goes first. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
+i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, tracking is disabled with every tracked offset at 0, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, o_m_rready and o_m_bready are high from that cycle on, and so is o_fresp_ready, except for the single cycles of section "Flash request port" in which a packet end goes first. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
 
 The flash channel controllers must be reset with the block, so that no response or packet from before a reset arrives after it. The same holds for the host side: the interconnect in front of the AXI4 master must reset with i_rst_n, dropping open bursts and every response to a request issued before the reset, because the block issues no write data or response handshake for transactions from before the reset. The AXI4-Lite slave must likewise be reset together with its master or see no transaction open across the reset.
