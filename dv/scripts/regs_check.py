@@ -50,7 +50,8 @@ LIMITS = {
 }
 
 # argument ranges of the function-like macros
-ARGUMENTS = {"code": range(4), "version": range(2), "die": range(128), "entry": range(8), "i": range(640)}
+ARGUMENTS = {"code": range(4), "version": range(2), "die": range(128), "die_class": range(32), "entry": range(8),
+             "i": range(640)}
 
 # limits and encodings given only in prose, and the formats outside the register map
 NOT_COMPARED = re.compile(
