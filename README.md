@@ -41,6 +41,7 @@ Karlstad-LDPC is a soft-decision read-recovery subsystem for an all-flash array 
 - Layered normalized min-sum cores with 256 lanes in eight lane slices around a spine, 8-bit posteriors, compressed 6-bit messages, hazard scoreboard with column-overlap bypass, early stop and double-buffered posteriors.
 - CRC-32C check of every decode and 4 KiB data DMA.
 - Calibration of the LLR tables: one frame at a time is claimed at dispatch and, when its CRC passes, its soft patterns are counted against the decoded bits per die class, without a second read of the decoder. A derivation turns the counts into new entries by a leading-one log approximation and applies them by a shadow swap between loads.
+- Read-threshold tracking, disabled by default. Calibration moves a read offset for each die class toward the point where the counted errors on the two sides of the hard threshold balance, and pass 0 and relative recipe entries sense at that offset.
 
 The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, formats) together with the arithmetic rules in [doc/design.rst](doc/design.rst). The review table is [doc/design_review.rst](doc/design_review.rst), the test plan [doc/testplan.rst](doc/testplan.rst), and open items are listed in [doc/known_issues.rst](doc/known_issues.rst). A C register header is in [sw/include/ks_regs.h](sw/include/ks_regs.h).
 
