@@ -17,7 +17,7 @@ region       unit   contents
 0x1          code   code-table window, commit and status
 0x2          mapper LLR shadow tables, swap and table lock
 0x3          seq    recipe table, die-class map, die unblock, flash counters
-0x4          calib  calibration counters and derivation
+0x4          calib  calibration counters, derivation and read-threshold tracking
 0x5          sense  ingest and soft-buffer counters
 ============ ====== =============================================================
 
@@ -70,6 +70,7 @@ i_result_valid/o_result_ready, i_result                     in     pass_result_t
 i_config                                                    in     config_t
 i_csr_req, o_csr_rsp                                        in/out                 region 0x3
 o_recipe_valid[RECIPES]                                     out                    to the front end
+i_track_valid, i_track_change                               in     track_change_t  pulse from calibration, one change of a tracked offset or of the tracking enable
 =========================================================== ====== =============== ===================================================
 
 Sense path (ks_sense_path)
@@ -127,6 +128,7 @@ o_load_end_valid, o_load_end_slot, o_load_end_core, o_load_end_buffer           
 i_cal_lock_req, o_cal_lock_grant                                                          in/out             calibration takes the shadow tables
 i_cal_wr_valid, i_cal_wr_class, i_cal_wr_table                                            in     llr_table_t pulse, one whole class into the shadow
 i_cal_swap_valid                                                                          in                 pulse, swap request that gives the tables back
+o_swap_pending                                                                            out                a requested swap has not yet taken effect
 i_csr_req, o_csr_rsp                                                                      in/out             region 0x2
 ========================================================================================= ====== =========== ==============================================
 
