@@ -408,12 +408,12 @@ After reset every count, CAL_FRAMES and the frames since the last derivation rea
 Read-threshold tracking
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-Tracking moves the read threshold of each die class toward the offset at which the hard-decision errors on its two sides balance, using the frames that calibration counts. Calibration holds a tracked offset T[c] for every class c (TRACK_OFFSET, signed, in the offset unit of the flash request) and the tracking enable (TRACK_CTRL.ENABLE). While tracking is enabled, pass 0 senses at T[c] and relative recipe entries are added to it (section "Region 0x3, sequencer and flash"). While it is disabled, which is its reset state, the block behaves exactly as release 1.0. No sense then uses T, no tracking count or move changes, and the pattern counts follow the rule above. T can be written in either state, so firmware can preload it before it enables tracking. Tracking gathers only frames that calibration claims and counts, so it needs CAL_CTRL.ENABLE as well. Without it T is still applied to the senses but never moves.
+Tracking moves the read threshold of each die class toward the offset at which the hard-decision errors on its two sides balance, using the frames that calibration counts. Calibration holds a tracked offset T[c] for every class c (TRACK_OFFSET, signed, in the offset unit of the flash request) and the tracking enable (TRACK_CTRL.ENABLE). While tracking is enabled, pass 0 senses at T[c] and relative recipe entries are added to it (section "Region 0x3, sequencer and flash"). While it is disabled, which is its reset state, the block behaves exactly as release 1.0. No sense then uses T, no frame adds to the tracking counts, no move is made, and the pattern counts follow the rule above. T can be written in either state, so firmware can preload it before it enables tracking. Tracking gathers only frames that calibration claims and counts, so it needs CAL_CTRL.ENABLE as well. Without it T is still applied to the senses but never moves.
 
 Tracking counts
 '''''''''''''''
 
-For a counted frame, n_r(p, b) is the number of information bits of replica r with pattern p and decoded bit b, as added to the pattern counts. The frame gives each replica two sums:
+For a counted frame, n_r(p, b) is the number of its information bits that replica r read as pattern p and that decoded to bit b. The frame gives each replica two sums:
 
 L_r = n_r(5, 0) + n_r(2, 1)
 
@@ -428,7 +428,7 @@ While tracking is enabled, a replica adds to the pattern counts only if its weig
 Moves
 '''''
 
-After an addition, every class whose L + H is at or above TRACK_MIN_COUNT gets a pending move (TRACK_STATE.PENDING), in the cycle of the addition. A pending move stops the tracking additions of its class until it completes or is cancelled. It never holds back a claim, the pattern counts of a frame, CAL_FRAMES or a load.
+A class whose L + H is at or above TRACK_MIN_COUNT after an addition to it gets a pending move (TRACK_STATE.PENDING) in the cycle of that addition. Only an addition to the class decides its move, so a write that lowers TRACK_MIN_COUNT below a class's L + H takes effect at the class's next addition. A pending move stops the tracking additions of its class until it completes or is cancelled. It never holds back a claim, the pattern counts of a frame, CAL_FRAMES or a load.
 
 Calibration carries out one move at a time, the lowest pending class first, and only while tracking is enabled. When it takes class c it uses L[c], H[c], A[c], T[c], TRACK_GAIN, TRACK_DEAD_BAND, TRACK_STEP_MAX and TRACK_LIMIT as they are in that cycle, and computes the new offset N as the design document's section "Tracking step" gives it. N lies within plus or minus TRACK_LIMIT. If N equals T[c], the move clears L[c], H[c], A[c] and the pending bit, and nothing else. Otherwise the class's LLR entries, which were derived for reads at T[c], are replaced before T[c] changes:
 
@@ -462,6 +462,8 @@ a move and a derivation                          the first to ask holds the tabl
 TRACK_OFFSET or TRACK_CTRL write and a sense     the sense uses the sequencer's copy, two cycles behind calibration
 a move and a sense                               the sense uses the sequencer's copy, two cycles behind calibration
 ================================================ ========================================================================
+
+As with the rows above for calibration's other registers, a test at the ports checks the outcomes that these rows allow for every cycle of a write's access window.
 
 After reset every tracked offset is 0 in calibration and in the sequencer's copy, tracking is disabled, L and H are 0, no anchor is set, no move is pending and TRACK_MOVES reads 0.
 
