@@ -329,7 +329,7 @@ offset name              access reset  fields
 0x3200 DIE_CLASS0..127   RW     0      at 0x3200 + 4 x die: 4:0 die class
 ====== ================= ====== ====== =============================================================
 
-The recipe entry of a pass, its tracked offsets and the tracking enable are read when its senses are formed, in the event that grants the pass its dies. The die classes of the merge and the thresholds are read when its replicas are classified.
+The recipe entry of a pass, its tracked offsets and the tracking enable are read when its senses are formed, in the event that grants the pass its dies. The die classes of the merge and the thresholds are read when its replicas are classified. A DIE_CLASS write between the two can therefore give a replica a sense at the tracked offset of one class and a merge and counts in another.
 
 The offsets of a sense depend on the tracking enable E and the tracked offset T of the class c that the die-class map gives the replica's die when the senses are formed. Both come from the sequencer's own copy of TRACK_CTRL.ENABLE and TRACK_OFFSET (section "Region 0x4, calibration").
 
