@@ -343,7 +343,7 @@ E      pass                     offsets of hard, strobe 1 and strobe 2
 1      1 or more, RELATIVE 0    the entry's three offsets
 ====== ======================== ==========================================================
 
-The sum is signed and sat clamps it to -128..127. An entry that was never written reads as zero offsets with RELATIVE 0, so with tracking enabled it senses at 0, 0, 0. With E at 0 every sense carries exactly the offsets of release 1.0. The lookup of T and the sums add no cycle to the issue of a sense.
+The sum is signed and sat clamps it to -128..127. An entry that was never written reads as zero offsets with RELATIVE 0, so with tracking enabled it senses at 0, 0, 0. With E at 0 every sense carries exactly the offsets of release 1.0. The lookup of T and the sums add no cycle to the issue of a sense, which leaves at o_freq_valid 8 cycles after its pass is granted its dies at the earliest, as in release 1.0.
 
 A sense keeps the offsets formed at its pass's die grant, also while it waits in the request queue for a credit. The sequencer's copy holds each tracked offset and the enable two cycles after calibration does, so a value that calibration holds from cycle t is used by passes granted their dies from cycle t + 2 on. At the ports this means that pass 0 of a job whose descriptor is read after the response of a TRACK_OFFSET or TRACK_CTRL write senses with the written value, and so does every pass that follows a pass of its job whose sense left the port after that response, unless a move changes the value in between.
 
@@ -428,7 +428,7 @@ While tracking is enabled, a replica adds to the pattern counts only if its weig
 Moves
 '''''
 
-A class whose L + H is at or above TRACK_MIN_COUNT after an addition to it gets a pending move (TRACK_STATE.PENDING) in the cycle of that addition. Only an addition to the class decides its move, so a write that lowers TRACK_MIN_COUNT below a class's L + H takes effect at the class's next addition. A pending move stops the tracking additions of its class until it completes or is cancelled. It never holds back a claim, the pattern counts of a frame, CAL_FRAMES or a load.
+A class whose L + H is at or above TRACK_MIN_COUNT after an addition to it gets a pending move (TRACK_STATE.PENDING). The decision is taken in the cycle after the addition, with TRACK_MIN_COUNT and the enable of that cycle, and TRACK_STATE shows the pending bit from the cycle after the decision. A write of TRACK_OFFSET of the class, of TRACK_CTRL with ENABLE 0 or of CLEAR in the cycle of the addition or of the decision leaves the class without a pending move. Only an addition to the class decides its move, so a write that lowers TRACK_MIN_COUNT below a class's L + H takes effect at the class's next addition. A pending move stops the tracking additions of its class until it completes or is cancelled. It never holds back a claim, the pattern counts of a frame, CAL_FRAMES or a load.
 
 Calibration carries out one move at a time, the lowest pending class first, and only while tracking is enabled. When it takes class c it uses L[c], H[c], A[c], T[c], TRACK_GAIN, TRACK_DEAD_BAND, TRACK_STEP_MAX and TRACK_LIMIT as they are in that cycle, and computes the new offset N as the design document's section "Tracking step" gives it. N lies within plus or minus TRACK_LIMIT. If N equals T[c], the move clears L[c], H[c], A[c] and the pending bit, and nothing else. Otherwise the class's LLR entries, which were derived for reads at T[c], are replaced before T[c] changes:
 
@@ -438,7 +438,7 @@ Calibration carries out one move at a time, the lowest pending class first, and 
 
 A sense at the new offset is therefore always loaded with the default entries of its class, and later derivations refine them from reads at that offset. Note that while tracking is enabled, entries that firmware writes for a class are replaced by the default table when that class moves. The swap of a move makes active every class written since the last swap, as any swap does. A move raises no interrupt and does not set BUSY.
 
-A derivation and a move never hold the shadow tables together. A derivation that starts while a move holds or waits for the tables, or waits for its swap, waits (BUSY) until that swap has taken effect. A move waits while a derivation is in progress, from its start until its swap is requested. A firmware lock request comes first, as it does against a derivation.
+A derivation and a move never hold the shadow tables together. A derivation waits (BUSY) while a move waits for the tables or holds them, and until that move has set T[c] or has been cancelled, so that no derivation reads the class's counts between the restore and the change of T[c]. A move waits while a derivation is in progress, from its start until its swap is requested. A move and a derivation that ask in the same cycle are served move first. A firmware lock request comes first, as it does against a derivation.
 
 A write of TRACK_OFFSET c stores T[c], clears L[c], H[c] and A[c] and cancels a pending move of class c. A write of TRACK_CTRL with ENABLE 0 cancels every pending move and keeps T, L, H and A. CLEAR clears L, H and A of every class along with the pattern counts, and cancels every pending move. A move cancelled before it has written the shadow table of its class gives up its lock request without writing. A move cancelled after that write still requests the swap, so the class's entries become the default table, but T[c], the pattern counts of the class and TRACK_MOVES do not change.
 
@@ -449,16 +449,16 @@ Calibration takes the tracking registers, like its other registers, in one cycle
 ================================================ ========================================================================
 requests that meet                               outcome
 ================================================ ========================================================================
-TRACK_OFFSET c write and a frame added           the write takes effect after the addition, so L[c], H[c] and A[c] are clear in the next cycle, and the frame's pattern counts follow T[c] as it was when its addition started
+TRACK_OFFSET c write and a frame added           the write takes effect after the addition, so L[c], H[c] and A[c] are clear in the next cycle and no move of class c is decided from that addition, and the frame's pattern counts follow T[c] as it was when its addition started
 TRACK_OFFSET c write and a move of class c       the move is cancelled in every phase, also in the cycle in which it would set T[c], and T[c] keeps the written value
 TRACK_OFFSET c write and a move of another class both take effect, and the move's change of T waits a cycle if it falls in the cycle of the write
 TRACK_CTRL write and a frame added               the tracking additions use the enable as it was before the write, and the pattern counts the enable of the cycle in which the frame's addition started
 TRACK_CTRL write of ENABLE 0 and a move          the move is cancelled in every phase
-TRACK_MIN_COUNT write and a frame added          the decision uses TRACK_MIN_COUNT as it was at the start of the cycle of the addition
+TRACK_MIN_COUNT write and a frame added          the decision uses a write of the cycle of the addition or earlier, and not a write of a later cycle
 TRACK_GAIN to TRACK_LIMIT write and a move       the move uses the values of the cycle in which it takes its class
 CLEAR and a frame added                          L, H and A of every class are clear in the cycle after the CLEAR, whatever addition meets it
 CLEAR and a move                                 the move is cancelled in every phase
-a move and a derivation                          the first to ask holds the tables first, and the other waits for its swap or end
+a move and a derivation                          the first to ask goes first, the move if both ask in one cycle, and the other waits for its end
 TRACK_OFFSET or TRACK_CTRL write and a sense     the sense uses the sequencer's copy, two cycles behind calibration
 a move and a sense                               the sense uses the sequencer's copy, two cycles behind calibration
 ================================================ ========================================================================
