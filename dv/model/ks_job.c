@@ -295,22 +295,56 @@ int ks_job_free(int handle) {
 /* calibration */
 
 #define CAL_SATURATED 0xFFFFFFFFu
+#define TRACK_SATURATED 0xFFFFFFu
+#define TRACK_UNSET (-1000)
 
 static uint32_t cal_counts[KS_DIE_CLASSES][8][2];
 static uint32_t cal_frames;
 static uint32_t cal_frames_since;
 
-/* frames whose CRC passes while a derivation holds the tables wait here for its end */
-static uint32_t cal_held_counts[KS_DIE_CLASSES][8][2];
-static uint32_t cal_held_frames;
+/* frames whose CRC passes while a derivation holds the tables wait here for its end, each with
+   its own counts, because the pattern-count rule and the tracking additions are applied when the
+   frame is added and not when it was corrected */
+typedef struct {
+  int tracked;
+  int classes[2];
+  int weights[2];
+  int records[2];
+  uint32_t counts[2][8][2];
+} cal_frame_t;
+
+static cal_frame_t *cal_held;
+static int cal_held_frames;
+static int cal_held_size;
 
 enum { CAL_IDLE, CAL_WAITING, CAL_HOLDING };
 static int cal_phase;
+
+/* tracking */
+static int track_enable;
+static int track_offsets[KS_DIE_CLASSES];
+static uint32_t track_lows[KS_DIE_CLASSES];
+static uint32_t track_highs[KS_DIE_CLASSES];
+static int track_anchors[KS_DIE_CLASSES];
+static int track_pending_moves[KS_DIE_CLASSES];
+static uint32_t track_move_count;
+static int track_min_count = 4096;
+static int track_gain = 16;
+static int track_dead_band = 2;
+static int track_step_max = 16;
+static int track_limit = 64;
 
 static uint32_t cal_add(uint32_t count, uint32_t value) {
   uint32_t sum = count + value;
   return sum < count ? CAL_SATURATED : sum;
 }
+
+static uint32_t track_add(uint32_t count, uint32_t value) {
+  uint64_t sum = (uint64_t)count + value;
+  return sum > TRACK_SATURATED ? TRACK_SATURATED : (uint32_t)sum;
+}
+
+static int signed8(int value) { return (int8_t)(value & 0xFF); }
 
 static void cal_add_frames(uint32_t frames) {
   cal_frames = cal_add(cal_frames, frames);
@@ -321,14 +355,15 @@ int ks_cal_clear(void) {
   memset(cal_counts, 0, sizeof(cal_counts));
   cal_frames = 0;
   cal_frames_since = 0;
+  ks_track_clear();
   return 0;
 }
 
 int ks_cal_reset(void) {
   ks_cal_clear();
-  memset(cal_held_counts, 0, sizeof(cal_held_counts));
   cal_held_frames = 0;
   cal_phase = CAL_IDLE;
+  ks_track_reset();
   return 0;
 }
 
@@ -353,41 +388,254 @@ int ks_cal_busy(void) { return cal_phase != CAL_IDLE; }
 
 int ks_cal_holding(void) { return cal_phase == CAL_HOLDING; }
 
-unsigned int ks_cal_held_frames(void) { return cal_held_frames; }
+unsigned int ks_cal_held_frames(void) { return (unsigned int)cal_held_frames; }
 
 static int cal_threshold_reached(void) {
   uint32_t threshold = (uint32_t)registers[KS_REG_CAL_FRAME_THRESHOLD] & 0xFFFFu;
   return threshold && cal_frames_since >= threshold;
 }
 
-int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int class_b, int weight_b) {
+/* tracking arithmetic */
+
+int ks_track_log8(unsigned int x) { return ks_cal_log2(x); }
+
+int ks_track_step(unsigned int low, unsigned int high, int gain, int dead_band, int step_max) {
+  if (low == 0) return -step_max;
+  if (high == 0) return step_max;
+
+  int difference = ks_track_log8(low) - ks_track_log8(high);
+  int magnitude = difference < 0 ? -difference : difference;
+  if (magnitude <= dead_band) return 0;
+
+  magnitude = (magnitude * gain) >> 5;
+  if (magnitude > step_max) magnitude = step_max;
+  return difference < 0 ? -magnitude : magnitude;
+}
+
+int ks_track_new_offset(int anchor, int step, int limit) {
+  long offset = (long)anchor - step;
+  if (offset > limit) offset = limit;
+  if (offset < -limit) offset = -limit;
+  return (int)offset;
+}
+
+int ks_sat8(int x) { return x > 127 ? 127 : x < -128 ? -128 : x; }
+
+int ks_sense_offsets(int entry, int pass, int enable, int tracked) {
+  int offset = signed8(tracked);
+  if (!enable) return pass == 0 ? 0 : entry & 0xFFFFFF;
+  if (pass == 0) return (offset & 0xFF) * 0x010101;
+  if (!((entry >> 24) & 1)) return entry & 0xFFFFFF;
+
+  int offsets = 0;
+  for (int lsb = 0; lsb < 24; lsb += 8) offsets |= (ks_sat8(signed8(entry >> lsb) + offset) & 0xFF) << lsb;
+  return offsets;
+}
+
+int ks_sense_record(int offsets) {
+  int hard = (offsets >> 16) & 0xFF;
+  int level = hard == ((offsets >> 8) & 0xFF) && hard == (offsets & 0xFF);
+  return (level << 8) | hard;
+}
+
+/* tracking state */
+
+static void track_forget(int die_class) {
+  track_lows[die_class] = 0;
+  track_highs[die_class] = 0;
+  track_anchors[die_class] = TRACK_UNSET;
+  track_pending_moves[die_class] = 0;
+}
+
+int ks_track_reset(void) {
+  track_enable = 0;
+  memset(track_offsets, 0, sizeof(track_offsets));
+  for (int c = 0; c < KS_DIE_CLASSES; c++) track_forget(c);
+  track_move_count = 0;
+  return ks_track_params(4096, 16, 2, 16, 64);
+}
+
+int ks_track_params(int min_count, int gain, int dead_band, int step_max, int limit) {
+  track_min_count = min_count & 0xFFFFFF;
+  if (track_min_count == 0) track_min_count = 1;
+  track_gain = gain & 0xFF;
+  track_dead_band = dead_band & 0xFF;
+  track_step_max = step_max & 0x7F;
+  track_limit = limit & 0x7F;
+  return 0;
+}
+
+int ks_track_enable(int enable) {
+  track_enable = enable & 1;
+  if (!track_enable) memset(track_pending_moves, 0, sizeof(track_pending_moves));
+  return 0;
+}
+
+int ks_track_write_offset(int die_class, int value) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return -1;
+  track_offsets[die_class] = signed8(value);
+  track_forget(die_class);
+  return 0;
+}
+
+int ks_track_clear(void) {
+  for (int c = 0; c < KS_DIE_CLASSES; c++) track_forget(c);
+  return 0;
+}
+
+int ks_track_pending(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return 0;
+  return track_pending_moves[die_class];
+}
+
+int ks_track_offset(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return 0;
+  return track_offsets[die_class];
+}
+
+unsigned int ks_track_low(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return 0;
+  return track_lows[die_class];
+}
+
+unsigned int ks_track_high(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return 0;
+  return track_highs[die_class];
+}
+
+int ks_track_anchor(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return TRACK_UNSET;
+  return track_anchors[die_class];
+}
+
+unsigned int ks_track_moves(void) { return track_move_count; }
+
+int ks_track_enabled(void) { return track_enable; }
+
+int ks_track_decision(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES || track_anchors[die_class] == TRACK_UNSET) return TRACK_UNSET;
+  int step = ks_track_step(track_lows[die_class], track_highs[die_class], track_gain, track_dead_band,
+                           track_step_max);
+  return ks_track_new_offset(track_anchors[die_class], step, track_limit);
+}
+
+/* a move that changes T cannot finish while a derivation is in progress, since it waits for the
+   tables, so the caller serves it after ks_cal_derive_end */
+int ks_track_move(int die_class) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES || !track_pending_moves[die_class]) return -1;
+  int offset = ks_track_decision(die_class);
+  if (offset == track_offsets[die_class]) {
+    track_forget(die_class);
+    return 0;
+  }
+  if (cal_phase != CAL_IDLE) return -1;
+
+  ks_llr_table_default(die_class);
+  track_offsets[die_class] = offset;
+  memset(cal_counts[die_class], 0, sizeof(cal_counts[die_class]));
+  track_forget(die_class);
+  track_move_count++;
+  return 1;
+}
+
+/* frame addition */
+
+static int cal_frame_of(cal_frame_t *entry, int code_slot, int handle, int tracked, const int classes[2],
+                        const int weights[2], const int records[2]) {
   registers_init();
   ks_code_t *code = ks_code_get(code_slot);
   ks_frame_t *frame = ks_frame_get(handle);
   if (!code || !code->valid || !frame || !frame->decoded_valid) return -1;
   int information_bits = (code->nb - code->mb) * code->z;
   if (information_bits > frame->n) return -1;
-  int classes[2] = {class_a, class_b};
-  int weights[2] = {weight_a, weight_b};
   for (int r = 0; r < 2; r++)
     if (weights[r] && (classes[r] < 0 || classes[r] >= KS_DIE_CLASSES)) return -1;
 
-  uint32_t(*counts)[8][2] = cal_phase == CAL_HOLDING ? cal_held_counts : cal_counts;
+  memset(entry, 0, sizeof(*entry));
+  entry->tracked = tracked;
   for (int r = 0; r < 2; r++) {
+    entry->classes[r] = classes[r];
+    entry->weights[r] = weights[r];
+    entry->records[r] = records[r];
     if (!weights[r]) continue;
-    for (int bit = 0; bit < information_bits; bit++) {
-      uint32_t *count = &counts[classes[r]][ks_frame_pattern_of(frame, r, bit)][frame->decoded[bit] & 1];
-      *count = cal_add(*count, 1);
-    }
+    for (int bit = 0; bit < information_bits; bit++)
+      entry->counts[r][ks_frame_pattern_of(frame, r, bit)][frame->decoded[bit] & 1]++;
+  }
+  return 0;
+}
+
+static int record_level(int record) { return (record >> 8) & 1; }
+
+static void cal_add_frame(const cal_frame_t *entry) {
+  int tracking = entry->tracked && track_enable;
+  int pending[KS_DIE_CLASSES];
+  int added[KS_DIE_CLASSES] = {0};
+  memcpy(pending, track_pending_moves, sizeof(pending));
+
+  /* pattern counts */
+  for (int r = 0; r < 2; r++) {
+    int c = entry->classes[r];
+    if (!entry->weights[r]) continue;
+    if (tracking && !(record_level(entry->records[r]) && signed8(entry->records[r]) == track_offsets[c])) continue;
+    for (int p = 0; p < 8; p++)
+      for (int b = 0; b < 2; b++) cal_counts[c][p][b] = cal_add(cal_counts[c][p][b], entry->counts[r][p][b]);
   }
 
+  /* tracking counts, A before B */
+  if (!tracking) return;
+  for (int r = 0; r < 2; r++) {
+    int c = entry->classes[r];
+    int hard = signed8(entry->records[r]);
+    if (!entry->weights[r] || !record_level(entry->records[r]) || pending[c]) continue;
+    if (track_anchors[c] == TRACK_UNSET) track_anchors[c] = hard;
+    if (hard != track_anchors[c]) continue;
+    track_lows[c] = track_add(track_lows[c], entry->counts[r][5][0] + entry->counts[r][2][1]);
+    track_highs[c] = track_add(track_highs[c], entry->counts[r][4][1] + entry->counts[r][3][0]);
+    added[c] = 1;
+  }
+
+  /* move decisions */
+  for (int c = 0; c < KS_DIE_CLASSES; c++)
+    if (added[c] && (uint64_t)track_lows[c] + track_highs[c] >= (uint64_t)track_min_count)
+      track_pending_moves[c] = 1;
+}
+
+static int cal_count(int tracked, int code_slot, int handle, const int classes[2], const int weights[2],
+                     const int records[2]) {
+  cal_frame_t entry;
+  if (cal_frame_of(&entry, code_slot, handle, tracked, classes, weights, records)) return -1;
+
   if (cal_phase == CAL_HOLDING) {
-    cal_held_frames++;
+    if (cal_held_frames == cal_held_size) {
+      int size = cal_held_size ? 2 * cal_held_size : 8;
+      cal_frame_t *held = (cal_frame_t *)realloc(cal_held, (size_t)size * sizeof(*held));
+      if (!held) return -1;
+      cal_held = held;
+      cal_held_size = size;
+    }
+    cal_held[cal_held_frames++] = entry;
     return 0;
   }
+  cal_add_frame(&entry);
   cal_add_frames(1);
   if (cal_phase == CAL_IDLE && cal_threshold_reached()) return ks_cal_derive_start();
   return 0;
+}
+
+int ks_cal_count_frame_tracked(int code_slot, int handle, int class_a, int weight_a, int record_a, int class_b,
+                               int weight_b, int record_b) {
+  int classes[2] = {class_a, class_b};
+  int weights[2] = {weight_a, weight_b};
+  int records[2] = {record_a, record_b};
+  return cal_count(1, code_slot, handle, classes, weights, records);
+}
+
+/* release 1.0's call counts as if tracking were disabled, whatever the enable */
+int ks_cal_count_frame(int code_slot, int handle, int class_a, int weight_a, int class_b, int weight_b) {
+  int classes[2] = {class_a, class_b};
+  int weights[2] = {weight_a, weight_b};
+  int records[2] = {0, 0};
+  return cal_count(0, code_slot, handle, classes, weights, records);
 }
 
 /* the threshold is compared as a level in every cycle with no derivation in progress, so a write
@@ -465,11 +713,8 @@ unsigned int ks_cal_derive_take(void) {
 int ks_cal_derive_end(void) {
   if (cal_phase == CAL_IDLE) return -1;
   cal_phase = CAL_IDLE;
-  for (int c = 0; c < KS_DIE_CLASSES; c++)
-    for (int p = 0; p < 8; p++)
-      for (int b = 0; b < 2; b++) cal_counts[c][p][b] = cal_add(cal_counts[c][p][b], cal_held_counts[c][p][b]);
-  memset(cal_held_counts, 0, sizeof(cal_held_counts));
-  cal_add_frames(cal_held_frames);
+  for (int f = 0; f < cal_held_frames; f++) cal_add_frame(&cal_held[f]);
+  cal_add_frames((uint32_t)cal_held_frames);
   cal_held_frames = 0;
   return cal_threshold_reached() ? ks_cal_derive_start() : 0;
 }

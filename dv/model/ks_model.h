@@ -289,6 +289,37 @@ int ks_cal_holding(void);
 int ks_cal_threshold_write(int value);
 unsigned int ks_cal_held_frames(void);
 
+/* read-threshold tracking, offsets are signed offset units and a sense record is
+   (level << 8) | (hard & 0xFF) */
+#define KS_TRACK_UNSET (-1000)
+
+int ks_track_log8(unsigned int x);
+int ks_track_step(unsigned int low, unsigned int high, int gain, int dead_band, int step_max);
+int ks_track_new_offset(int anchor, int step, int limit);
+int ks_sat8(int x);
+/* entry is RECIPE_DATA with RELATIVE in bit 24, ignored in pass 0, and the result is o_freq_offsets */
+int ks_sense_offsets(int entry, int pass, int enable, int tracked);
+int ks_sense_record(int offsets);
+int ks_track_reset(void);
+int ks_track_params(int min_count, int gain, int dead_band, int step_max, int limit);
+int ks_track_enable(int enable);
+int ks_track_enabled(void);
+int ks_track_write_offset(int die_class, int value);
+int ks_track_clear(void);
+int ks_cal_count_frame_tracked(int code_slot, int handle, int class_a, int weight_a, int record_a, int class_b,
+                               int weight_b, int record_b);
+int ks_track_pending(int die_class);
+/* the offset that the class would move to now, KS_TRACK_UNSET when A is not set */
+int ks_track_decision(int die_class);
+/* 1 when T changed, 0 when only the counts were cleared, -1 with no pending move or when T would
+   change while a derivation is busy */
+int ks_track_move(int die_class);
+int ks_track_offset(int die_class);
+unsigned int ks_track_low(int die_class);
+unsigned int ks_track_high(int die_class);
+int ks_track_anchor(int die_class);
+unsigned int ks_track_moves(void);
+
 /* prng */
 unsigned int ks_random(unsigned int seed, unsigned int index);
 

@@ -75,6 +75,29 @@ import "DPI-C" function int ks_cal_busy();
 import "DPI-C" function int ks_cal_holding();
 import "DPI-C" function int ks_cal_threshold_write(int value);
 import "DPI-C" function int unsigned ks_cal_held_frames();
+import "DPI-C" function int ks_track_log8(int unsigned x);
+import "DPI-C" function int ks_track_step(int unsigned low, int unsigned high, int gain, int dead_band,
+                                          int step_max);
+import "DPI-C" function int ks_track_new_offset(int anchor, int step, int limit);
+import "DPI-C" function int ks_sat8(int x);
+import "DPI-C" function int ks_sense_offsets(int entry, int pass, int enable, int tracked);
+import "DPI-C" function int ks_sense_record(int offsets);
+import "DPI-C" function int ks_track_reset();
+import "DPI-C" function int ks_track_params(int min_count, int gain, int dead_band, int step_max, int limit);
+import "DPI-C" function int ks_track_enable(int enable);
+import "DPI-C" function int ks_track_enabled();
+import "DPI-C" function int ks_track_write_offset(int die_class, int value);
+import "DPI-C" function int ks_track_clear();
+import "DPI-C" function int ks_cal_count_frame_tracked(int code_slot, int handle, int class_a, int weight_a,
+                                                       int record_a, int class_b, int weight_b, int record_b);
+import "DPI-C" function int ks_track_pending(int die_class);
+import "DPI-C" function int ks_track_decision(int die_class);
+import "DPI-C" function int ks_track_move(int die_class);
+import "DPI-C" function int ks_track_offset(int die_class);
+import "DPI-C" function int unsigned ks_track_low(int die_class);
+import "DPI-C" function int unsigned ks_track_high(int die_class);
+import "DPI-C" function int ks_track_anchor(int die_class);
+import "DPI-C" function int unsigned ks_track_moves();
 import "DPI-C" function int ks_expiry_outcome(int code_slot, int frame, int descriptor_iterations, int replica,
                                               int other_outcome, int status, int passes, int iterations,
                                               int excluded, int sweight_a, int sweight_b, int flags,

@@ -44,6 +44,12 @@ module tb_ks_model;
       void'(ks_frame_free(handle));
     end
 
+    if (ks_sense_offsets(32'h100_0A14, 1, 1, -30) != 32'hE2_EC_F6 || ks_sense_record(32'hE2_E2_E2) != 32'h1E2 ||
+        ks_track_step(32'd64, 32'd16, 16, 2, 16) != 8) begin
+      $error("tracking calls over DPI");
+      errors++;
+    end
+
     selftest_errors = ks_model_selftest();
     if (selftest_errors != 0) $error("%0d model self-test errors", selftest_errors);
     errors += selftest_errors;
