@@ -56,6 +56,8 @@ module tb_calib;
   csr_rsp_t csr_rsp;
   logic load_busy = 1'b0;
   logic swap_pending;
+  logic track_valid;
+  track_change_t track_change;
   llr_table_t table_a_unused;
   llr_table_t table_b_unused;
 
@@ -129,6 +131,9 @@ module tb_calib;
       .o_wr_class         (wr_class),
       .o_wr_table         (wr_table),
       .o_swap_valid       (swap_valid),
+      .i_swap_pending     (swap_pending),
+      .o_track_valid      (track_valid),
+      .o_track_change     (track_change),
       .o_irq              (irq),
       .i_csr_req          (csr_req),
       .o_csr_rsp          (rsp_cal)
@@ -231,6 +236,7 @@ module tb_calib;
       end
       if (irq) irq_pulses++;
       if (swap_valid) swaps++;
+      check(!track_valid, "tracking change while tracking was never enabled");
       if (wr_valid) writes_seen++;
       if (dut.clear_write && int'(dut.commit_state_r) != 0) clears_in_commit++;
       if (cal_rd_valid) begin
@@ -628,7 +634,7 @@ module tb_calib;
     expect_read(CAL_BASE + 16'h014, 32'd0, "CAL_COUNT_SELECT");
     expect_read(CAL_BASE + 16'h018, 32'd0, "CAL_COUNT");
     expect_read(CAL_BASE + 16'h01C, 32'd0, "CAL_FRAMES");
-    csr_access(1'b0, CAL_BASE + 16'h020, '0, rdata, error);
+    csr_access(1'b0, CAL_BASE + 16'h04C, '0, rdata, error);
     check(error && rdata == '0, "read of an unmapped offset");
     csr_access(1'b1, CAL_BASE + 16'hFFC, 32'h1, rdata, error);
     check(error, "write of an unmapped offset");

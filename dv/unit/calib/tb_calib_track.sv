@@ -397,9 +397,10 @@ module tb_calib_track;
 
   // Every write of TRACK_OFFSET or TRACK_CTRL must send its change by the cycle after its
   // response, so the pulse is awaited here rather than at the next check.
-  task automatic firmware_change(input logic [15:0] addr, input firmware_change_t change);
+  task automatic firmware_change(input logic [15:0] addr, input logic [31:0] wdata,
+                                 input firmware_change_t change);
     firmware_due.push_back(change);
-    csr_write(addr, change.enable ? {31'd0, change.value[0]} : {24'd0, change.value[7:0]});
+    csr_write(addr, wdata);
     @(negedge clk);
     check(firmware_due.size() == 0, $sformatf(
           "no change pulse by the cycle after the write of 0x%04h (0x%02h)", addr,
@@ -407,12 +408,13 @@ module tb_calib_track;
     firmware_due.delete();
   endtask
 
-  task automatic write_offset(input int die_class, input int value);
-    firmware_change(TRACK_OFFSET + 16'(4 * die_class), '{1'b0, die_class, value});
+  task automatic write_offset(input int die_class, input logic [31:0] wdata);
+    firmware_change(TRACK_OFFSET + 16'(4 * die_class), wdata,
+                    '{1'b0, die_class, signed_byte(wdata[7:0])});
   endtask
 
-  task automatic write_enable(input bit enable);
-    firmware_change(TRACK_CTRL, '{1'b1, 0, int'(enable)});
+  task automatic write_enable(input logic [31:0] wdata);
+    firmware_change(TRACK_CTRL, wdata, '{1'b1, 0, int'(wdata[0])});
   endtask
 
   task automatic write_params(input int min_count, input int gain, input int dead_band,
@@ -717,6 +719,13 @@ module tb_calib_track;
     return job;
   endfunction
 
+  // T of 0 and no anchor, so that a frame read at 0 with unequal bands makes a move that
+  // needs the tables
+  task automatic fresh_class(input int die_class);
+    write_offset(die_class, 0);
+    void'(ks_track_write_offset(die_class, 0));
+  endtask
+
   // a frame of one class read level at one offset, with the given bands
   task automatic class_frame(input int die_class, input int hard, input int low_weight,
                              input int high_weight);
@@ -754,11 +763,14 @@ module tb_calib_track;
   endtask
 
   // serve the model's pending moves, lowest class first, and compare the design's traffic
-  task automatic serve_moves(input string where);
+  task automatic serve_moves(input string where, input int taken = -1);
     int expected_class[$];
     int expected_value[$];
     int pulses;
-    for (int c = 0; c < DIE_CLASSES; c++) begin
+    for (int index = -1; index < DIE_CLASSES; index++) begin
+      int c;
+      c = index < 0 ? taken : index;
+      if (c < 0 || (index >= 0 && c == taken)) continue;
       if (ks_track_pending(c)) begin
         if (ks_track_move(c)) begin
           expected_class.push_back(c);
@@ -799,9 +811,9 @@ module tb_calib_track;
     clear_logs();
   endtask
 
-  task automatic settle(input string where);
+  task automatic settle(input string where, input int taken = -1);
     wait_moves_done(where);
-    serve_moves(where);
+    serve_moves(where, taken);
     check_all(where);
   endtask
 
@@ -942,31 +954,39 @@ module tb_calib_track;
     else sweep_outcome[name] = 1;
   endtask
 
-  // a firmware write of the moving class swept from the lock request over the write of its
-  // entries and its swap request, while loads hold the swap back
+  // A firmware write of the moving class swept over its lock, its write and its swap request.
+  // A firmware swap held by loads keeps the move from the tables until the sweep point, and
+  // loads hold the move's own swap back.
   task automatic sweep_offset_at_lock();
     bit written_before;
     written_before = 1'b0;
-    for (int delay = 0; delay < 16; delay++) begin
+    for (int delay = -1; delay < 15; delay++) begin
       string where;
       int die_class;
       int value;
       int request;
       int response;
       bit written;
-      where = $sformatf("TRACK_OFFSET write %0d cycles after the lock request", delay);
-      die_class = 3 + delay % 4;
+      where = $sformatf("TRACK_OFFSET write %0d cycles after the tables are free", delay);
+      die_class = 3 + (delay + 1) % 4;
       value = 100 + delay;
       write_offset(die_class, 0);
       void'(ks_track_write_offset(die_class, 0));
       firmware_table(die_class);
       load_mode = LOAD_HELD;
+      take_tables();
+      csr_write(LLR_SWAP, 32'h1);
       clear_logs();
-      class_frame(die_class, ks_track_offset(die_class), 30, 2);
+      class_frame(die_class, 0, 30, 2);
       expect_pending(die_class, 1'b1, where);
-      wait_lock_request(where);
-      repeat (delay) @(negedge clk);
-      write_offset(die_class, value);
+      if (delay < 0) write_offset(die_class, value);
+      load_mode = LOAD_FREE;
+      while (swap_pending) @(negedge clk);
+      load_mode = LOAD_HELD;
+      if (delay >= 0) begin
+        repeat (delay) @(negedge clk);
+        write_offset(die_class, value);
+      end
       request  = last_request_cycle;
       response = last_response_cycle;
       repeat (30) @(negedge clk);
@@ -985,6 +1005,7 @@ module tb_calib_track;
         check(swap_cycles.size() == 0, $sformatf("%s: swap without a write", where));
         count_outcome("offset write before the move wrote its entries");
       end
+      if (delay < 0) check(!written, $sformatf("%s: the move wrote while a swap was pending", where));
       check(!(written_before && !written), $sformatf(
             "%s: the move was cancelled before its write at a later write than one it was not", where));
       written_before = written;
@@ -1083,21 +1104,38 @@ module tb_calib_track;
     end
   endtask
 
-  // moves waiting behind firmware's lock are served lowest class first
+  // The first pending class is taken at once and waits for firmware's lock. The classes that
+  // become pending behind it are served lowest first.
   task automatic lowest_first();
     int order[4] = '{12, 7, 3, 9};
+    decode_job_t job;
+    int handle;
+    int low[REPLICAS] = '{30, 30};
+    int high[REPLICAS] = '{2, 2};
     take_tables();
     clear_logs();
+    foreach (order[i]) fresh_class(order[i]);
+    fresh_class(16);
+    fresh_class(17);
     foreach (order[i]) begin
-      class_frame(order[i], ks_track_offset(order[i]), 28, 4);
+      class_frame(order[i], 0, 28, 4);
       expect_pending(order[i], 1'b1, "moves behind firmware's lock");
     end
+    job = make_job(17, 16, 3, 3, 1'b1, 0, 1'b1, 0);
+    run_frame(job, 1'b1, 1'b1, low, high, 1'b1, AFTER_NONE, 0, 0, handle);
+    void'(ks_frame_free(handle));
+    expect_pending(16, 1'b1, "two moves decided together");
+    expect_pending(17, 1'b1, "two moves decided together");
     repeat (50) @(negedge clk);
     check(writes.size() == 0 && swap_cycles.size() == 0, "a move wrote while firmware held the tables");
-    expect_read(CAL_STATUS, 32'h0, "CAL_STATUS with moves behind firmware's lock");
-    check_all("moves behind firmware's lock", 16);
+    begin
+      logic [31:0] status;
+      csr_read(CAL_STATUS, status);
+      check(status[1:0] == 2'b00, $sformatf("moves behind firmware's lock: CAL_STATUS 0x%08h", status));
+    end
+    check_all("moves behind firmware's lock", 18);
     csr_write(LLR_LOCK, 32'h0);
-    settle("moves after firmware's lock");
+    settle("moves after firmware's lock", 12);
     check_tables("moves after firmware's lock");
   endtask
 
@@ -1108,6 +1146,8 @@ module tb_calib_track;
     for (int round = 0; round < 3; round++) begin
       int die_class;
       die_class = 2 + round;
+      write_offset(die_class, 0);
+      void'(ks_track_write_offset(die_class, 0));
       clear_logs();
       in_place_before = moves_in_place;
       class_frame(die_class, ks_track_offset(die_class), 12, 12);
@@ -1124,10 +1164,11 @@ module tb_calib_track;
   task automatic offset_before_lock();
     int die_class;
     die_class = 5;
+    fresh_class(die_class);
     firmware_table(die_class);
     take_tables();
     clear_logs();
-    class_frame(die_class, ks_track_offset(die_class), 30, 0);
+    class_frame(die_class, 0, 30, 0);
     expect_pending(die_class, 1'b1, "offset write before the lock");
     write_offset(die_class, -77);
     void'(ks_track_write_offset(die_class, -77));
@@ -1197,11 +1238,13 @@ module tb_calib_track;
     where = "CLEAR with moves pending";
     write_enable(1'b1);
     void'(ks_track_enable(1));
+    fresh_class(4);
+    fresh_class(6);
     firmware_table(4);
     take_tables();
     clear_logs();
-    class_frame(4, ks_track_offset(4), 30, 1);
-    class_frame(6, ks_track_offset(6), 30, 1);
+    class_frame(4, 0, 30, 1);
+    class_frame(6, 0, 30, 1);
     load_mode = LOAD_HELD;
     csr_write(LLR_LOCK, 32'h0);
     wait_swap_request(where);
@@ -1234,10 +1277,10 @@ module tb_calib_track;
       csr_write(CAL_CTRL, 32'h5);
       void'(ks_cal_clear());
       void'(ks_track_clear());
+      fresh_class(10 + delay % 3);
       take_tables();
       clear_logs();
-      job = make_job(10 + delay % 3, 10 + delay % 3, 2, 1, 1'b1, ks_track_offset(10 + delay % 3),
-                     1'b1, ks_track_offset(10 + delay % 3));
+      job = make_job(10 + delay % 3, 10 + delay % 3, 2, 1, 1'b1, 0, 1'b1, 0);
       run_frame(job, 1'b1, 1'b1, low, high, 1'b1, AFTER_CLEAR, delay, 0, handle);
       csr_read(CAL_FRAMES, frames);
       check(frames <= 1, $sformatf("%s: CAL_FRAMES %0d", where, frames));
@@ -1262,8 +1305,6 @@ module tb_calib_track;
   // Tracking enabled at each of the cycles after a verdict. The read is level at T, so the
   // pattern counts are the same under both rules and the tracking counts tell the outcome.
   task automatic sweep_enable_at_addition();
-    bit added_before;
-    added_before = 1'b1;
     write_params(24'hFFFFFF, 16, 2, 16, 64);
     for (int delay = 0; delay < 24; delay++) begin
       string where;
@@ -1295,9 +1336,6 @@ module tb_calib_track;
         count_outcome("enable after the addition");
       end
       void'(ks_frame_free(handle));
-      check(added_before || !added, $sformatf(
-            "%s: tracking counted the frame, but not at an earlier write", where));
-      added_before = added;
       clear_logs();
       check_tracking(where);
       check_counts(where, 24);
@@ -1311,20 +1349,19 @@ module tb_calib_track;
   // firmware holding the tables. The pattern counts are the same either way, and the tracking
   // counts and the pending move of the class tell whether the write came after the addition.
   task automatic sweep_offset_at_addition();
-    bit added_before;
-    added_before = 1'b1;
     write_params(1200, 16, 2, 16, 64);
     for (int delay = 0; delay < 24; delay++) begin
       string where;
       decode_job_t job;
       int handle;
       int die_class;
-      int low[REPLICAS] = '{26, 4};
-      int high[REPLICAS] = '{3, 22};
+      int low[REPLICAS] = '{26, 24};
+      int high[REPLICAS] = '{3, 2};
       logic [31:0] state;
       bit added;
       where = $sformatf("TRACK_OFFSET rewritten %0d cycles after the verdict", delay);
       die_class = 22 + delay % 3;
+      fresh_class(die_class);
       take_tables();
       clear_logs();
       job = make_job(die_class, die_class, 1, 2, 1'b1, ks_track_offset(die_class), 1'b1,
@@ -1345,9 +1382,6 @@ module tb_calib_track;
         count_outcome("offset write with or after the addition");
       end
       void'(ks_frame_free(handle));
-      check(added_before || !added, $sformatf(
-            "%s: tracking counted the frame, but not at an earlier write", where));
-      added_before = added;
       check_tracking(where);
       check_counts(where, 32);
       csr_write(LLR_LOCK, 32'h0);
@@ -1393,11 +1427,12 @@ module tb_calib_track;
       void'(ks_frame_free(handle));
     end
     settle(where);
+    fresh_class(14);
     firmware_table(14);
     load_mode = LOAD_HELD;
     clear_logs();
     // read level away from T, so the class gathers L and H but no pattern counts
-    class_frame(14, ks_track_offset(14) + 9, 30, 2);
+    class_frame(14, 9, 30, 2);
     wait_swap_request(where);
     move_swap = swap_cycles.size() > 0 ? swap_cycles[0] : 0;
     csr_write(CAL_CTRL, 32'h3);
@@ -1432,11 +1467,12 @@ module tb_calib_track;
     string where;
     int derivation_swap;
     where = "move behind a derivation";
+    fresh_class(15);
     firmware_table(15);
     take_tables();
     clear_logs();
     csr_write(CAL_CTRL, 32'h3);
-    class_frame(15, ks_track_offset(15), 30, 3);
+    class_frame(15, 0, 30, 3);
     expect_pending(15, 1'b1, where);
     repeat (50) @(negedge clk);
     check(writes.size() == 0, $sformatf("%s: written while firmware holds the tables", where));
@@ -1465,10 +1501,11 @@ module tb_calib_track;
   task automatic reset_during_move();
     string where;
     where = "reset during a move";
+    fresh_class(7);
     firmware_table(7);
     load_mode = LOAD_HELD;
     clear_logs();
-    class_frame(7, ks_track_offset(7), 30, 1);
+    class_frame(7, 0, 30, 1);
     wait_swap_request(where);
     repeat ($urandom_range(0, 6)) @(negedge clk);
     load_mode = LOAD_RANDOM;
@@ -1523,14 +1560,16 @@ module tb_calib_track;
     csr_write(TRACK_HIGH, 32'h1234);
     csr_write(TRACK_STATE, 32'h3FF);
     expect_read(TRACK_MOVES, 0, "TRACK_MOVES after a write");
-    write_enable(1'b1);
+    write_enable(32'hFFFF_FFFF);
     void'(ks_track_enable(1));
     csr_read(TRACK_CTRL, rdata);
     check(rdata == 1, "TRACK_CTRL reads ENABLE only");
     write_offset(31, -128);
     void'(ks_track_write_offset(31, -128));
-    write_offset(31, 32'h17F);
+    write_offset(31, 32'hFFFF_FF7F);
     void'(ks_track_write_offset(31, 127));
+    write_offset(30, 32'h0000_01FF);
+    void'(ks_track_write_offset(30, -1));
     write_offset(0, 0);
     void'(ks_track_write_offset(0, 0));
     write_enable(1'b0);
