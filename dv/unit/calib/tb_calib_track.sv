@@ -162,13 +162,13 @@ module tb_calib_track;
   int last_request_cycle = 0;
   int last_response_cycle = 0;
 
-  // expected state beside the model
+  // expected state
   bit claim_expected = 1'b0;
   slot_t claim_slot = '0;
   int release_pulses = 0;
   int irq_pulses = 0;
 
-  // coverage of the run
+  // run totals
   int frames_counted = 0;
   int frames_dropped = 0;
   int moves_restored = 0;
@@ -250,7 +250,7 @@ module tb_calib_track;
     end
   endtask
 
-  // soft buffer with the shared read latency
+  // soft buffer
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 0; stage < READ_LATENCY - 1; stage++) read_pipe_valid[stage] <= 1'b0;
@@ -281,7 +281,7 @@ module tb_calib_track;
     else if ($urandom_range(0, 19) == 0) load_busy <= !load_busy;
   end
 
-  // port monitor: table traffic, restores and change pulses
+  // port monitor
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_req_q <= 1'b0;
@@ -301,7 +301,7 @@ module tb_calib_track;
       if (irq && !irq_q) irq_pulses++;
       if (release_valid) release_pulses++;
 
-      // a restore: write of the reset table, swap, swap in effect
+      // restore sequence
       for (int c = 0; c < DIE_CLASSES; c++) begin
         if (restore_state[c] == RESTORE_SWAPPED && !swap_pending) restore_state[c] = RESTORE_TAKEN;
       end
@@ -395,8 +395,8 @@ module tb_calib_track;
     check(rdata == value, $sformatf("%s reads 0x%08h, expected 0x%08h", name, rdata, value));
   endtask
 
-  // Every write of TRACK_OFFSET or TRACK_CTRL must send its change by the cycle after its
-  // response, so the pulse is awaited here rather than at the next check.
+  // a write of TRACK_OFFSET or TRACK_CTRL must pulse by the cycle after its response, so the
+  // pulse is awaited here
   task automatic firmware_change(input logic [15:0] addr, input logic [31:0] wdata,
                                  input firmware_change_t change);
     firmware_due.push_back(change);
@@ -453,7 +453,7 @@ module tb_calib_track;
     return {23'd0, record.level, record.hard};
   endfunction
 
-  // tracking registers of every class, the moves and the mirror
+  // tracking state of every class
   task automatic check_tracking(input string where);
     logic [31:0] word;
     for (int c = 0; c < DIE_CLASSES; c++) begin
@@ -536,7 +536,7 @@ module tb_calib_track;
     check(!word[0], "swap never took effect");
   endtask
 
-  // firmware gives a class a table other than the reset one, so that a restore shows
+  // firmware table other than the default
   task automatic firmware_table(input int die_class);
     llr_table_t entries;
     do begin
@@ -551,10 +551,8 @@ module tb_calib_track;
     wait_swap_done();
   endtask
 
-  // One frame in the model and in the soft buffer. The pattern of each bit is drawn against
-  // its decoded bit, so that low_weight / 64 of the bits fall in the band below the hard
-  // threshold with the upper state (pattern 5 with bit 0, 2 with bit 1) and high_weight / 64
-  // in the band above it with the lower state (4 with bit 1, 3 with bit 0).
+  // the pattern of each bit is drawn against its decoded bit, so that low_weight / 64 of the
+  // bits fall in the band that L counts and high_weight / 64 in the band that H counts
   task automatic build_frame(input bit z256, input int low_weight[REPLICAS],
                              input int high_weight[REPLICAS], output int handle);
     int code_slot;
@@ -636,8 +634,7 @@ module tb_calib_track;
     end
   endtask
 
-  // CRC read of the writeback, an optional register write a given number of cycles after the
-  // verdict, and the end of the claim
+  // writeback CRC read
   task automatic read_frame(input decode_job_t job, input bit claimed, input bit good, input bit z256,
                             input after_verdict_t after = AFTER_NONE, input int delay = 0,
                             input logic [31:0] after_value = 0);
@@ -685,7 +682,7 @@ module tb_calib_track;
     end
   endtask
 
-  // The frame is counted by the model here only when no register write meets it.
+  // the model counts the frame here only when no register write meets it
   task automatic run_frame(input decode_job_t job, input bit z256, input bit good,
                            input int low_weight[REPLICAS], input int high_weight[REPLICAS],
                            input bit claim = 1'b1, input after_verdict_t after = AFTER_NONE,
@@ -726,7 +723,6 @@ module tb_calib_track;
     void'(ks_track_write_offset(die_class, 0));
   endtask
 
-  // a frame of one class read level at one offset, with the given bands
   task automatic class_frame(input int die_class, input int hard, input int low_weight,
                              input int high_weight);
     decode_job_t job;
@@ -745,7 +741,7 @@ module tb_calib_track;
     csr_read(TRACK_STATE, state);
   endtask
 
-  // wait until no class that the model holds pending is pending in the design
+  // wait for the design's moves
   task automatic wait_moves_done(input string where);
     for (int c = 0; c < DIE_CLASSES; c++) begin
       if (ks_track_pending(c)) begin
@@ -762,7 +758,7 @@ module tb_calib_track;
     repeat (4) @(negedge clk);
   endtask
 
-  // serve the model's pending moves, lowest class first, and compare the design's traffic
+  // serve the model's moves
   task automatic serve_moves(input string where, input int taken = -1);
     int expected_class[$];
     int expected_value[$];
@@ -829,7 +825,7 @@ module tb_calib_track;
     endcase
   endfunction
 
-  // random frames, settings and firmware writes with every move served in between
+  // random frames
   task automatic random_frames(input int frames, input string name);
     for (int frame = 0; frame < frames; frame++) begin
       decode_job_t job;
@@ -901,7 +897,6 @@ module tb_calib_track;
     end
   endtask
 
-  // the design's pending bit of one class
   task automatic expect_pending(input int die_class, input bit pending, input string where);
     logic [31:0] state;
     read_state(die_class, state);
@@ -954,9 +949,8 @@ module tb_calib_track;
     else sweep_outcome[name] = 1;
   endtask
 
-  // A firmware write of the moving class swept over its lock, its write and its swap request.
-  // A firmware swap held by loads keeps the move from the tables until the sweep point, and
-  // loads hold the move's own swap back.
+  // a firmware swap held by loads keeps the move from the tables until the sweep point, and
+  // loads then hold the move's own swap
   task automatic sweep_offset_at_lock();
     bit written_before;
     written_before = 1'b0;
@@ -1027,8 +1021,7 @@ module tb_calib_track;
           "the lock sweep did not reach both outcomes");
   endtask
 
-  // A firmware write swept over the end of a move: loads hold the swap back until the sweep
-  // point, so the move's change can only follow it.
+  // loads hold the move's swap until the sweep point
   task automatic sweep_offset_at_change(input bit other_class);
     bit moved_before;
     moved_before = 1'b0;
@@ -1104,8 +1097,7 @@ module tb_calib_track;
     end
   endtask
 
-  // The first pending class is taken at once and waits for firmware's lock. The classes that
-  // become pending behind it are served lowest first.
+  // the first pending class is taken at once, so it moves before lower classes decided later
   task automatic lowest_first();
     int order[4] = '{12, 7, 3, 9};
     decode_job_t job;
@@ -1139,7 +1131,26 @@ module tb_calib_track;
     check_tables("moves after firmware's lock");
   endtask
 
-  // a move whose new offset equals T clears its counts and sends nothing
+  // the model keeps the old settings until it has served the move
+  task automatic settings_after_take();
+    string where;
+    where = "settings written behind a taken move";
+    write_params(600, 20, 2, 20, 64);
+    fresh_class(18);
+    take_tables();
+    clear_logs();
+    class_frame(18, 0, 30, 2);
+    expect_pending(18, 1'b1, where);
+    csr_write(TRACK_GAIN, 4);
+    csr_write(TRACK_DEAD_BAND, 0);
+    csr_write(TRACK_STEP_MAX, 3);
+    csr_write(TRACK_LIMIT, 10);
+    csr_write(LLR_LOCK, 32'h0);
+    settle(where);
+    void'(ks_track_params(600, 4, 0, 3, 10));
+  endtask
+
+  // moves in place
   task automatic move_in_place();
     int in_place_before;
     write_params(600, 16, 8, 16, 64);
@@ -1160,7 +1171,7 @@ module tb_calib_track;
     end
   endtask
 
-  // a firmware write of T of a class whose move waits for firmware's lock
+  // offset write before the lock
   task automatic offset_before_lock();
     int die_class;
     die_class = 5;
@@ -1184,7 +1195,7 @@ module tb_calib_track;
     check_tables("offset write before the lock");
   endtask
 
-  // disable with one move waiting for its swap and one for the lock, T nonzero
+  // disable with moves pending
   task automatic disable_with_moves();
     string where;
     where = "TRACK_CTRL disable with moves pending";
@@ -1219,7 +1230,7 @@ module tb_calib_track;
     check_all(where);
     check_tables(where);
 
-    // disabled: every replica with a weight counts, and L and H stay
+    // tracking disabled
     for (int frame = 0; frame < 3; frame++) begin
       decode_job_t job;
       int handle;
@@ -1232,7 +1243,7 @@ module tb_calib_track;
     end
   endtask
 
-  // CLEAR with a move waiting for the lock and one waiting for its swap
+  // CLEAR with moves pending
   task automatic clear_with_moves();
     string where;
     where = "CLEAR with moves pending";
@@ -1264,7 +1275,7 @@ module tb_calib_track;
     check_tables(where);
   endtask
 
-  // CLEAR swept over the addition of a frame that makes a move
+  // CLEAR at the addition
   task automatic sweep_clear_at_addition();
     for (int delay = 0; delay < 24; delay++) begin
       string where;
@@ -1302,8 +1313,8 @@ module tb_calib_track;
           "the CLEAR sweep did not reach both outcomes");
   endtask
 
-  // Tracking enabled at each of the cycles after a verdict. The read is level at T, so the
-  // pattern counts are the same under both rules and the tracking counts tell the outcome.
+  // the read is level at T, so both pattern rules count it and the tracking counts tell the
+  // outcome
   task automatic sweep_enable_at_addition();
     write_params(24'hFFFFFF, 16, 2, 16, 64);
     for (int delay = 0; delay < 24; delay++) begin
@@ -1345,9 +1356,7 @@ module tb_calib_track;
           "the enable sweep did not reach both outcomes");
   endtask
 
-  // T of a class rewritten with its own value at each of the cycles after a verdict, with
-  // firmware holding the tables. The pattern counts are the same either way, and the tracking
-  // counts and the pending move of the class tell whether the write came after the addition.
+  // T is rewritten with its own value, so only the tracking counts tell the outcome
   task automatic sweep_offset_at_addition();
     write_params(1200, 16, 2, 16, 64);
     for (int delay = 0; delay < 24; delay++) begin
@@ -1404,7 +1413,7 @@ module tb_calib_track;
     wait_swap_done();
   endtask
 
-  // a derivation started while a move waits for its swap waits for that swap
+  // derivation behind a move
   task automatic derivation_behind_move();
     string where;
     logic [31:0] word;
@@ -1462,7 +1471,7 @@ module tb_calib_track;
     check_tables(where);
   endtask
 
-  // a move decided while a derivation waits for firmware's lock waits for the derivation
+  // move behind a derivation
   task automatic move_behind_derivation();
     string where;
     int derivation_swap;
@@ -1497,7 +1506,7 @@ module tb_calib_track;
     check_tables(where);
   endtask
 
-  // reset while a move waits for its swap
+  // reset during a move
   task automatic reset_during_move();
     string where;
     where = "reset during a move";
@@ -1518,7 +1527,7 @@ module tb_calib_track;
     check_tables(where);
   endtask
 
-  // the register map
+  // register map
   task automatic register_map();
     logic [31:0] rdata;
     bit error;
@@ -1540,7 +1549,7 @@ module tb_calib_track;
       check(error, $sformatf("write of unmapped 0x%04h", addr));
     end
 
-    // widths, the stored minimum of 1 and read-only registers
+    // widths and read-only registers
     csr_write(TRACK_MIN_COUNT, 32'hFFFF_FFFF);
     expect_read(TRACK_MIN_COUNT, 32'h00FF_FFFF, "TRACK_MIN_COUNT width");
     csr_write(TRACK_MIN_COUNT, 0);
@@ -1600,6 +1609,8 @@ module tb_calib_track;
     move_in_place();
     write_params(600, 20, 2, 20, 64);
     lowest_first();
+    settings_after_take();
+    write_params(600, 20, 2, 20, 64);
 
     // firmware writes of T meeting a move
     offset_before_lock();
