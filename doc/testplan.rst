@@ -1207,6 +1207,152 @@ D26 to D44 are deliberate test bugs in the completion path (rtl/seq, rtl/wb, rtl
 
 The escapes of caught bugs in other runs have plain causes. With two ports a port cannot request in the cycle of its answer, so the other port wins the next grant under fixed priority as under round robin (D1, D2 on the small build). The ingest runs bound no channel wait and show their words at most once every 6 cycles, which four ports fit under any order. In tb_ingest_closed_word the reads of the slot start before the word arrives and the transfer is closed only while the reads hold the word, so the request is blocked whatever the read rule and the transfer check (D3, D5). The small soft buffer run drew no close at a word that no read held (D5). At full rate the channel answers each word before the next word of its port is complete, so the write register hold acts only while reads hold a word (D10 on the small build, D14).
 
+Calibration unit tests
+----------------------
+
+tb_calib checks release 1.0's counting, derivation, CLEAR and resets at the ports of ks_calib with tracking never enabled, and fails on any tracking change pulse. tb_calib_track checks read-threshold tracking. It drives ks_calib with the mapper's ks_llr_tables, the soft-buffer model of tb_calib (read latency SOFT_READ_LATENCY) and a writeback model that returns the 8 information columns of a frame with random gaps before its CRC verdict. Loads hold each swap back for random stretches, or for as long as a case needs.
+
+Each frame is built in the reference model on a test code of 8 information columns, at Z of 256 or 128. Its decoded bits come from a one-iteration decode of random LLRs, and the pattern of every information bit is drawn against its decoded bit, so that chosen shares fall in the band that L counts (pattern 5 with bit 0, pattern 2 with bit 1) and in the band that H counts (pattern 4 with bit 1, pattern 3 with bit 0). The model frame holds the same patterns under its scrambling key. The job carries both classes, weight codes and sense records, and a counted frame is passed to ks_cal_count_frame_tracked with them. Expected values come from the model alone.
+
+After every counted frame the testbench waits until every class that the model holds pending has ended its move in the design (TRACK_STATE.PENDING), and then serves the model's pending moves with ks_track_move. The order is the lowest class first, except that a class taken by the move engine before the others were decided is served first. It then makes the checks below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - check
+     - rule
+   * - tracking registers
+     - TRACK_LOW, TRACK_HIGH and TRACK_STATE (anchor, ANCHOR_SET, PENDING) of all 32 classes, TRACK_OFFSET0 to 31 and TRACK_MOVES equal the model's
+   * - pattern counts
+     - CAL_COUNT of the classes in use and CAL_FRAMES equal the model's, which applies the tracking rule while enabled and release 1.0's rule while disabled. All 32 classes are compared in the sweeps that use high classes and at the end
+   * - firmware change pulse
+     - every write of TRACK_OFFSET or TRACK_CTRL gives exactly one pulse, with its kind, class and value, by the cycle after the write's response, also when the value is unchanged
+   * - move change pulse
+     - every other pulse is an offset change, and the pulses of a settled frame carry the classes and new offsets of the model's moves that change T, in the model's order
+   * - copy of T
+     - a copy of T and of the enable built from the pulses alone equals TRACK_OFFSET and TRACK_CTRL at every check, so no change is lost or repeated
+   * - restore
+     - a move's pulse must follow a write of its class with the default table, then a swap request, then a cycle with no swap pending. At the pulse no swap is pending and the mapper's active table of the class is the default
+   * - table traffic
+     - the writes and swaps of a settled frame are exactly those of its moves that change T. A move whose new offset equals T writes, swaps and sends nothing. No move raises the interrupt
+   * - tables
+     - both copies of all 32 classes equal the model's tables after each directed case
+
+Before the random frames, firmware gives every class in use a table other than the default, and each directed move starts from such a table, so that a restore changes the active entries. The directed moves start from T of 0 with no anchor (a firmware write of 0), read level at 0 with one band much larger than the other, so that the new offset differs from T.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - case
+     - stimulus and what must be seen
+   * - register map
+     - Reset values, field widths, a TRACK_MIN_COUNT write of 0 read back as 1, writes of the read-only registers ignored, TRACK_OFFSET written with bits above 7 set, and SLVERR for reads and writes of 0x404C, 0x4050, 0x4060, 0x407C and 0x4100.
+   * - disabled and random frames
+     - 6 frames with tracking disabled, then 40 with it enabled, on classes 0 to 7 with random weight codes (one replica of weight 0 at times, both replicas in one class in a quarter), level and non-level reads at T, at the anchor, near T and elsewhere, band shares that include an empty L or H, CRC failures, unclaimed frames and Z of 128 and 256. Between frames, random settings (TRACK_MIN_COUNT from 1 up, TRACK_GAIN of 0 to 255, STEP_MAX and LIMIT of 0 to 127), firmware writes of T, enable writes and firmware tables. 12 more frames follow the reset case.
+   * - moves in place
+     - Three classes read with equal bands at T. Each move must end with no table traffic and no pulse, L, H and A cleared and the pattern counts kept.
+   * - moves behind firmware's lock
+     - Firmware holds the tables while classes 12, 7, 3 and 9 become pending one frame at a time, then 16 and 17 in one frame. Nothing is written and BUSY stays 0. After the lock is given back, class 12 (taken first) moves, then 3, 7, 9, 16 and 17.
+   * - settings behind a taken move
+     - TRACK_GAIN, TRACK_DEAD_BAND, TRACK_STEP_MAX and TRACK_LIMIT are written while a taken move waits for firmware's lock. The move must use the values it was taken with.
+   * - offset write before the lock
+     - A write of T of a class whose move waits for firmware's lock cancels it. The lock request must drop, and no write, swap or move pulse follows when firmware gives the lock back.
+   * - offset write at the lock
+     - A firmware swap held by loads keeps the move from the tables. The write of its class's T is swept from before the release of the loads to 14 cycles after that swap has taken effect, with the move's own swap held. A write that cancels the move before its entries are written leaves no write and no swap. Otherwise the one write of the default table must be no later than the write's response and its swap must follow. A later write point must never see an earlier cancel.
+   * - offset write at the change
+     - The move has written and requested its swap while loads hold it. At the first three points the write of its class's T is made while loads still hold the swap, which they let go after its response, and such a write must cancel the move after its swap. At the others the loads are let go and the write follows 0 to 13 cycles later. Otherwise the move's pulse must come before the write's pulse, and a later write point must never see a cancel where an earlier one saw the move complete. T ends at the written value in both.
+   * - other class at the change
+     - The same sweep with a write of T of another class. The move must complete, and its pulse and the write's pulse must fall in different cycles.
+   * - disable with moves pending
+     - T of classes 1 and 2 is set to 6 and -7, both classes become pending behind firmware's lock, and the move of class 1 writes and requests its swap while loads hold it. TRACK_CTRL is then written with ENABLE 0. Class 1's swap must still take effect with no pulse, class 2 must never write, and T, L, H and A are kept. Three frames with tracking disabled follow.
+   * - CLEAR with moves pending
+     - As above with CLEAR instead of the disable: the written move swaps and sends nothing, the other is cancelled, and L, H, A and the pattern counts of every class are cleared.
+   * - CLEAR at the addition
+     - CLEAR is written at each of the 24 cycles after the verdict of a frame that decides a move while firmware holds the tables. CAL_FRAMES tells whether the frame was added after the CLEAR, with its move pending, or before it, with nothing left.
+   * - enable at the addition
+     - Tracking is enabled at each of the 24 cycles after the verdict of a frame read level at T, which has the same pattern counts under both rules. ANCHOR_SET tells whether the tracking additions took the new enable.
+   * - T rewritten at the addition
+     - T of the frame's class is written with its own value at each of the 24 cycles after the verdict, with firmware holding the tables. ANCHOR_SET tells whether the write came before the addition (the frame gathered and its move is pending) or with or after it (L, H and A clear, no move).
+   * - derivation behind a move
+     - A move writes and requests its swap while loads hold it, and DERIVE is written. BUSY must be set, LLR_STATUS must show the swap pending and calibration not holding the tables, and the derivation must write nothing until the move's swap has taken effect. The moved class, read away from T, has no pattern counts, so the derivation's tables do not depend on the order of its walk and the move's change.
+   * - move behind a derivation
+     - DERIVE is written while firmware holds the tables, and then a frame decides a move. The move's write must follow the derivation's swap, and the tables must be the derived ones with the default table in the moved class.
+   * - reset during a move
+     - Reset a few cycles after a move's swap request, while loads hold the swap. Every tracking register, count and table must read its reset value, with no table traffic, pulse or lock request after the reset.
+
+Every sweep must reach both of its outcomes. The outcome of each point is read from the design and then applied to the model in the matching order.
+
+Results
+~~~~~~~
+
+The figures below are printed by ``make test-one TB=tb_calib_track`` on its default seed, under the simulator and under Verilator, which draw different random values. Both runs pass, and tb_calib passes under both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - measurement
+     - simulator
+     - Verilator
+   * - frames counted, dropped
+     - 197, 5
+     - 193, 6
+   * - moves that changed T, moves in place, moves cancelled
+     - 65, 4, 26
+     - 64, 4, 26
+   * - offset write at the lock: cancelled before the write, after it, while the move held the lock
+     - 4, 12, 1
+     - 5, 11, 1
+   * - offset write at the change: move completed first, cancelled after its swap
+     - 12, 5
+     - 12, 5
+   * - both sweeps at the change: a move's pulse one cycle after the write's pulse
+     - 2
+     - 2
+   * - CLEAR at the addition: before, after
+     - 10, 14
+     - 10, 14
+   * - enable at the addition: before, after
+     - 19, 5
+     - 19, 5
+   * - T rewritten at the addition: before, with or after
+     - 15, 9
+     - 15, 9
+   * - processor time of the run
+     - 6.9 s
+     - 28.9 s (45.6 s of build)
+
+The test also passed under the simulator on seeds 2 to 7 with a random start state of ks_calib, run by hand outside the test list.
+
+Deliberate test bugs on copies of the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bug below was planted in a copy of the repository under ``build/plant/<bug>/``, never in rtl/, by replacing one port connection of ks_cal_track in ks_calib.sv. ``make test-one TB=tb_calib_track SIMULATORS=sim JOBS=1`` was then run in the copy. These are deliberate test bugs, never applied to the RTL that is built or delivered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - bug
+     - connection of the copy
+     - caught by
+   * - D58
+     - ``.i_swap_pending (i_swap_pending)``, ``.i_swap_pending (1'b0)`` (a move sets T before its swap has taken effect)
+     - the restore check at the move's pulse (class 7 changed while its swap was pending), then the pattern counts of every sweep, and assertions of ks_cal_track
+   * - D59
+     - ``.i_clear (clear_write)``, ``.i_clear (1'b0)`` (CLEAR leaves L, H, A and pending moves)
+     - the case CLEAR with moves pending (two moves completed instead of none), then TRACK_LOW, TRACK_HIGH and TRACK_STATE in every later case. No assertion fired
+   * - D60
+     - ``.i_derive_idle (derive_state_r == DERIVE_IDLE)``, ``.i_derive_idle (1'b1)`` (a move does not wait for a derivation)
+     - the case move behind a derivation alone (the move wrote before the derivation's swap). No assertion fired
+
+Not covered
+~~~~~~~~~~~
+
+L and H never reach their saturation at 0xFFFFFF, which takes about 9,000 frames of this test code. A write of TRACK_MIN_COUNT that meets an addition is not tested. The ports do not show whether a move's change was held back a cycle by a firmware change, only that the two pulses fell in different cycles and that none was lost. The phase in which a move holds the tables and has not yet written is reached at one point of the lock sweep per run. The enable sweep uses reads that count the same under both pattern rules, so it does not show which enable the pattern counts took. CAL_STATUS is read only for BUSY and CLAIMED. A move and a derivation that ask for the tables in the same cycle are not tested.
+
 Regression run time
 -------------------
 
