@@ -510,6 +510,14 @@ int ks_track_anchor(int die_class) {
 
 unsigned int ks_track_moves(void) { return track_move_count; }
 
+int ks_track_set(int die_class, unsigned int low, unsigned int high, int anchor) {
+  if (die_class < 0 || die_class >= KS_DIE_CLASSES) return -1;
+  track_lows[die_class] = low & TRACK_SATURATED;
+  track_highs[die_class] = high & TRACK_SATURATED;
+  track_anchors[die_class] = anchor == TRACK_UNSET ? TRACK_UNSET : signed8(anchor);
+  return 0;
+}
+
 int ks_track_enabled(void) { return track_enable; }
 
 int ks_track_decision(int die_class) {

@@ -319,6 +319,8 @@ unsigned int ks_track_low(int die_class);
 unsigned int ks_track_high(int die_class);
 int ks_track_anchor(int die_class);
 unsigned int ks_track_moves(void);
+/* presets L, H and A of a class (KS_TRACK_UNSET leaves A unset), for self-tests near saturation */
+int ks_track_set(int die_class, unsigned int low, unsigned int high, int anchor);
 
 /* prng */
 unsigned int ks_random(unsigned int seed, unsigned int index);

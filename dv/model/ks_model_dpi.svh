@@ -98,6 +98,7 @@ import "DPI-C" function int unsigned ks_track_low(int die_class);
 import "DPI-C" function int unsigned ks_track_high(int die_class);
 import "DPI-C" function int ks_track_anchor(int die_class);
 import "DPI-C" function int unsigned ks_track_moves();
+import "DPI-C" function int ks_track_set(int die_class, int unsigned low, int unsigned high, int anchor);
 import "DPI-C" function int ks_expiry_outcome(int code_slot, int frame, int descriptor_iterations, int replica,
                                               int other_outcome, int status, int passes, int iterations,
                                               int excluded, int sweight_a, int sweight_b, int flags,

@@ -559,6 +559,323 @@ static void test_cal_count(void) {
   ks_frame_free(frame);
 }
 
+/* read-threshold tracking */
+
+static void test_track_arithmetic(void) {
+  CHECK(ks_track_log8(1) == 0 && ks_track_log8(2) == 8 && ks_track_log8(3) == 12 && ks_track_log8(4) == 16,
+        "log8 of 1 to 4");
+  CHECK(ks_track_log8(7) == 22 && ks_track_log8(8) == 24 && ks_track_log8(9) == 25, "log8 of 7, 8 and 9");
+  CHECK(ks_track_log8(15) == 31 && ks_track_log8(16) == 32 && ks_track_log8(17) == 32, "log8 of 15, 16 and 17");
+  CHECK(ks_track_log8(0x7FFFFF) == 183 && ks_track_log8(0x800000) == 184 && ks_track_log8(0xFFFFFF) == 191,
+        "log8 near 2^23 and 2^24");
+
+  /* gain 16, dead band 2, step limit 16 */
+  CHECK(ks_track_step(64, 16, 16, 2, 16) == 8, "L 4 x H: d = 48 - 32, step %d", ks_track_step(64, 16, 16, 2, 16));
+  CHECK(ks_track_step(16, 64, 16, 2, 16) == -8, "H 4 x L: step %d", ks_track_step(16, 64, 16, 2, 16));
+  CHECK(ks_track_step(10, 8, 16, 2, 16) == 0 && ks_track_step(8, 10, 16, 2, 16) == 0, "d = +-2 at the dead band");
+  CHECK(ks_track_step(11, 8, 16, 2, 16) == 1 && ks_track_step(8, 11, 16, 2, 16) == -1,
+        "d = +-3 just beyond the dead band");
+  CHECK(ks_track_step(11, 8, 16, 3, 16) == 0, "d = 3 at a dead band of 3");
+  CHECK(ks_track_step(12, 8, 16, 0, 16) == 2 && ks_track_step(13, 8, 16, 0, 16) == 2, "(4 x 16) >> 5, (5 x 16) >> 5");
+  CHECK(ks_track_step(8, 17, 6, 2, 16) == -1 && ks_track_step(8, 18, 6, 2, 16) == -1,
+        "(8 x 6) >> 5 and (9 x 6) >> 5 round toward zero");
+  CHECK(ks_track_step(5, 5, 255, 0, 127) == 0, "equal counts");
+
+  /* step limit */
+  CHECK(ks_track_step(1u << 20, 1, 16, 2, 16) == 16 && ks_track_step(1, 1u << 20, 16, 2, 16) == -16,
+        "d = 160 limited to 16");
+  CHECK(ks_track_step(1u << 20, 1, 16, 2, 100) == 80 && ks_track_step(1u << 20, 1, 16, 2, 80) == 80 &&
+            ks_track_step(1u << 20, 1, 16, 2, 79) == 79,
+        "d = 160 with gain 16 is 80, at and around the limit");
+  CHECK(ks_track_step(0xFFFFFF, 1, 255, 0, 127) == 127, "(191 x 255) >> 5 limited to 127");
+
+  /* zero counts take the largest step */
+  CHECK(ks_track_step(0, 1000, 16, 2, 16) == -16 && ks_track_step(0, 1, 0, 255, 5) == -5, "zero L");
+  CHECK(ks_track_step(1000, 0, 16, 2, 16) == 16 && ks_track_step(1, 0, 0, 255, 5) == 5, "zero H");
+
+  /* clamp */
+  CHECK(ks_track_new_offset(-20, 4, 64) == -24 && ks_track_new_offset(-20, -4, 64) == -16, "A - step");
+  CHECK(ks_track_new_offset(60, -16, 64) == 64 && ks_track_new_offset(-60, 16, 64) == -64, "clamp at +-64");
+  CHECK(ks_track_new_offset(64, 0, 64) == 64 && ks_track_new_offset(-48, 16, 64) == -64, "clamp at the edge");
+  CHECK(ks_track_new_offset(-128, 127, 127) == -127 && ks_track_new_offset(127, -127, 127) == 127,
+        "A - step beyond 8 bits does not wrap");
+  CHECK(ks_track_new_offset(-30, 5, 0) == 0, "limit 0");
+
+  /* sat8 */
+  CHECK(ks_sat8(127) == 127 && ks_sat8(128) == 127 && ks_sat8(300) == 127, "sat8 at the top");
+  CHECK(ks_sat8(-128) == -128 && ks_sat8(-129) == -128 && ks_sat8(-300) == -128, "sat8 at the bottom");
+  CHECK(ks_sat8(0) == 0 && ks_sat8(-30) == -30, "sat8 inside");
+}
+
+static void test_sense_offsets(void) {
+  /* pass 0 */
+  CHECK(ks_sense_offsets(0, 0, 0, -30) == 0 && ks_sense_offsets(0x1FFFFFF, 0, 0, 5) == 0,
+        "pass 0 with tracking disabled");
+  CHECK(ks_sense_offsets(0, 0, 1, -30) == 0xE2E2E2 && ks_sense_offsets(0x1FFFFFF, 0, 1, -30) == 0xE2E2E2,
+        "pass 0 at T = -30");
+  CHECK(ks_sense_offsets(0x0A1420, 0, 1, 127) == 0x7F7F7F && ks_sense_offsets(0, 0, 1, 0) == 0, "pass 0 at T");
+
+  /* later passes */
+  CHECK(ks_sense_offsets(0x10A1420, 1, 0, -30) == 0x0A1420 && ks_sense_offsets(0x0A1420, 3, 0, -30) == 0x0A1420,
+        "RELATIVE ignored with tracking disabled");
+  CHECK(ks_sense_offsets(0x0EC0A14, 2, 1, -30) == 0xEC0A14, "absolute entry with tracking enabled");
+  CHECK(ks_sense_offsets(0x1EC0A14, 1, 1, -30) == 0xCEECF6, "relative entry -20 10 20 at -30");
+  CHECK(ks_sense_offsets(0x1000000, 1, 1, 12) == 0x0C0C0C, "relative zero entry");
+
+  /* saturation */
+  CHECK(ks_sense_offsets(0x1807F9C, 1, 1, -30) == 0x806180, "relative -128 127 -100 at -30: %06x",
+        ks_sense_offsets(0x1807F9C, 1, 1, -30));
+  CHECK(ks_sense_offsets(0x1807F9C, 1, 1, 30) == 0x9E7FBA, "relative -128 127 -100 at 30: %06x",
+        ks_sense_offsets(0x1807F9C, 1, 1, 30));
+
+  /* records */
+  CHECK(ks_sense_record(0xE2E2E2) == 0x1E2 && ks_sense_record(0) == 0x100, "level records");
+  CHECK(ks_sense_record(0xCEECF6) == 0x0CE && ks_sense_record(0x0A0A0B) == 0x00A &&
+            ks_sense_record(0x0B0A0A) == 0x00B,
+        "records that are not level");
+}
+
+/* gives the first `how_many` information bits from `first` whose decoded bit is `bit` the pattern `pattern` */
+static int set_patterns(int frame, int replica, int first, int how_many, int pattern, int bit) {
+  int index = first;
+  for (int done = 0; done < how_many; index++) {
+    if ((int)((ks_dec_word(frame, index / 32) >> (index % 32)) & 1) != bit) continue;
+    int key = (int)((ks_frame_plane_word(frame, replica, KS_PLANE_HARD, index / 32) >> (index % 32)) & 1) ^
+              (ks_frame_pattern(frame, replica, index) & 1);
+    for (int plane = 0; plane < 3; plane++) {
+      unsigned word = ks_frame_plane_word(frame, replica, plane, index / 32);
+      unsigned value = (unsigned)(((pattern >> plane) & 1) ^ key);
+      word = (word & ~(1u << (index % 32))) | (value << (index % 32));
+      ks_frame_set_plane_word(frame, replica, plane, index / 32, word);
+    }
+    done++;
+  }
+  return index;
+}
+
+static int clean_frame(unsigned seed) {
+  int frame = ks_frame_new(0, KS_CH_CLEAN, 0, seed);
+  ks_frame_merge(frame, 0, 3, 0, 3);
+  ks_decode(0, frame, 20);
+  return frame;
+}
+
+static void test_track_count(void) {
+  ks_code_load_default(0);
+  ks_cal_reset();
+  ks_llr_table_default(3);
+  int plain = clean_frame(61);
+  int weak = clean_frame(62);
+  CHECK(ks_dec_converged(plain) && ks_dec_converged(weak), "tracking frames do not decode");
+
+  /* replica A: L = 6 + 4, H = 3 + 2, replica B: L = 7, H = 1, and patterns that count in neither */
+  int next = set_patterns(weak, 0, 0, 6, 5, 0);
+  next = set_patterns(weak, 0, next, 4, 2, 1);
+  next = set_patterns(weak, 0, next, 3, 4, 1);
+  next = set_patterns(weak, 0, next, 2, 3, 0);
+  next = set_patterns(weak, 0, next, 3, 5, 1);
+  set_patterns(weak, 0, next, 2, 4, 0);
+  next = set_patterns(weak, 1, 2000, 7, 2, 1);
+  next = set_patterns(weak, 1, next, 1, 3, 0);
+  set_patterns(weak, 1, next, 5, 2, 0);
+  CHECK(ks_frame_pattern(weak, 0, 0) == 5 || ks_frame_pattern(weak, 0, 0) == 2 || ks_frame_pattern(weak, 0, 0) == 4 ||
+            ks_frame_pattern(weak, 0, 0) == 3,
+        "pattern of bit 0 not set");
+
+  /* disabled: release 1.0 counts, no tracking */
+  CHECK(ks_cal_count_frame_tracked(0, weak, 3, 3, 0x0EC, 4, 2, 0x105) == 0, "tracked count while disabled");
+  CHECK(ks_cal_total(3) == 32768 && ks_cal_total(4) == 32768 && ks_cal_count(3, 5, 0) == 6 &&
+            ks_cal_count(3, 5, 1) == 3 && ks_cal_count(4, 2, 1) == 7 && ks_cal_count(4, 2, 0) == 5,
+        "pattern counts while disabled");
+  CHECK(ks_track_low(3) == 0 && ks_track_high(3) == 0 && ks_track_anchor(3) == KS_TRACK_UNSET &&
+            ks_track_low(4) == 0 && ks_cal_frames() == 1,
+        "tracking counts while disabled");
+
+  /* level at T: pattern counts and L H, A set by the first counted read */
+  ks_cal_clear();
+  ks_track_params(1000, 16, 2, 16, 64);
+  ks_track_enable(1);
+  CHECK(ks_cal_count_frame_tracked(0, weak, 3, 3, 0x100, 4, 1, 0x100) == 0, "tracked count");
+  CHECK(ks_cal_total(3) == 32768 && ks_cal_total(4) == 32768, "pattern counts of level reads at T");
+  CHECK(ks_track_low(3) == 10 && ks_track_high(3) == 5 && ks_track_anchor(3) == 0, "class 3 L %u H %u A %d",
+        ks_track_low(3), ks_track_high(3), ks_track_anchor(3));
+  CHECK(ks_track_low(4) == 7 && ks_track_high(4) == 1 && ks_track_anchor(4) == 0, "class 4 L %u H %u",
+        ks_track_low(4), ks_track_high(4));
+  CHECK(!ks_track_pending(3) && !ks_track_pending(4) && ks_cal_frames() == 1, "pending below the minimum");
+
+  /* not level, weight 0 */
+  CHECK(ks_cal_count_frame_tracked(0, weak, 3, 3, 0x000, 4, 0, 0x100) == 0, "read not level");
+  CHECK(ks_cal_total(3) == 32768 && ks_cal_total(4) == 32768 && ks_track_low(3) == 10 && ks_track_low(4) == 7 &&
+            ks_cal_frames() == 2,
+        "a read not level or of weight 0 counted");
+  CHECK(ks_cal_count_frame_tracked(0, weak, 40, 0, 0x100, 4, 2, 0x100) == 0, "weight 0 with a class out of range");
+
+  /* reads at another offset: A stays, and pattern counts only at T */
+  CHECK(ks_cal_count_frame_tracked(0, weak, 3, 3, 0x1EC, 5, 3, 0x1EC) == 0, "reads at -20");
+  CHECK(ks_track_low(3) == 10 && ks_track_high(3) == 5 && ks_track_anchor(3) == 0, "read at -20 added to A = 0");
+  CHECK(ks_track_low(5) == 7 && ks_track_high(5) == 1 && ks_track_anchor(5) == -20, "A of class 5 set at -20");
+  CHECK(ks_cal_total(3) == 32768 && ks_cal_total(5) == 0, "pattern counts of reads away from T");
+
+  /* pattern counts at T = -8 only */
+  ks_track_write_offset(6, -8);
+  ks_cal_count_frame_tracked(0, weak, 6, 3, 0x1F8, 6, 3, 0x0F8);
+  CHECK(ks_cal_total(6) == 32768 && ks_cal_count(6, 5, 0) == 6, "pattern counts of level -8 only");
+  CHECK(ks_track_low(6) == 10 && ks_track_anchor(6) == -8, "class 6 L %u", ks_track_low(6));
+
+  /* both replicas in one class, A first */
+  ks_track_clear();
+  CHECK(ks_track_low(3) == 0 && ks_track_anchor(3) == KS_TRACK_UNSET && ks_track_offset(6) == -8, "clear");
+  ks_cal_count_frame_tracked(0, weak, 7, 3, 0x1EC, 7, 3, 0x1EC);
+  CHECK(ks_track_low(7) == 17 && ks_track_high(7) == 6 && ks_track_anchor(7) == -20, "both replicas at -20");
+  ks_cal_count_frame_tracked(0, weak, 8, 3, 0x100, 8, 3, 0x1EC);
+  CHECK(ks_track_low(8) == 10 && ks_track_high(8) == 5 && ks_track_anchor(8) == 0, "A at 0 then B at -20");
+  ks_cal_count_frame_tracked(0, weak, 9, 0, 0x100, 9, 3, 0x1EC);
+  CHECK(ks_track_low(9) == 7 && ks_track_anchor(9) == -20, "B alone sets A");
+
+  /* move decisions, both replicas add in the frame that reaches the minimum */
+  ks_track_params(16, 16, 2, 16, 64);
+  ks_cal_count_frame_tracked(0, weak, 10, 3, 0x100, 11, 3, 0x100);
+  CHECK(!ks_track_pending(10) && !ks_track_pending(11), "pending below 16");
+  ks_cal_count_frame_tracked(0, weak, 11, 3, 0x100, 11, 3, 0x100);
+  CHECK(ks_track_pending(11) && ks_track_low(11) == 7 + 17 && ks_track_high(11) == 1 + 6, "class 11 L %u H %u",
+        ks_track_low(11), ks_track_high(11));
+  ks_cal_count_frame_tracked(0, weak, 10, 3, 0x100, 11, 3, 0x100);
+  CHECK(ks_track_pending(10) && ks_track_low(10) == 20 && ks_track_low(11) == 24,
+        "pending class added to, or 30 not pending");
+  CHECK(ks_cal_total(11) == 4 * 32768 && ks_cal_frames() == 11, "pending class stopped its pattern counts");
+  ks_cal_count_frame_tracked(0, plain, 12, 3, 0x100, 12, 3, 0x100);
+  CHECK(ks_track_anchor(12) == 0 && ks_track_low(12) == 0 && !ks_track_pending(12), "zero counts below 16");
+  ks_track_params(0, 16, 2, 16, 64);
+  ks_cal_count_frame_tracked(0, plain, 12, 3, 0x100, 12, 3, 0x100);
+  CHECK(!ks_track_pending(12), "minimum 0 stores 1");
+  ks_cal_count_frame_tracked(0, weak, 12, 0, 0x100, 12, 3, 0x100);
+  CHECK(ks_track_pending(12), "8 at a minimum of 1");
+
+  /* release 1.0's call ignores the enable */
+  ks_track_params(1000, 16, 2, 16, 64);
+  ks_cal_count_frame(0, weak, 13, 3, 13, 3);
+  CHECK(ks_cal_total(13) == 2 * 32768 && ks_track_low(13) == 0 && ks_track_anchor(13) == KS_TRACK_UNSET,
+        "ks_cal_count_frame with tracking enabled");
+
+  /* cancels */
+  ks_track_enable(0);
+  CHECK(!ks_track_pending(10) && !ks_track_pending(11) && ks_track_low(11) == 24 && ks_track_anchor(11) == 0 &&
+            ks_track_offset(6) == -8,
+        "disable cancels moves and keeps L H A T");
+  ks_cal_count_frame_tracked(0, weak, 11, 3, 0x100, 11, 3, 0x100);
+  CHECK(ks_track_low(11) == 24, "disabled tracking added");
+  ks_track_enable(1);
+  ks_track_params(16, 16, 2, 16, 64);
+  ks_cal_count_frame_tracked(0, weak, 10, 3, 0x100, 11, 3, 0x100);
+  CHECK(ks_track_pending(10) && ks_track_pending(11), "added classes above the minimum not pending");
+  ks_track_enable(0);
+  ks_track_enable(1);
+  ks_cal_count_frame_tracked(0, weak, 15, 3, 0x100, 15, 3, 0x100);
+  CHECK(!ks_track_pending(11) && ks_track_pending(15), "only classes added to are decided");
+  ks_track_params(0x1000000 + 0x10010, 16, 2, 16, 64);
+  ks_cal_count_frame_tracked(0, weak, 11, 3, 0x100, 11, 3, 0x100);
+  CHECK(!ks_track_pending(11) && ks_track_low(11) == 24 + 7 + 17, "minimum of 0x10010 taken from 24 bits");
+  ks_track_params(16, 16, 2, 16, 64);
+  ks_cal_count_frame_tracked(0, weak, 10, 3, 0x100, 11, 3, 0x100);
+  ks_track_write_offset(10, 5);
+  CHECK(!ks_track_pending(10) && ks_track_low(10) == 0 && ks_track_anchor(10) == KS_TRACK_UNSET &&
+            ks_track_offset(10) == 5 && ks_track_pending(11),
+        "write of T[10]");
+  ks_track_write_offset(10, 0x1FE);
+  CHECK(ks_track_offset(10) == -2, "T is 8 bits signed");
+  ks_cal_clear();
+  CHECK(!ks_track_pending(11) && ks_track_low(11) == 0 && ks_track_anchor(11) == KS_TRACK_UNSET &&
+            ks_track_offset(6) == -8 && ks_track_enabled(),
+        "CLEAR");
+
+  /* held frames are added at the end of the derivation, by the rules then */
+  ks_cal_derive_start();
+  ks_cal_derive_take();
+  ks_cal_count_frame_tracked(0, weak, 3, 3, 0x100, 3, 0, 0);
+  CHECK(ks_track_low(3) == 0 && ks_cal_total(3) == 0, "held frame added early");
+  ks_track_write_offset(3, -20);
+  ks_cal_derive_end();
+  CHECK(ks_track_low(3) == 10 && ks_track_anchor(3) == 0 && ks_cal_total(3) == 0 && ks_cal_frames() == 1,
+        "held frame at the end, class 3 L %u total %u", ks_track_low(3), ks_cal_total(3));
+
+  /* saturation at 2^24 - 1 */
+  ks_track_set(14, 0xFFFFF8, 0xFFFFFC, 0);
+  ks_cal_count_frame_tracked(0, weak, 14, 3, 0x100, 14, 0, 0);
+  CHECK(ks_track_low(14) == 0xFFFFFF && ks_track_high(14) == 0xFFFFFF && ks_track_pending(14),
+        "L and H saturate");
+
+  ks_track_reset();
+  CHECK(!ks_track_enabled() && ks_track_offset(6) == 0 && ks_track_low(3) == 0 && !ks_track_pending(14) &&
+            ks_track_moves() == 0,
+        "tracking reset");
+  ks_cal_reset();
+  ks_frame_free(plain);
+  ks_frame_free(weak);
+}
+
+static void test_track_move(void) {
+  ks_code_load_default(0);
+  ks_cal_reset();
+  int weak = clean_frame(62);
+  int next = set_patterns(weak, 0, 0, 6, 5, 0);
+  next = set_patterns(weak, 0, next, 4, 2, 1);
+  next = set_patterns(weak, 0, next, 3, 4, 1);
+  set_patterns(weak, 0, next, 2, 3, 0);
+
+  /* L 10, H 5 at A = -20: d = 26 - 18 = 8, step (8 x 16) >> 5 = 4, N = -24 */
+  ks_track_enable(1);
+  ks_track_params(15, 16, 2, 16, 64);
+  ks_cal_count_frame_tracked(0, weak, 3, 3, 0x1EC, 4, 3, 0x100);
+  ks_cal_count_frame_tracked(0, weak, 4, 3, 0x100, 4, 0, 0);
+  CHECK(ks_track_pending(3) && ks_track_pending(4) && ks_track_decision(3) == -24 && ks_track_decision(4) == -4,
+        "decisions %d and %d", ks_track_decision(3), ks_track_decision(4));
+  CHECK(ks_track_move(5) == -1, "move of a class with none pending");
+  ks_cal_count_frame_tracked(0, weak, 3, 3, 0x100, 3, 0, 0);
+  CHECK(ks_cal_total(3) == 32768 && ks_track_low(3) == 10, "pending class 3 at T");
+
+  /* a move that changes T waits for a derivation */
+  ks_cal_derive_start();
+  CHECK(ks_track_move(3) == -1 && ks_track_pending(3) && ks_track_offset(3) == 0, "move during a derivation");
+  ks_cal_derive_take();
+  ks_cal_derive_end();
+  ks_llr_table_set(3, 5, 9);
+  ks_llr_table_set(4, 5, 9);
+  CHECK(ks_track_move(3) == 1, "move of class 3");
+  CHECK(ks_track_offset(3) == -24 && ks_track_moves() == 1 && !ks_track_pending(3) && ks_track_low(3) == 0 &&
+            ks_track_high(3) == 0 && ks_track_anchor(3) == KS_TRACK_UNSET,
+        "class 3 after its move");
+  CHECK(ks_cal_total(3) == 0 && ks_llr_table_get(3, 5) == ks_llr_default_entry(5), "pattern counts or entries kept");
+  CHECK(ks_cal_total(4) == 2 * 32768 && ks_llr_table_get(4, 5) == 9, "class 4 changed by the move of class 3");
+
+  /* N == T: counts cleared, nothing else */
+  ks_track_params(15, 16, 8, 16, 64);
+  ks_track_write_offset(4, -4);
+  ks_cal_count_frame_tracked(0, weak, 4, 3, 0x1FC, 4, 0, 0);
+  CHECK(ks_track_pending(4) && ks_track_decision(4) == -4, "decision inside the dead band");
+  CHECK(ks_track_move(4) == 0 && ks_track_offset(4) == -4 && ks_track_moves() == 1 && !ks_track_pending(4) &&
+            ks_track_low(4) == 0 && ks_track_anchor(4) == KS_TRACK_UNSET,
+        "move to the same offset");
+  CHECK(ks_cal_total(4) == 3 * 32768 && ks_llr_table_get(4, 5) == 9, "counts or entries of a move to the same offset");
+
+  /* a step of 0 away from T still moves */
+  ks_cal_count_frame_tracked(0, weak, 4, 3, 0x1F0, 4, 0, 0);
+  CHECK(ks_track_decision(4) == -16 && ks_track_move(4) == 1 && ks_track_offset(4) == -16 && ks_track_moves() == 2,
+        "step 0 from A = -16 with T = -4");
+
+  /* clamp at the limit */
+  ks_track_params(15, 255, 0, 127, 10);
+  ks_cal_count_frame_tracked(0, weak, 4, 3, 0x1F0, 4, 0, 0);
+  CHECK(ks_track_decision(4) == -10 && ks_track_move(4) == 1 && ks_track_offset(4) == -10, "clamp at -10");
+  ks_track_set(4, 0, 5, -10);
+  CHECK(ks_track_decision(4) == 10, "zero L from -10 with step limit 127");
+
+  ks_cal_reset();
+  CHECK(ks_track_offset(3) == 0 && ks_track_moves() == 0 && !ks_track_enabled(), "reset after moves");
+  ks_llr_table_default(3);
+  ks_llr_table_default(4);
+  ks_frame_free(weak);
+}
+
 int ks_model_selftest(void) {
   errors = 0;
   test_crc();
@@ -572,5 +889,9 @@ int ks_model_selftest(void) {
   test_cal_arithmetic();
   test_cal_derive();
   test_cal_count();
+  test_track_arithmetic();
+  test_sense_offsets();
+  test_track_count();
+  test_track_move();
   return errors;
 }
