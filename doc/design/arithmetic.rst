@@ -137,3 +137,45 @@ Calibration keeps, for each die class, pattern and decoded bit, a 32-bit saturat
      entry = sign(D) x ((|D| x scale + 8) >> 4), saturated to -63 to 63
 
 scale is CAL_SCALE (8 bits). A class below CAL_MIN_COUNT is not written and keeps its entries.
+
+Read-threshold tracking step
+----------------------------
+
+Offsets are signed 8-bit values in offset units of the flash request, and sat8 clamps a signed sum to -128 to 127. A sense of a replica whose die class is c takes T = T[c] from the sequencer's mirror, together with the mirror's enable.
+
+================================== ==================================================================
+sense                              offsets of hard, strobe 1 and strobe 2
+================================== ==================================================================
+tracking disabled, pass 0          0, 0, 0
+tracking disabled, pass p >= 1     the three offsets of entry p, whatever its RELATIVE bit
+tracking enabled, pass 0           T, T, T
+tracking enabled, relative entry   sat8(o + T) for each offset o of the entry
+tracking enabled, absolute entry   the three offsets of the entry
+================================== ==================================================================
+
+The sense record of a replica is its hard offset and a level bit, which is set when all three offsets of the sense are equal. Only level reads feed the tracking counts.
+
+From the frame counts of a replica (the information bits of the frame, binned by descrambled pattern and decoded bit), calibration forms two sums:
+
+.. code-block:: text
+
+   L = count(pattern 5, bit 0) + count(pattern 2, bit 1)
+   H = count(pattern 4, bit 1) + count(pattern 3, bit 0)
+
+A class adds the L and H of every counted replica read at its anchor A into 24-bit counts that saturate at 0xFFFFFF. When L + H of the class reaches TRACK_MIN_COUNT, the new offset N is computed from L, H and A of the class and from the registers TRACK_GAIN, TRACK_DEAD_BAND, TRACK_STEP_MAX and TRACK_LIMIT as follows:
+
+.. code-block:: text
+
+   log8(x) = 8e + f   for x >= 1, where 2^e <= x < 2^(e+1) and f is the three bits that follow
+                      the leading one (padded with zeros when e < 3)
+   L = 0:   step = -TRACK_STEP_MAX
+   H = 0:   step = +TRACK_STEP_MAX
+   else:
+     d = log8(L) - log8(H)
+     |d| <= TRACK_DEAD_BAND:  step = 0
+     otherwise:               step = sign(d) x min((|d| x TRACK_GAIN) >> 5, TRACK_STEP_MAX)
+   N = A - step, clamped to -TRACK_LIMIT .. +TRACK_LIMIT
+
+log8 is the leading-one logarithm of the LLR derivation, applied to the count itself and not to the count plus one. The product is truncated, so the step is rounded toward zero, and TRACK_GAIN / 4 is the step in offset units for each doubling of L / H. The difference A - step is formed before the clamp and never wraps. L takes precedence when both counts are zero, which cannot occur because TRACK_MIN_COUNT is at least 1. When N equals the class's T, the decision only clears L, H and A.
+
+For example, with the reset values (gain 16, dead band 2, step limit 16, limit 64), A = -16, L = 3,881 and H = 326, log8(3,881) = 8 x 11 + 7 = 95 and log8(326) = 8 x 8 + 2 = 66, so d = 29. The step is (29 x 16) >> 5 = 14, and N = -16 - 14 = -30. With A = -30, L = 2,218 and H = 1,908, log8 gives 88 and 86, d = 2 lies inside the dead band, and N = -30 leaves a T of -30 unchanged.
