@@ -113,6 +113,20 @@ class total saturated                derived with a minimum of 0xFFFFFFFF
 
 It also counts a decoded frame and compares the counts with a bit-by-bit recount of the patterns and decoded words, checks that a replica of weight code 0 adds nothing, that two replicas of one class add twice, that counts stop at 0xFFFFFFFF and that the frame threshold is reached.
 
+For tracking it checks log8 at powers of two and their neighbours, every branch of the step (both signs, the dead band at its edge and one beyond, the step limit, zero L and zero H), the clamp at both ends, sat8 and the sense offsets of pass 0 and of relative and absolute entries, with and without tracking, on hand-worked values. The count rules are checked on decoded frames whose weak patterns were placed bit by bit, so that L and H of each replica are known (10 and 5 for replica A, 7 and 1 for replica B).
+
+Read-threshold tracking
+-----------------------
+
+The model keeps T, L, H, A and the pending move of every class, the enable, TRACK_MOVES and the five TRACK registers, with the arithmetic of the section "Read-threshold tracking step". ks_sense_offsets gives the offsets of one sense from a RECIPE_DATA value with its RELATIVE bit, and ks_sense_record the record of one sense. ks_cal_count_frame_tracked counts a frame with both records, so a read adds to the pattern counts only at T of its class while tracking is enabled, and replica A adds to L and H before replica B. ks_cal_count_frame counts as release 1.0 did and never touches the tracking counts, whatever the enable. Where the hardware leaves the model a choice, it takes the following:
+
+* A move is decided once the whole frame has been added, so both replicas of one class add in the frame that reaches TRACK_MIN_COUNT. Only a class that took an addition in that frame is decided. A class whose counts are at or above the minimum without an addition, after a cancel or a lower TRACK_MIN_COUNT, waits for its next one.
+* A frame held by a derivation is kept whole with its records and added at the end of the derivation, under the enable, T and pending moves of that moment.
+* Moves are served only when asked (ks_track_move), and a test asks for the lowest pending class first. A move that would change T returns -1 and changes nothing while a derivation is busy, because the hardware's move waits for the derivation to end. A move writes the reset entries of the class, changes T, clears its pattern counts and steps TRACK_MOVES in one call, so a cancel that meets a move after its entries were written is left to the testbench, which then restores the reset entries itself (ks_llr_table_default).
+* ks_track_decision gives the offset that a move of the class would take now, and ks_track_set presets L, H and A for tests near saturation.
+
+ks_cal_clear clears L, H and A of every class and cancels every pending move, as CLEAR does, and ks_cal_reset also resets T, the enable, TRACK_MOVES and the TRACK registers.
+
 Programming interface
 ---------------------
 
@@ -127,6 +141,7 @@ decoder            ks_decode, ks_dec_converged, ks_dec_layers, ks_dec_iterations
 registers          ks_reg_set, ks_reg_get, ks_reg_defaults (reset values of the interface specification, including CAL_MIN_COUNT, CAL_SCALE and CAL_FRAME_THRESHOLD), ks_budget, ks_die_class_set
 jobs               ks_job_new, ks_job_pass, ks_job_host_error, ks_job_field, ks_job_dma_byte, ks_job_free
 calibration        ks_cal_clear, ks_cal_count_frame, ks_cal_count, ks_cal_count_set, ks_cal_total, ks_cal_frames, ks_cal_frames_since, ks_cal_log2, ks_cal_entry, ks_cal_derive, and ks_cal_threshold_write (a CAL_FRAME_THRESHOLD write, which starts a derivation at once when the frames since the last one reach it)
+tracking           ks_track_log8, ks_track_step, ks_track_new_offset, ks_sat8, ks_sense_offsets, ks_sense_record, ks_track_reset, ks_track_params, ks_track_enable, ks_track_write_offset, ks_track_clear, ks_cal_count_frame_tracked, ks_track_pending, ks_track_decision, ks_track_move, ks_track_offset, ks_track_low, ks_track_high, ks_track_anchor (KS_TRACK_UNSET, -1000, while A is not set), ks_track_moves, ks_track_enabled and ks_track_set
 expiry             ks_job_matches (a reported completion against a finished job) and ks_expiry_outcome (the replica outcome, delivered or timed out, whose completion equals the reported one)
 CRC                ks_crc32c_byte (one update step, start at 0xFFFFFFFF and invert at the end), ks_crc32c_string, ks_crc32c_frame
 ================== ================================================================================
