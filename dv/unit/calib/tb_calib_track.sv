@@ -1456,8 +1456,11 @@ module tb_calib_track;
     wait_derivation_done();
     repeat (20) @(negedge clk);
     foreach (writes[i]) begin
-      if (i > 0) check(writes[i].cycle > move_swap, $sformatf("%s: write before the move's swap", where));
+      if (i > 0) check(writes[i].cycle > move_change_cycle() && move_change_cycle() > move_swap,
+                       $sformatf("%s: derivation wrote in cycle %0d, move changed T in %0d", where,
+                                 writes[i].cycle, move_change_cycle()));
     end
+    check(writes.size() > 1, $sformatf("%s: the derivation wrote no class", where));
     check(swap_cycles.size() == 2, $sformatf("%s: %0d swaps, expected 2", where, swap_cycles.size()));
     check(move_changes() == 1, $sformatf("%s: %0d move changes", where, move_changes()));
     check(ks_track_move(14) == 1, "model: move of class 14 kept T");
