@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. tb_calib is listed there at present.
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. No test is listed there at present.
 
 Weaknesses
 ----------
@@ -24,8 +24,6 @@ Weaknesses
 Verification gaps
 -----------------
 
-- tb_calib reads offset 0x4020 of region 0x4 and expects an error, but that offset is now TRACK_CTRL, so tb_calib fails that one check under both simulators (``make test-one TB=tb_calib``) and is listed in ``dv/known_failures.txt``. A copy of tb_calib whose probe reads 0x4050, which is still unmapped, passed under both simulators outside the suite, so calibration with tracking disabled behaves as in release 1.0 as far as tb_calib checks it.
-- No test of the suite enables threshold tracking. tb_calib runs with tracking disabled, and the top level does not yet connect the tracking ports of ks_calib. ks_cal_track alone was run outside the suite in a directed testbench with a simple model of the tables: the addition rules with both replicas in one class, 300 moves of random counts and parameters against the step arithmetic of the design document, a TRACK_OFFSET write at each of 24 cycles after a decision, a cancel while the change waits for the commit, cancels by disabling and by CLEAR, and a change held a cycle by a firmware change. That testbench is not part of the project, and neither the derivation meeting a move nor the pattern-count rule inside ks_calib has been simulated.
 - Under load with every port at one beat a cycle no run holds tready low, because on the default code the ingest keeps up (make test-one TB=tb_top_large_load_snr_full_rate). The block's own backpressure is exercised at the top level only by tb_top_backpressure and tb_top_large_backpressure, on codes whose columns exceed the full-rate limits, and not under load.
 - A port's words held behind loads of their own slot cannot be produced at the top level except by stale packets. That case is tested at unit level (tb_soft_buffer) and at the sense-path level (tb_ingest_closed_word).
 - The slot probe of the top-level tests holds a released slot to the allocator's return bound of NUM_SLOTS + 2 x NUM_PORTS + 6 cycles (14 on the small build, 30 on the large one), while every slot in the top-level tests returned one cycle after its release. A return held back by fewer cycles than the bound passes every test, and the load tests, which fail only below the throughput target, do not see it either. The probe does not follow the slots that the sequencer frees without a load.

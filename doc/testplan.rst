@@ -1276,7 +1276,7 @@ Before the random frames, firmware gives every class in use a table other than t
    * - T rewritten at the addition
      - T of the frame's class is written with its own value at each of the 24 cycles after the verdict, with firmware holding the tables. ANCHOR_SET tells whether the write came before the addition (the frame gathered and its move is pending) or with or after it (L, H and A clear, no move).
    * - derivation behind a move
-     - A move writes and requests its swap while loads hold it, and DERIVE is written. BUSY must be set, LLR_STATUS must show the swap pending and calibration not holding the tables, and the derivation must write nothing until the move's swap has taken effect. The moved class, read away from T, has no pattern counts, so the derivation's tables do not depend on the order of its walk and the move's change.
+     - A move writes and requests its swap while loads hold it, and DERIVE is written. BUSY must be set, LLR_STATUS must show the swap pending and calibration not holding the tables, and the derivation must write nothing until the move has set T, after its swap has taken effect. The moved class is read away from T, so it has no pattern counts and is not derived.
    * - move behind a derivation
      - DERIVE is written while firmware holds the tables, and then a frame decides a move. The move's write must follow the derivation's swap, and the tables must be the derived ones with the default table in the moved class.
    * - reset during a move
@@ -1322,7 +1322,7 @@ The figures below are printed by ``make test-one TB=tb_calib_track`` on its defa
      - 15, 9
    * - processor time of the run
      - 6.9 s
-     - 28.9 s (45.6 s of build)
+     - 30.1 s (55.5 s of build)
 
 The test also passed under the simulator on seeds 2 to 7 with a random start state of ks_calib, run by hand outside the test list.
 
