@@ -12,8 +12,10 @@ module tb_calib_track;
   localparam int WATCHDOG_CYCLES = 6000000;
   localparam int READ_LATENCY = SOFT_READ_LATENCY;
   localparam int INFO_COLUMNS = 8;
+  localparam int DEFAULT_COLUMNS = 128;
   localparam int CODE_Z256 = 0;
   localparam int CODE_Z128 = 1;
+  localparam int CODE_DEFAULT = 2;
   localparam int TEST_SMALL_Z256 = 'h100;
   localparam int TEST_SMALL_Z128 = 'h000;
   localparam int MODEL_MIN_COUNT = 7;
@@ -69,7 +71,8 @@ module tb_calib_track;
     AFTER_NONE,
     AFTER_CLEAR,
     AFTER_ENABLE,
-    AFTER_OFFSET
+    AFTER_OFFSET,
+    AFTER_MIN_COUNT
   } after_verdict_t;
 
   typedef struct {
@@ -141,8 +144,9 @@ module tb_calib_track;
   llr_table_t table_b_unused;
 
   // soft buffer and frame data
-  planes_t soft_planes[INFO_COLUMNS];
-  logic [LANES-1:0] decoded[INFO_COLUMNS];
+  planes_t soft_planes[DEFAULT_COLUMNS];
+  logic [LANES-1:0] decoded[DEFAULT_COLUMNS];
+  int frame_columns = INFO_COLUMNS;
   logic read_pipe_valid[READ_LATENCY-1];
   column_t read_pipe_column[READ_LATENCY-1];
 
@@ -266,7 +270,7 @@ module tb_calib_track;
       if (read_pipe_valid[READ_LATENCY-2]) begin
         for (int r = 0; r < REPLICAS; r++) begin
           for (int p = 0; p < PLANES; p++) begin
-            cal_rd_data[r][p] <= soft_planes[int'(read_pipe_column[READ_LATENCY-2])%INFO_COLUMNS][r][p];
+            cal_rd_data[r][p] <= soft_planes[int'(read_pipe_column[READ_LATENCY-2])][r][p];
           end
         end
       end
@@ -554,19 +558,21 @@ module tb_calib_track;
   // the pattern of each bit is drawn against its decoded bit, so that low_weight / 64 of the
   // bits fall in the band that L counts and high_weight / 64 in the band that H counts
   task automatic build_frame(input bit z256, input int low_weight[REPLICAS],
-                             input int high_weight[REPLICAS], output int handle);
+                             input int high_weight[REPLICAS], output int handle,
+                             input bit default_code = 1'b0);
     int code_slot;
     int z;
-    code_slot = z256 ? CODE_Z256 : CODE_Z128;
+    code_slot = default_code ? CODE_DEFAULT : z256 ? CODE_Z256 : CODE_Z128;
     z = z256 ? LANES : LANES / 2;
+    frame_columns = default_code ? DEFAULT_COLUMNS : INFO_COLUMNS;
     handle = ks_frame_new_data(code_slot, $urandom);
     check(handle >= 0, "model frame");
-    for (int bit_index = 0; bit_index < INFO_COLUMNS * z; bit_index++) begin
+    for (int bit_index = 0; bit_index < frame_columns * z; bit_index++) begin
       void'(ks_frame_set_llr(handle, bit_index, $urandom_range(0, 1) ? 9 : -9));
     end
     void'(ks_decode(code_slot, handle, 1));
 
-    for (int column = 0; column < INFO_COLUMNS; column++) begin
+    for (int column = 0; column < frame_columns; column++) begin
       decoded[column] = '0;
       for (int word = 0; word < z / 32; word++) begin
         decoded[column][32*word+:32] = ks_dec_word(handle, column * z / 32 + word);
@@ -576,7 +582,7 @@ module tb_calib_track;
     // the planes of a new model frame are zero, so its pattern gives the key of each bit
     for (int r = 0; r < REPLICAS; r++) begin
       logic [31:0] words[PLANES];
-      for (int column = 0; column < INFO_COLUMNS; column++) begin
+      for (int column = 0; column < frame_columns; column++) begin
         for (int p = 0; p < PLANES; p++) begin
           for (int word = 0; word < LANES / 32; word++) soft_planes[column][r][p][32*word+:32] = $urandom;
         end
@@ -606,7 +612,7 @@ module tb_calib_track;
         end
       end
     end
-    for (int bit_index = 0; bit_index < INFO_COLUMNS * z; bit_index += 7) begin
+    for (int bit_index = 0; bit_index < frame_columns * z; bit_index += 7) begin
       for (int r = 0; r < REPLICAS; r++) begin
         int pattern;
         pattern = {
@@ -646,7 +652,7 @@ module tb_calib_track;
     @(negedge clk);
     read_start = 1'b0;
     repeat ($urandom_range(1, 4)) @(negedge clk);
-    for (int column = 0; column < INFO_COLUMNS; column++) begin
+    for (int column = 0; column < frame_columns; column++) begin
       read_valid  = 1'b1;
       read_column = column_t'(column);
       read_data   = decoded[column];
@@ -667,6 +673,7 @@ module tb_calib_track;
       repeat (delay) @(negedge clk);
       if (after == AFTER_CLEAR) csr_write(CAL_CTRL, 32'h5);
       else if (after == AFTER_ENABLE) write_enable(after_value[0]);
+      else if (after == AFTER_MIN_COUNT) csr_write(TRACK_MIN_COUNT, after_value);
       else write_offset(int'(after_value[12:8]), signed_byte(after_value[7:0]));
     end
     if (claimed) begin
@@ -1401,6 +1408,85 @@ module tb_calib_track;
           "the TRACK_OFFSET sweep did not reach both outcomes");
   endtask
 
+  // TRACK_MIN_COUNT lowered at each of the cycles after the verdict of a frame that reaches
+  // only the lower value, with firmware holding the tables
+  task automatic sweep_min_count_at_addition();
+    write_params(24'hFFFFFF, 20, 2, 20, 64);
+    for (int delay = 0; delay < 24; delay++) begin
+      string where;
+      decode_job_t job;
+      int handle;
+      int die_class;
+      int low[REPLICAS] = '{28, 26};
+      int high[REPLICAS] = '{2, 3};
+      logic [31:0] state;
+      where = $sformatf("TRACK_MIN_COUNT lowered %0d cycles after the verdict", delay);
+      die_class = 27 + delay % 3;
+      fresh_class(die_class);
+      csr_write(TRACK_MIN_COUNT, 24'hFFFFFF);
+      void'(ks_track_params(24'hFFFFFF, 20, 2, 20, 64));
+      take_tables();
+      clear_logs();
+      job = make_job(die_class, die_class, 3, 2, 1'b1, 0, 1'b1, 0);
+      run_frame(job, 1'b1, 1'b1, low, high, 1'b1, AFTER_MIN_COUNT, delay, 1000, handle);
+      read_state(die_class, state);
+      if (state[9]) begin
+        void'(ks_track_params(1000, 20, 2, 20, 64));
+        count_outcome("TRACK_MIN_COUNT write before the decision");
+      end
+      void'(ks_cal_count_frame_tracked(CODE_Z256, handle, job.class_a, job.weight_a,
+                                       record_of(job.record_a), job.class_b, job.weight_b,
+                                       record_of(job.record_b)));
+      if (!state[9]) begin
+        void'(ks_track_params(1000, 20, 2, 20, 64));
+        count_outcome("TRACK_MIN_COUNT write after the decision");
+      end
+      void'(ks_frame_free(handle));
+      check_tracking(where);
+      check_counts(where, 32);
+      csr_write(LLR_LOCK, 32'h0);
+      settle(where);
+    end
+    check(sweep_outcome.exists("TRACK_MIN_COUNT write before the decision") &&
+          sweep_outcome.exists("TRACK_MIN_COUNT write after the decision"),
+          "the TRACK_MIN_COUNT sweep did not reach both outcomes");
+  endtask
+
+  // One frame of the default code, read 256 times with every information bit in the band that
+  // L counts, takes L of one class from 0 to its saturation in the last frame.
+  task automatic saturate_low();
+    string where;
+    decode_job_t job;
+    int handle;
+    int low[REPLICAS] = '{64, 64};
+    int high[REPLICAS] = '{0, 0};
+    where = "L saturated";
+    write_params(24'hFFFFFF, 16, 2, 16, 64);
+    fresh_class(26);
+    build_frame(1'b1, low, high, handle, 1'b1);
+    take_tables();
+    clear_logs();
+    for (int frame = 0; frame < 256; frame++) begin
+      job = make_job(26, 26, 3, 1, 1'b1, 0, 1'b1, 0);
+      dispatch_job(job, 1'b1);
+      read_frame(job, 1'b1, 1'b1, 1'b1);
+      frames_counted++;
+      void'(ks_cal_count_frame_tracked(CODE_DEFAULT, handle, job.class_a, job.weight_a,
+                                       record_of(job.record_a), job.class_b, job.weight_b,
+                                       record_of(job.record_b)));
+      if (frame % 64 == 63 || frame == 254) begin
+        check_tracking($sformatf("%s, frame %0d", where, frame));
+        expect_pending(26, frame == 255, where);
+      end
+    end
+    check(ks_track_low(26) == 24'hFFFFFF, "model: L of class 26 not saturated");
+    void'(ks_frame_free(handle));
+    frame_columns = INFO_COLUMNS;
+    check_all(where, 32);
+    csr_write(LLR_LOCK, 32'h0);
+    settle(where);
+  endtask
+
   task automatic wait_derivation_done();
     logic [31:0] status;
     int tries;
@@ -1593,6 +1679,7 @@ module tb_calib_track;
   initial begin
     check(ks_code_make_test(CODE_Z256, TEST_SMALL_Z256, 1) >= 0, "test code at Z of 256");
     check(ks_code_make_test(CODE_Z128, TEST_SMALL_Z128, 1) >= 0, "test code at Z of 128");
+    check(ks_code_load_default(CODE_DEFAULT) >= 0, "default code");
     reset_all();
     register_map();
 
@@ -1629,6 +1716,8 @@ module tb_calib_track;
     write_enable(1'b1);
     void'(ks_track_enable(1));
     sweep_offset_at_addition();
+    sweep_min_count_at_addition();
+    saturate_low();
 
     // derivations and moves
     write_enable(1'b1);
