@@ -1212,7 +1212,7 @@ Calibration unit tests
 
 tb_calib checks release 1.0's counting, derivation, CLEAR and resets at the ports of ks_calib with tracking never enabled, and fails on any tracking change pulse. tb_calib_track checks read-threshold tracking. It drives ks_calib with the mapper's ks_llr_tables, the soft-buffer model of tb_calib (read latency SOFT_READ_LATENCY) and a writeback model that returns the 8 information columns of a frame with random gaps before its CRC verdict. Loads hold each swap back for random stretches, or for as long as a case needs.
 
-Each frame is built in the reference model on a test code of 8 information columns, at Z of 256 or 128. Its decoded bits come from a one-iteration decode of random LLRs, and the pattern of every information bit is drawn against its decoded bit, so that chosen shares fall in the band that L counts (pattern 5 with bit 0, pattern 2 with bit 1) and in the band that H counts (pattern 4 with bit 1, pattern 3 with bit 0). The model frame holds the same patterns under its scrambling key. The job carries both classes, weight codes and sense records, and a counted frame is passed to ks_cal_count_frame_tracked with them. Expected values come from the model alone.
+Each frame is built in the reference model on a test code of 8 information columns, at Z of 256 or 128, and in one case on the default code. Its decoded bits come from a one-iteration decode of random LLRs, and the pattern of every information bit is drawn against its decoded bit, so that chosen shares fall in the band that L counts (pattern 5 with bit 0, pattern 2 with bit 1) and in the band that H counts (pattern 4 with bit 1, pattern 3 with bit 0). The model frame holds the same patterns under its scrambling key. The job carries both classes, weight codes and sense records, and a counted frame is passed to ks_cal_count_frame_tracked with them. Expected values come from the model alone.
 
 After every counted frame the testbench waits until every class that the model holds pending has ended its move in the design (TRACK_STATE.PENDING), and then serves the model's pending moves with ks_track_move. The order is the lowest class first, except that a class taken by the move engine before the others were decided is served first. It then makes the checks below.
 
@@ -1275,6 +1275,10 @@ Before the random frames, firmware gives every class in use a table other than t
      - Tracking is enabled at each of the 24 cycles after the verdict of a frame read level at T, which has the same pattern counts under both rules. ANCHOR_SET tells whether the tracking additions took the new enable.
    * - T rewritten at the addition
      - T of the frame's class is written with its own value at each of the 24 cycles after the verdict, with firmware holding the tables. ANCHOR_SET tells whether the write came before the addition (the frame gathered and its move is pending) or with or after it (L, H and A clear, no move).
+   * - TRACK_MIN_COUNT lowered at the addition
+     - TRACK_MIN_COUNT is lowered from 0xFFFFFF to 1000 at each of the 24 cycles after the verdict of a frame whose L + H lies between the two, with firmware holding the tables. PENDING tells whether the decision took the new value, and a class left without a move must stay so.
+   * - L saturated
+     - One frame of the default code with every information bit of both replicas in the band that L counts is read 256 times, which takes L of one class past 0xFFFFFF in the last frame. L must read 0xFFFFFF and the move must be decided only by that frame.
    * - derivation behind a move
      - A move writes and requests its swap while loads hold it, and DERIVE is written. BUSY must be set, LLR_STATUS must show the swap pending and calibration not holding the tables, and the derivation must write nothing until the move has set T, after its swap has taken effect. The moved class is read away from T, so it has no pattern counts and is not derived.
    * - move behind a derivation
@@ -1297,11 +1301,11 @@ The figures below are printed by ``make test-one TB=tb_calib_track`` on its defa
      - simulator
      - Verilator
    * - frames counted, dropped
-     - 197, 5
-     - 193, 6
+     - 478, 4
+     - 472, 7
    * - moves that changed T, moves in place, moves cancelled
-     - 65, 4, 26
-     - 64, 4, 26
+     - 82, 4, 26
+     - 82, 4, 26
    * - offset write at the lock: cancelled before the write, after it, while the move held the lock
      - 4, 12, 1
      - 5, 11, 1
@@ -1320,9 +1324,12 @@ The figures below are printed by ``make test-one TB=tb_calib_track`` on its defa
    * - T rewritten at the addition: before, with or after
      - 15, 9
      - 15, 9
+   * - TRACK_MIN_COUNT lowered at the addition: before the decision, after it
+     - 17, 7
+     - 17, 7
    * - processor time of the run
-     - 6.9 s
-     - 30.1 s (55.5 s of build)
+     - 8.8 s
+     - 42.4 s (63.7 s of build)
 
 The test also passed under the simulator on seeds 2 to 7 with a random start state of ks_calib, run by hand outside the test list.
 
@@ -1351,7 +1358,7 @@ Each bug below was planted in a copy of the repository under ``build/plant/<bug>
 Not covered
 ~~~~~~~~~~~
 
-L and H never reach their saturation at 0xFFFFFF, which takes about 9,000 frames of this test code. A write of TRACK_MIN_COUNT that meets an addition is not tested. The ports do not show whether a move's change was held back a cycle by a firmware change, only that the two pulses fell in different cycles and that none was lost. The phase in which a move holds the tables and has not yet written is reached at one point of the lock sweep per run. The enable sweep uses reads that count the same under both pattern rules, so it does not show which enable the pattern counts took. CAL_STATUS is read only for BUSY and CLAIMED. A move and a derivation that ask for the tables in the same cycle are not tested.
+H never reaches its saturation, which the test reaches for L alone. The ports do not show whether a move's change was held back a cycle by a firmware change, only that the two pulses fell in different cycles and that none was lost. The phase in which a move holds the tables and has not yet written is reached at one point of the lock sweep per run. The enable sweep uses reads that count the same under both pattern rules, so it does not show which enable the pattern counts took. CAL_STATUS is read only for BUSY and CLAIMED. A move and a derivation that ask for the tables in the same cycle cannot be placed from the ports and are not tested.
 
 Regression run time
 -------------------
