@@ -6,8 +6,13 @@ module tb_calib_track;
 
   `include "dv/model/ks_model_dpi.svh"
 
-  import "DPI-C" function int ks_frame_set_plane_word(int handle, int replica, int plane,
-                                                      int word_index, int unsigned value);
+  import "DPI-C" function int ks_frame_set_plane_word(
+    int handle,
+    int replica,
+    int plane,
+    int word_index,
+    int unsigned value
+  );
 
   localparam int WATCHDOG_CYCLES = 6000000;
   localparam int READ_LATENCY = SOFT_READ_LATENCY;
@@ -43,6 +48,7 @@ module tb_calib_track;
   localparam logic [15:0] TRACK_HIGH = 16'h4044;
   localparam logic [15:0] TRACK_STATE = 16'h4048;
   localparam logic [15:0] TRACK_OFFSET = 16'h4080;
+  localparam logic [15:0] UNMAPPED[5] = '{16'h404C, 16'h4050, 16'h4060, 16'h407C, 16'h4100};
   localparam logic [15:0] LLR_LOCK = 16'h2000;
   localparam logic [15:0] LLR_CLASS = 16'h2004;
   localparam logic [15:0] LLR_DATA0 = 16'h2008;
@@ -336,17 +342,21 @@ module tb_calib_track;
           change.firmware = 1'b1;
           void'(firmware_due.pop_front());
         end else begin
-          check(!change.enable, $sformatf("enable change to %0d with no write of TRACK_CTRL",
-                                          track_change.value[0]));
+          check(!change.enable, $sformatf(
+                "enable change to %0d with no write of TRACK_CTRL", track_change.value[0]));
           check(restore_state[change.die_class] == RESTORE_TAKEN, $sformatf(
                 "change of class %0d to %0d before its reset table was written and swapped in (%s)",
-                change.die_class, change.value, restore_state[change.die_class].name()));
-          check(!swap_pending, $sformatf("change of class %0d while a swap is pending",
-                                         change.die_class));
+                change.die_class,
+                change.value,
+                restore_state[change.die_class].name()
+                ));
+          check(!swap_pending, $sformatf(
+                "change of class %0d while a swap is pending", change.die_class));
           if (watch_class == track_change.class_id) begin
             check(watch_table == DEFAULT_TABLE, $sformatf(
                   "change of class %0d while its active table is not the reset table",
-                  change.die_class));
+                  change.die_class
+                  ));
           end
           restore_state[change.die_class] = RESTORE_NONE;
         end
@@ -375,8 +385,8 @@ module tb_calib_track;
     last_request_cycle = cycle;
     do @(negedge clk); while (!csr_rsp.ack);
     last_response_cycle = cycle;
-    rdata   = csr_rsp.rdata;
-    error   = csr_rsp.error;
+    rdata = csr_rsp.rdata;
+    error = csr_rsp.error;
     csr_req = '0;
   endtask
 
@@ -407,8 +417,8 @@ module tb_calib_track;
     csr_write(addr, wdata);
     @(negedge clk);
     check(firmware_due.size() == 0, $sformatf(
-          "no change pulse by the cycle after the write of 0x%04h (0x%02h)", addr,
-          change.value[7:0]));
+          "no change pulse by the cycle after the write of 0x%04h (0x%02h)", addr, change.value[7:0]
+          ));
     firmware_due.delete();
   endtask
 
@@ -464,8 +474,12 @@ module tb_calib_track;
       int anchor;
       logic [31:0] state;
       anchor = ks_track_anchor(c);
-      state = {22'd0, ks_track_pending(c) != 0, anchor != ANCHOR_UNSET,
-               anchor == ANCHOR_UNSET ? 8'd0 : anchor[7:0]};
+      state = {
+        22'd0,
+        ks_track_pending(c) != 0,
+        anchor != ANCHOR_UNSET,
+        anchor == ANCHOR_UNSET ? 8'd0 : anchor[7:0]
+      };
       csr_write(TRACK_SELECT, c);
       expect_read(TRACK_LOW, ks_track_low(c), $sformatf("%s: TRACK_LOW of class %0d", where, c));
       expect_read(TRACK_HIGH, ks_track_high(c), $sformatf("%s: TRACK_HIGH of class %0d", where, c));
@@ -474,13 +488,19 @@ module tb_calib_track;
       check(word == {24'd0, 8'(ks_track_offset(c))}, $sformatf(
             "%s: TRACK_OFFSET%0d reads 0x%08h, expected %0d", where, c, word, ks_track_offset(c)));
       check(mirror_offset[c] == ks_track_offset(c), $sformatf(
-            "%s: changes sent for class %0d end at %0d, expected %0d", where, c, mirror_offset[c],
-            ks_track_offset(c)));
+            "%s: changes sent for class %0d end at %0d, expected %0d",
+            where,
+            c,
+            mirror_offset[c],
+            ks_track_offset(
+                c
+            )
+            ));
     end
     expect_read(TRACK_MOVES, ks_track_moves(), $sformatf("%s: TRACK_MOVES", where));
     csr_read(TRACK_CTRL, word);
-    check(mirror_enable == word[0], $sformatf("%s: enable sent %0b, TRACK_CTRL %0b", where,
-                                              mirror_enable, word[0]));
+    check(mirror_enable == word[0], $sformatf(
+          "%s: enable sent %0b, TRACK_CTRL %0b", where, mirror_enable, word[0]));
   endtask
 
   task automatic check_counts(input string where, input int classes = USED_CLASSES);
@@ -510,8 +530,16 @@ module tb_calib_track;
           entry_t entry;
           entry = entry_t'(word[p/4][8*(p%4)+:ENTRY_W]);
           check(int'(entry) == ks_llr_table_get(c, p), $sformatf(
-                "%s: %s table of class %0d pattern %0d is %0d, expected %0d", where,
-                shadow ? "shadow" : "active", c, p, entry, ks_llr_table_get(c, p)));
+                "%s: %s table of class %0d pattern %0d is %0d, expected %0d",
+                where,
+                shadow ? "shadow" : "active",
+                c,
+                p,
+                entry,
+                ks_llr_table_get(
+                    c, p
+                )
+                ));
         end
       end
     end
@@ -584,13 +612,14 @@ module tb_calib_track;
       logic [31:0] words[PLANES];
       for (int column = 0; column < frame_columns; column++) begin
         for (int p = 0; p < PLANES; p++) begin
-          for (int word = 0; word < LANES / 32; word++) soft_planes[column][r][p][32*word+:32] = $urandom;
+          for (int word = 0; word < LANES / 32; word++)
+          soft_planes[column][r][p][32*word+:32] = $urandom;
         end
         for (int lane = 0; lane < z; lane++) begin
-          int bit_index;
-          int key;
-          int draw;
-          int pattern;
+          int   bit_index;
+          int   key;
+          int   draw;
+          int   pattern;
           logic decoded_bit;
           bit_index = column * z + lane;
           key = ks_frame_pattern(handle, r, bit_index) & 1;
@@ -599,7 +628,8 @@ module tb_calib_track;
           if (draw < low_weight[r]) pattern = decoded_bit ? 2 : 5;
           else if (draw < low_weight[r] + high_weight[r]) pattern = decoded_bit ? 4 : 3;
           else begin
-            do pattern = $urandom_range(0, 7);
+            do
+            pattern = $urandom_range(0, 7);
             while (pattern == (decoded_bit ? 2 : 5) || pattern == (decoded_bit ? 4 : 3));
           end
           for (int p = 0; p < PLANES; p++) begin
@@ -607,7 +637,8 @@ module tb_calib_track;
             words[p][bit_index%32] = pattern[p] ^ key[0];
           end
           if (bit_index % 32 == 31) begin
-            for (int p = 0; p < PLANES; p++) void'(ks_frame_set_plane_word(handle, r, p, bit_index / 32, words[p]));
+            for (int p = 0; p < PLANES; p++)
+            void'(ks_frame_set_plane_word(handle, r, p, bit_index / 32, words[p]));
           end
         end
       end
@@ -641,9 +672,9 @@ module tb_calib_track;
   endtask
 
   // writeback CRC read
-  task automatic read_frame(input decode_job_t job, input bit claimed, input bit good, input bit z256,
-                            input after_verdict_t after = AFTER_NONE, input int delay = 0,
-                            input logic [31:0] after_value = 0);
+  task automatic read_frame(input decode_job_t job, input bit claimed, input bit good,
+                            input bit z256, input after_verdict_t after = AFTER_NONE,
+                            input int delay = 0, input logic [31:0] after_value = 0);
     @(negedge clk);
     read_start = 1'b1;
     read_tag   = job.tag;
@@ -665,8 +696,8 @@ module tb_calib_track;
     crc_valid = 1'b1;
     crc_good  = good;
     #0;
-    check(claimed_read == claimed, $sformatf("claimed read %0b, expected %0b", claimed_read,
-                                             claimed));
+    check(claimed_read == claimed, $sformatf("claimed read %0b, expected %0b", claimed_read, claimed
+          ));
     @(negedge clk);
     crc_valid = 1'b0;
     if (after != AFTER_NONE) begin
@@ -701,9 +732,19 @@ module tb_calib_track;
     if (claim && good) frames_counted++;
     else if (claim) frames_dropped++;
     if (after == AFTER_NONE && claim && good) begin
-      void'(ks_cal_count_frame_tracked(z256 ? CODE_Z256 : CODE_Z128, handle, job.class_a,
-                                       job.weight_a, record_of(job.record_a), job.class_b,
-                                       job.weight_b, record_of(job.record_b)));
+      void'(ks_cal_count_frame_tracked(
+          z256 ? CODE_Z256 : CODE_Z128,
+          handle,
+          job.class_a,
+          job.weight_a,
+          record_of(
+              job.record_a
+          ),
+          job.class_b,
+          job.weight_b,
+          record_of(
+              job.record_b)
+      ));
     end
   endtask
 
@@ -789,23 +830,35 @@ module tb_calib_track;
     foreach (changes[i]) begin
       if (changes[i].firmware) continue;
       if (pulses < expected_class.size()) begin
-        check(changes[i].die_class == expected_class[pulses] &&
-              changes[i].value == expected_value[pulses], $sformatf(
-              "%s: move %0d changed class %0d to %0d, expected class %0d to %0d", where, pulses,
-              changes[i].die_class, changes[i].value, expected_class[pulses],
-              expected_value[pulses]));
+        check(
+            changes[i].die_class == expected_class[pulses] &&
+              changes[i].value == expected_value[pulses],
+            $sformatf(
+            "%s: move %0d changed class %0d to %0d, expected class %0d to %0d",
+            where,
+            pulses,
+            changes[i].die_class,
+            changes[i].value,
+            expected_class[pulses],
+            expected_value[pulses]
+            ));
       end
       pulses++;
     end
-    check(pulses == expected_class.size(), $sformatf("%s: %0d move changes, expected %0d", where,
-                                                     pulses, expected_class.size()));
+    check(pulses == expected_class.size(), $sformatf(
+          "%s: %0d move changes, expected %0d", where, pulses, expected_class.size()));
     check(writes.size() == expected_class.size(), $sformatf(
           "%s: %0d table writes, expected %0d", where, writes.size(), expected_class.size()));
     foreach (writes[i]) begin
       if (i < expected_class.size()) begin
         check(writes[i].die_class == expected_class[i] && writes[i].restored, $sformatf(
-              "%s: write %0d of class %0d (reset table %0b), expected class %0d", where, i,
-              writes[i].die_class, writes[i].restored, expected_class[i]));
+              "%s: write %0d of class %0d (reset table %0b), expected class %0d",
+              where,
+              i,
+              writes[i].die_class,
+              writes[i].restored,
+              expected_class[i]
+              ));
       end
     end
     check(swap_cycles.size() == expected_class.size(), $sformatf(
@@ -823,7 +876,9 @@ module tb_calib_track;
   function automatic int offset_near(input int die_class);
     int anchor;
     anchor = ks_track_anchor(die_class);
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0, 1: return ks_track_offset(die_class);
       2: return anchor == ANCHOR_UNSET ? ks_track_offset(die_class) : anchor;
       3: return ks_track_offset(die_class) + $urandom_range(0, 6) - 3;
@@ -870,12 +925,32 @@ module tb_calib_track;
 
       class_a = $urandom_range(0, USED_CLASSES - 1);
       class_b = $urandom_range(0, 3) == 0 ? class_a : $urandom_range(0, USED_CLASSES - 1);
-      job = make_job(class_a, class_b, $urandom_range(0, 3), $urandom_range(0, 3),
-                     $urandom_range(0, 3) != 0, offset_near(class_a), $urandom_range(0, 3) != 0,
-                     offset_near(class_b));
+      job = make_job(
+          class_a,
+          class_b,
+          $urandom_range(
+              0, 3
+          ),
+          $urandom_range(
+              0, 3
+          ),
+          $urandom_range(
+              0, 3
+          ) != 0,
+          offset_near(
+              class_a
+          ),
+          $urandom_range(
+              0, 3
+          ) != 0,
+          offset_near(
+              class_b)
+      );
       if (job.weight_a == WEIGHT_ZERO && job.weight_b == WEIGHT_ZERO) job.weight_b = WEIGHT_ONE;
       for (int r = 0; r < REPLICAS; r++) begin
-        case ($urandom_range(0, 5))
+        case ($urandom_range(
+            0, 5
+        ))
           0: begin
             low[r]  = 0;
             high[r] = $urandom_range(4, 24);
@@ -895,8 +970,8 @@ module tb_calib_track;
         endcase
       end
       claim = $urandom_range(0, 11) != 0;
-      good = $urandom_range(0, 7) != 0;
-      z256 = $urandom_range(0, 2) != 0;
+      good  = $urandom_range(0, 7) != 0;
+      z256  = $urandom_range(0, 2) != 0;
       csr_write(CAL_CTRL, {31'd0, claim});
       run_frame(job, z256, good, low, high, claim, AFTER_NONE, 0, 0, handle);
       void'(ks_frame_free(handle));
@@ -907,11 +982,17 @@ module tb_calib_track;
   task automatic expect_pending(input int die_class, input bit pending, input string where);
     logic [31:0] state;
     read_state(die_class, state);
-    check(state[9] == pending, $sformatf("%s: class %0d pending %0b, expected %0b", where,
-                                         die_class, state[9], pending));
+    check(state[9] == pending, $sformatf(
+          "%s: class %0d pending %0b, expected %0b", where, die_class, state[9], pending));
     check(ks_track_pending(die_class) == pending, $sformatf(
-          "%s: model has class %0d pending %0b, expected %0b", where, die_class,
-          ks_track_pending(die_class), pending));
+          "%s: model has class %0d pending %0b, expected %0b",
+          where,
+          die_class,
+          ks_track_pending(
+              die_class
+          ),
+          pending
+          ));
   endtask
 
   task automatic wait_lock_request(input string where);
@@ -996,8 +1077,11 @@ module tb_calib_track;
         check(writes.size() == 1 && writes[0].die_class == die_class && writes[0].restored,
               $sformatf("%s: the move wrote other than its class's reset table", where));
         check(writes[0].cycle <= response, $sformatf(
-              "%s: entries written in cycle %0d, after the write's response in %0d", where,
-              writes[0].cycle, response));
+              "%s: entries written in cycle %0d, after the write's response in %0d",
+              where,
+              writes[0].cycle,
+              response
+              ));
         check(swap_cycles.size() == 1, $sformatf("%s: written entries not swapped", where));
         if (grant_cycles.size() > 0 && grant_cycles[0] < request && writes[0].cycle >= request)
           count_outcome("offset write while the move holds the lock");
@@ -1006,9 +1090,12 @@ module tb_calib_track;
         check(swap_cycles.size() == 0, $sformatf("%s: swap without a write", where));
         count_outcome("offset write before the move wrote its entries");
       end
-      if (delay < 0) check(!written, $sformatf("%s: the move wrote while a swap was pending", where));
-      check(!(written_before && !written), $sformatf(
-            "%s: the move was cancelled before its write at a later write than one it was not", where));
+      if (delay < 0)
+        check(!written, $sformatf("%s: the move wrote while a swap was pending", where));
+      check(
+          !(written_before && !written), $sformatf(
+          "%s: the move was cancelled before its write at a later write than one it was not", where
+          ));
       written_before = written;
       load_mode = LOAD_RANDOM;
       void'(ks_track_write_offset(die_class, value));
@@ -1023,8 +1110,8 @@ module tb_calib_track;
       check_all(where);
       check_tables(where);
     end
-    check(sweep_outcome.exists("offset write before the move wrote its entries") &&
-          sweep_outcome.exists("offset write after the move wrote its entries"),
+    check(sweep_outcome.exists("offset write before the move wrote its entries"
+          ) && sweep_outcome.exists("offset write after the move wrote its entries"),
           "the lock sweep did not reach both outcomes");
   endtask
 
@@ -1042,8 +1129,11 @@ module tb_calib_track;
       bit moved;
       int move_cycle;
       int firmware_cycle;
-      where = $sformatf("TRACK_OFFSET write of %s class %0d cycles after the swap is let go",
-                        other_class ? "another" : "the moving", delay);
+      where = $sformatf(
+          "TRACK_OFFSET write of %s class %0d cycles after the swap is let go",
+          other_class ? "another" : "the moving",
+          delay
+      );
       die_class = 8 + (delay + 3) % 6;
       written_class = other_class ? die_class + 8 : die_class;
       value = 110 + delay;
@@ -1072,18 +1162,24 @@ module tb_calib_track;
       move_cycle = move_change_cycle();
       firmware_cycle = firmware_change_cycle();
       check(move_changes() <= 1, $sformatf("%s: %0d move changes", where, move_changes()));
-      if (other_class || delay < 0) check(moved == other_class, $sformatf(
-            "%s: move change %0b, expected %0b", where, moved, other_class));
+      if (other_class || delay < 0)
+        check(moved == other_class, $sformatf(
+              "%s: move change %0b, expected %0b", where, moved, other_class));
       if (moved) begin
-        check(move_cycle != firmware_cycle, $sformatf("%s: two changes in cycle %0d", where,
-                                                      move_cycle));
-        if (!other_class) check(move_cycle < firmware_cycle, $sformatf(
-              "%s: the move changed its class in cycle %0d, after the write's change in %0d",
-              where, move_cycle, firmware_cycle));
+        check(move_cycle != firmware_cycle, $sformatf(
+              "%s: two changes in cycle %0d", where, move_cycle));
+        if (!other_class)
+          check(move_cycle < firmware_cycle, $sformatf(
+                "%s: the move changed its class in cycle %0d, after the write's change in %0d",
+                where,
+                move_cycle,
+                firmware_cycle
+                ));
         if (move_cycle == firmware_cycle + 1) met_in_cycle++;
         void'(ks_track_move(die_class));
         moves_restored++;
-        count_outcome(other_class ? "other class, move completed" : "move completed before the write");
+        count_outcome(
+            other_class ? "other class, move completed" : "move completed before the write");
       end else begin
         check(move_cycle < 0, $sformatf("%s: move change without a move", where));
         void'(ks_llr_table_default(die_class));
@@ -1126,11 +1222,13 @@ module tb_calib_track;
     expect_pending(16, 1'b1, "two moves decided together");
     expect_pending(17, 1'b1, "two moves decided together");
     repeat (50) @(negedge clk);
-    check(writes.size() == 0 && swap_cycles.size() == 0, "a move wrote while firmware held the tables");
+    check(writes.size() == 0 && swap_cycles.size() == 0,
+          "a move wrote while firmware held the tables");
     begin
       logic [31:0] status;
       csr_read(CAL_STATUS, status);
-      check(status[1:0] == 2'b00, $sformatf("moves behind firmware's lock: CAL_STATUS 0x%08h", status));
+      check(status[1:0] == 2'b00, $sformatf(
+            "moves behind firmware's lock: CAL_STATUS 0x%08h", status));
     end
     check_all("moves behind firmware's lock", 18);
     csr_write(LLR_LOCK, 32'h0);
@@ -1231,8 +1329,11 @@ module tb_calib_track;
     check(writes.size() == 1 && writes[0].die_class == 1, $sformatf(
           "%s: %0d writes, expected the one of class 1 before the write", where, writes.size()));
     check(swap_cycles.size() == 1 && move_changes() == 0, $sformatf(
-          "%s: %0d swaps and %0d move changes, expected 1 and 0", where, swap_cycles.size(),
-          move_changes()));
+          "%s: %0d swaps and %0d move changes, expected 1 and 0",
+          where,
+          swap_cycles.size(),
+          move_changes()
+          ));
     clear_logs();
     check_all(where);
     check_tables(where);
@@ -1275,8 +1376,12 @@ module tb_calib_track;
     wait_swap_done();
     repeat (100) @(negedge clk);
     check(writes.size() == 1 && swap_cycles.size() == 1 && move_changes() == 0, $sformatf(
-          "%s: %0d writes, %0d swaps, %0d move changes, expected 1, 1, 0", where, writes.size(),
-          swap_cycles.size(), move_changes()));
+          "%s: %0d writes, %0d swaps, %0d move changes, expected 1, 1, 0",
+          where,
+          writes.size(),
+          swap_cycles.size(),
+          move_changes()
+          ));
     clear_logs();
     check_all(where);
     check_tables(where);
@@ -1304,9 +1409,19 @@ module tb_calib_track;
       check(frames <= 1, $sformatf("%s: CAL_FRAMES %0d", where, frames));
       if (frames == 1) begin
         count_outcome("CLEAR before the addition");
-        void'(ks_cal_count_frame_tracked(CODE_Z256, handle, job.class_a, job.weight_a,
-                                         record_of(job.record_a), job.class_b, job.weight_b,
-                                         record_of(job.record_b)));
+        void'(ks_cal_count_frame_tracked(
+            CODE_Z256,
+            handle,
+            job.class_a,
+            job.weight_a,
+            record_of(
+                job.record_a
+            ),
+            job.class_b,
+            job.weight_b,
+            record_of(
+                job.record_b)
+        ));
       end else begin
         count_outcome("CLEAR after the addition");
       end
@@ -1315,9 +1430,8 @@ module tb_calib_track;
       csr_write(LLR_LOCK, 32'h0);
       settle(where);
     end
-    check(sweep_outcome.exists("CLEAR before the addition") &&
-          sweep_outcome.exists("CLEAR after the addition"),
-          "the CLEAR sweep did not reach both outcomes");
+    check(sweep_outcome.exists("CLEAR before the addition") && sweep_outcome.exists(
+          "CLEAR after the addition"), "the CLEAR sweep did not reach both outcomes");
   endtask
 
   // the read is level at T, so both pattern rules count it and the tracking counts tell the
@@ -1346,9 +1460,19 @@ module tb_calib_track;
         void'(ks_track_enable(1));
         count_outcome("enable before the addition");
       end
-      void'(ks_cal_count_frame_tracked(CODE_Z256, handle, job.class_a, job.weight_a,
-                                       record_of(job.record_a), job.class_b, job.weight_b,
-                                       record_of(job.record_b)));
+      void'(ks_cal_count_frame_tracked(
+          CODE_Z256,
+          handle,
+          job.class_a,
+          job.weight_a,
+          record_of(
+              job.record_a
+          ),
+          job.class_b,
+          job.weight_b,
+          record_of(
+              job.record_b)
+      ));
       if (!added) begin
         void'(ks_track_enable(1));
         count_outcome("enable after the addition");
@@ -1358,9 +1482,8 @@ module tb_calib_track;
       check_tracking(where);
       check_counts(where, 24);
     end
-    check(sweep_outcome.exists("enable before the addition") &&
-          sweep_outcome.exists("enable after the addition"),
-          "the enable sweep did not reach both outcomes");
+    check(sweep_outcome.exists("enable before the addition") && sweep_outcome.exists(
+          "enable after the addition"), "the enable sweep did not reach both outcomes");
   endtask
 
   // T is rewritten with its own value, so only the tracking counts tell the outcome
@@ -1380,19 +1503,40 @@ module tb_calib_track;
       fresh_class(die_class);
       take_tables();
       clear_logs();
-      job = make_job(die_class, die_class, 1, 2, 1'b1, ks_track_offset(die_class), 1'b1,
-                     ks_track_offset(die_class));
-      run_frame(job, 1'b1, 1'b1, low, high, 1'b1, AFTER_OFFSET, delay,
-                {19'd0, die_class[4:0], 8'(ks_track_offset(die_class))}, handle);
+      job = make_job(
+          die_class,
+          die_class,
+          1,
+          2,
+          1'b1,
+          ks_track_offset(
+              die_class
+          ),
+          1'b1,
+          ks_track_offset(
+              die_class)
+      );
+      run_frame(job, 1'b1, 1'b1, low, high, 1'b1, AFTER_OFFSET, delay, {
+                19'd0, die_class[4:0], 8'(ks_track_offset(die_class))}, handle);
       read_state(die_class, state);
       added = state[8];
       if (added) begin
         void'(ks_track_write_offset(die_class, ks_track_offset(die_class)));
         count_outcome("offset write before the addition");
       end
-      void'(ks_cal_count_frame_tracked(CODE_Z256, handle, job.class_a, job.weight_a,
-                                       record_of(job.record_a), job.class_b, job.weight_b,
-                                       record_of(job.record_b)));
+      void'(ks_cal_count_frame_tracked(
+          CODE_Z256,
+          handle,
+          job.class_a,
+          job.weight_a,
+          record_of(
+              job.record_a
+          ),
+          job.class_b,
+          job.weight_b,
+          record_of(
+              job.record_b)
+      ));
       if (!added) begin
         void'(ks_track_write_offset(die_class, ks_track_offset(die_class)));
         count_outcome("offset write with or after the addition");
@@ -1403,8 +1547,8 @@ module tb_calib_track;
       csr_write(LLR_LOCK, 32'h0);
       settle(where);
     end
-    check(sweep_outcome.exists("offset write before the addition") &&
-          sweep_outcome.exists("offset write with or after the addition"),
+    check(sweep_outcome.exists("offset write before the addition") && sweep_outcome.exists(
+          "offset write with or after the addition"),
           "the TRACK_OFFSET sweep did not reach both outcomes");
   endtask
 
@@ -1434,9 +1578,19 @@ module tb_calib_track;
         void'(ks_track_params(1000, 20, 2, 20, 64));
         count_outcome("TRACK_MIN_COUNT write before the decision");
       end
-      void'(ks_cal_count_frame_tracked(CODE_Z256, handle, job.class_a, job.weight_a,
-                                       record_of(job.record_a), job.class_b, job.weight_b,
-                                       record_of(job.record_b)));
+      void'(ks_cal_count_frame_tracked(
+          CODE_Z256,
+          handle,
+          job.class_a,
+          job.weight_a,
+          record_of(
+              job.record_a
+          ),
+          job.class_b,
+          job.weight_b,
+          record_of(
+              job.record_b)
+      ));
       if (!state[9]) begin
         void'(ks_track_params(1000, 20, 2, 20, 64));
         count_outcome("TRACK_MIN_COUNT write after the decision");
@@ -1447,8 +1601,8 @@ module tb_calib_track;
       csr_write(LLR_LOCK, 32'h0);
       settle(where);
     end
-    check(sweep_outcome.exists("TRACK_MIN_COUNT write before the decision") &&
-          sweep_outcome.exists("TRACK_MIN_COUNT write after the decision"),
+    check(sweep_outcome.exists("TRACK_MIN_COUNT write before the decision") && sweep_outcome.exists(
+          "TRACK_MIN_COUNT write after the decision"),
           "the TRACK_MIN_COUNT sweep did not reach both outcomes");
   endtask
 
@@ -1471,9 +1625,19 @@ module tb_calib_track;
       dispatch_job(job, 1'b1);
       read_frame(job, 1'b1, 1'b1, 1'b1);
       frames_counted++;
-      void'(ks_cal_count_frame_tracked(CODE_DEFAULT, handle, job.class_a, job.weight_a,
-                                       record_of(job.record_a), job.class_b, job.weight_b,
-                                       record_of(job.record_b)));
+      void'(ks_cal_count_frame_tracked(
+          CODE_DEFAULT,
+          handle,
+          job.class_a,
+          job.weight_a,
+          record_of(
+              job.record_a
+          ),
+          job.class_b,
+          job.weight_b,
+          record_of(
+              job.record_b)
+      ));
       if (frame % 64 == 63 || frame == 254) begin
         check_tracking($sformatf("%s, frame %0d", where, frame));
         expect_pending(26, frame == 255, where);
@@ -1516,8 +1680,19 @@ module tb_calib_track;
       int handle;
       int low[REPLICAS] = '{6, 6};
       int high[REPLICAS] = '{6, 6};
-      job = make_job(die_class, die_class, 3, 3, 1'b1, ks_track_offset(die_class), 1'b1,
-                     ks_track_offset(die_class));
+      job = make_job(
+          die_class,
+          die_class,
+          3,
+          3,
+          1'b1,
+          ks_track_offset(
+              die_class
+          ),
+          1'b1,
+          ks_track_offset(
+              die_class)
+      );
       run_frame(job, 1'b1, 1'b1, low, high, 1'b1, AFTER_NONE, 0, 0, handle);
       void'(ks_frame_free(handle));
     end
@@ -1535,19 +1710,24 @@ module tb_calib_track;
     csr_read(CAL_STATUS, word);
     check(word[0], $sformatf("%s: BUSY not set", where));
     csr_read(LLR_STATUS, word);
-    check(word[0] && !word[1], $sformatf("%s: LLR_STATUS 0x%0h, expected the swap pending only",
-                                         where, word));
+    check(word[0] && !word[1], $sformatf(
+          "%s: LLR_STATUS 0x%0h, expected the swap pending only", where, word));
     check(writes.size() == 1, $sformatf("%s: derivation wrote before the move's swap", where));
     load_mode = LOAD_RANDOM;
     wait_derivation_done();
     repeat (20) @(negedge clk);
     foreach (writes[i]) begin
-      if (i > 0) check(writes[i].cycle > move_change_cycle() && move_change_cycle() > move_swap,
-                       $sformatf("%s: derivation wrote in cycle %0d, move changed T in %0d", where,
-                                 writes[i].cycle, move_change_cycle()));
+      if (i > 0)
+        check(writes[i].cycle > move_change_cycle() && move_change_cycle() > move_swap, $sformatf(
+              "%s: derivation wrote in cycle %0d, move changed T in %0d",
+              where,
+              writes[i].cycle,
+              move_change_cycle()
+              ));
     end
     check(writes.size() > 1, $sformatf("%s: the derivation wrote no class", where));
-    check(swap_cycles.size() == 2, $sformatf("%s: %0d swaps, expected 2", where, swap_cycles.size()));
+    check(swap_cycles.size() == 2, $sformatf("%s: %0d swaps, expected 2", where, swap_cycles.size()
+          ));
     check(move_changes() == 1, $sformatf("%s: %0d move changes", where, move_changes()));
     check(ks_track_move(14) == 1, "model: move of class 14 kept T");
     moves_restored++;
@@ -1577,12 +1757,14 @@ module tb_calib_track;
     csr_write(LLR_LOCK, 32'h0);
     wait_derivation_done();
     wait_moves_done(where);
-    check(swap_cycles.size() == 2, $sformatf("%s: %0d swaps, expected 2", where, swap_cycles.size()));
+    check(swap_cycles.size() == 2, $sformatf("%s: %0d swaps, expected 2", where, swap_cycles.size()
+          ));
     if (swap_cycles.size() == 2 && writes.size() > 0) begin
       derivation_swap = swap_cycles[0];
-      check(writes[writes.size()-1].die_class == 15 && writes[writes.size()-1].restored &&
-            writes[writes.size()-1].cycle > derivation_swap, $sformatf(
-            "%s: the move's write did not follow the derivation's swap", where));
+      check(
+          writes[writes.size()-1].die_class == 15 && writes[writes.size()-1].restored &&
+            writes[writes.size()-1].cycle > derivation_swap,
+          $sformatf("%s: the move's write did not follow the derivation's swap", where));
     end
     void'(ks_reg_set(MODEL_MIN_COUNT, 64));
     void'(ks_reg_set(MODEL_SCALE, 6));
@@ -1629,9 +1811,9 @@ module tb_calib_track;
     expect_read(TRACK_MOVES, 0, "TRACK_MOVES");
     expect_read(TRACK_SELECT, 0, "TRACK_SELECT");
     check_tracking("after reset");
-    for (int i = 0; i < 5; i++) begin
+    foreach (UNMAPPED[i]) begin
       logic [15:0] addr;
-      addr = i == 0 ? 16'h404C : i == 1 ? 16'h4050 : i == 2 ? 16'h407C : i == 3 ? 16'h4100 : 16'h4060;
+      addr = UNMAPPED[i];
       csr_access(1'b0, addr, '0, rdata, error);
       check(error && rdata == 0, $sformatf("read of unmapped 0x%04h", addr));
       csr_access(1'b1, addr, 32'h1, rdata, error);
@@ -1736,8 +1918,9 @@ module tb_calib_track;
     check_all("end", DIE_CLASSES);
     check_tables("end");
 
-    $display("tb_calib_track: %0d frames counted, %0d dropped, %0d moves restored, %0d in place, %0d cancelled",
-             frames_counted, frames_dropped, moves_restored, moves_in_place, moves_cancelled);
+    $display(
+        "tb_calib_track: %0d frames counted, %0d dropped, %0d moves restored, %0d in place, %0d cancelled",
+        frames_counted, frames_dropped, moves_restored, moves_in_place, moves_cancelled);
     $display("tb_calib_track: a move's change one cycle behind a firmware change %0d times",
              met_in_cycle);
     foreach (sweep_outcome[name]) $display("tb_calib_track: %s: %0d", name, sweep_outcome[name]);
