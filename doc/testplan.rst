@@ -1328,8 +1328,8 @@ The figures below are printed by ``make test-one TB=tb_calib_track`` on its defa
      - 17, 7
      - 17, 7
    * - processor time of the run
-     - 8.8 s
-     - 42.4 s (63.7 s of build)
+     - 7.4 s
+     - 47.2 s (60.7 s of build)
 
 The test also passed under the simulator on seeds 2 to 7 with a random start state of ks_calib, run by hand outside the test list.
 
