@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. tb_calib is listed there at present.
+Each line is an open item of the current design or testbench, with its reason. Tests listed in ``dv/known_failures.txt`` still run in ``make test`` and are reported, but do not fail it. No test is listed there at present.
 
 Weaknesses
 ----------
@@ -26,8 +26,6 @@ Weaknesses
 Verification gaps
 -----------------
 
-- tb_calib reads offset 0x4020 of region 0x4 and expects an error, but that offset is now TRACK_CTRL, so tb_calib fails that one check under both simulators (``make test-one TB=tb_calib``) and is listed in ``dv/known_failures.txt``. A copy of tb_calib whose probe reads 0x4050, which is still unmapped, passed under both simulators outside the suite, so calibration with tracking disabled behaves as in release 1.0 as far as tb_calib checks it.
-- No test of the suite enables threshold tracking. tb_calib runs with tracking disabled, and the top level does not yet connect the tracking ports of ks_calib. ks_cal_track alone was run outside the suite under the simulator, in a directed testbench with a simple model of the tables: the addition rules with both replicas in one class, 300 moves of random counts and parameters against the step arithmetic of the design document, a TRACK_OFFSET write at each of 24 cycles after a decision, a cancel while the change waits for the commit, cancels by disabling and by CLEAR, and a change held a cycle by a firmware change. Two further copies of tb_calib enabled tracking after every reset, connected the tables' pending swap and gave each dispatched job random sense records, level or not, at the hard offset 0 or 5. With TRACK_MIN_COUNT at 0xFFFFFF, so that no move is decided, the first passed every check under both simulators, with the pattern-count rule added to its own count of each frame. With TRACK_MIN_COUNT at 200 the second made 7 to 10 moves in each of three runs under the simulator, had derivations wait for moves and moves wait for derivations, and ended without a failed assertion, but its count and table checks do not follow moves and are not a result. None of these testbenches is part of the project.
 - Under load with every port at one beat a cycle no run holds tready low, because on the default code the ingest keeps up (make test-one TB=tb_top_large_load_snr_full_rate). The block's own backpressure is exercised at the top level only by tb_top_backpressure and tb_top_large_backpressure, on codes whose columns exceed the full-rate limits, and not under load.
 - A port's words held behind loads of their own slot cannot be produced at the top level except by stale packets. That case is tested at unit level (tb_soft_buffer) and at the sense-path level (tb_ingest_closed_word).
 - The slot probe of the top-level tests holds a released slot to the allocator's return bound of NUM_SLOTS + 2 x NUM_PORTS + 6 cycles (14 on the small build, 30 on the large one), while every slot in the top-level tests returned one cycle after its release. A return held back by fewer cycles than the bound passes every test, and the load tests, which fail only below the throughput target, do not see it either. The probe does not follow the slots that the sequencer frees without a load.
@@ -55,6 +53,8 @@ Verification gaps
 - CI misses the half hour held to two cores, and the 60 minutes of processor time, that it aims at. Two attempts were made on clean clones with an empty HOME, each held to two cores while the machine's other six cores ran the layouts of ``make pnr``, ``make load`` and further simulations at a load average of 8 to 35. The first, with every top-level test but tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init under Verilator alone, had not finished its test target after 95 minutes. Its builds and runs took 153.7 minutes of processor time in the 159 runs that had ended: 3,938 s in Verilator builds, 5,073 s in Verilator runs and 208 s under the simulator. The second added a compiler level for each unit-test build (``opt=`` of ``dv/tests.list``) and shorter sweeps of two calibration edge tests. After 45 minutes it had taken 78.7 minutes of processor time in 132 runs, 3,987 s of it in Verilator builds, and its test target ended at 181 runs, 87.1 minutes of processor time, when the machine's disk filled, so neither run is a complete measurement. Both runs passed every test that had ended, and their figures are inflated by the load, which raised the processor time of one run of tb_top_large_cal_take_edge to 1,359 s. The time goes to the Verilator builds (the large top alone takes 850 to 970 s, the small top 390 to 470 s, and 27 unit builds most of the rest) and to the Verilator runs of the large build's calibration edge tests, which sweep each event over every cycle of a window and read all 512 counts at each point. The threshold, derivation and enable edge tests, whose sweeps and 1,900-cycle waits before each BUSY read sit in ``dv/tb/ks_tests_order.svh``, are not shortened yet, and the top-level builds still compile at -Os. Ten unit builds keep the default level because their figures at other levels were not measured, each level adds one compile of the Verilator runtime, and ``make coverage`` reuses the builds of ``make test`` only when both are given the same JOBS, since the builds' -j now follows it.
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
 - In tb_seq, a change pulse meets a starting pass only in the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. The random runs change the mirror only while the sequencer is idle, so no unit test changes T while a later pass with relative entries starts or while the arbiter holds back a die grant. The assertion a_sense_rule holds every sense to the mirror value taken in its prepare stage in every run.
+- tb_calib_track (make test-one TB=tb_calib_track) saturates L but not H, and does not test a move and a derivation that ask for the tables in the same cycle, which its ports cannot place. Its enable sweep uses reads that count the same under both pattern rules, so which enable the pattern counts of a frame took is not checked. The phase in which a move holds the tables and has not yet written them is reached at one point of its lock sweep.
+- A move's change that waits a cycle behind a firmware change cannot be told at calibration's ports from one that falls a cycle later by itself. tb_calib_track checks only that the two pulses fall in different cycles and that its copy of T built from the pulses equals TRACK_OFFSET of every class, and in its default runs a move's pulse came one cycle after a firmware pulse twice.
 
 Implementation
 --------------
