@@ -20,6 +20,7 @@ Weaknesses
 - The slot proof assumes that a slot is never freed, nor its load ended, while a load read of it that the soft buffer took has not been answered by its data-valid strobe (m_load_end_answered and m_free_answered, design document, section "Formal proofs"). The mapper proof proves the load end half at the mapper's ports (a_load_end_answered), but the load end reaches the allocator through ks_cal_hold one or two cycles later, or at calibration's release, and the mapper can read the next load's slot in between. The assumption then rests on that slot being another one, because a slot is dispatched once between its grant and its release, which no proof covers. The frees come from the sequencer, which frees only a slot whose pass it did not dispatch, and that is not proved either. Neither assumption is checked by an assertion in the top-level tests, which bind only the mapper's property module, so the read port between the mapper and the soft buffer, which no proof holds whole, is checked there only from the mapper's side.
 - The slot proof's property module, bound into ks_sense_path of tb_top_many to check m_load_end_answered and m_free_answered in the block, failed its assertion a_grant_order 16 times under the simulator, from the 17th slot request on. Each time the module's own queue of requests read an unknown value at entry 16 or above, while the test's completions and data matched the model. The module is sized for the 32 tags of the small build there, as in tb_sense_path_small_props, which passes. The cause was not found and the run was not made under Verilator, so the module is not bound into the top-level tests.
 - Synthesis lint (``make elab``) reports reads that can pass the end of an array, and none of them can be reached. In both builds it reports the flop form of ``ks_ram_1r1w`` in the spine's 80-entry write tag queue and 160-entry rotation memories, because it judges the wrapper alone. The spine folds both addresses inside the arrays before they reach the wrapper. In both builds it also reports the read of the flop array of ``ks_fifo`` in the six-entry hard and packet queues of the ingest ports, whose index the FIFO folds inside the array in the same expression. Its check does not follow the fold, and tb_ks_fifo_fold reads every pointer value past the end of a six-entry queue at a real entry. In ks_small, with one core, ks_dispatcher reads its buffer states, and ks_writeback its done, job, unload valid and unload data inputs, at a one-bit index on arrays of one entry. The dispatcher's index and the writeback's done index come from the encoder of a one-input arbiter, which gives 0 in every state, and the writeback's core register is reset to 0 and loads only that index. The 100-entry ``ks_ram_1p`` of the common lint wrapper does read past its end at addresses 100 to 127 of the wrapper's address port. That wrapper is only linted and elaborated, and neither build has a flop ``ks_ram_1p`` of that shape. A read past the end gives x in the simulator and any value in the netlist, so a unit that gives either wrapper a depth that is not a power of two, or an array of one entry, must keep its indices inside the array. Verilator's lint reports only an index wider than its array needs, so it finds none of these reads. These verdicts come from reading the code, and no test or proof checks them.
+- Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
 
 Verification gaps
 -----------------
@@ -33,6 +34,8 @@ Verification gaps
 - The largest code (Nb of 160, 640 circulants) goes through the block only in tb_top_largest and tb_top_large_largest, eight jobs submitted together on one seed, with the flash back end's quiet delays and no backpressure on the host bus. No job on that code meets calibration, a code swap, a packet error, a timeout, a reset or a full load, and only a sense FAIL, an erased page and a misdirected page stand for the replica faults. The replica thresholds stay at their reset values, which suit the 4,096 checks of a code at Z of 256. The code at Z of 128 has 2,048 checks, so random data (a syndrome weight near 1,024) stays below the garbage threshold of 1,900 and a lone misdirected replica on it would be decoded rather than excluded. No job of the test is of that kind. The job at 1.5 dB, whose outcome is left to the model, corrected in pass 0 on seeds 1 and 2.
 - Line and branch coverage (``make coverage``) runs in CI on the Verilator runs of ``make test`` only. The four-state runs under the simulator add nothing to it, and condition, toggle and state-machine coverage are not measured.
 - The proof helpers (h\_) have no simulator form.
+- The reference model carries out a tracking move in one call (ks_track_move), so a firmware write of TRACK_OFFSET, a disable or a CLEAR that meets a move after its entries were written, which still restores the reset entries of the class without changing T, is not modelled. A testbench that reaches that case restores the entries in the model itself.
+- The tracking figure of make fer measures no error in 5,000 frames at the settled offset with the reset entries, so it only bounds that frame-error rate (below about 6e-4 at 95 % confidence) and does not rank it against other offsets near -30.
 - The register check of ``make lint`` compares the header's registers, fields, reset values, code image fields and completion codes with the interface specification, but not its commit results, AXI4-Lite responses, descriptor and completion layouts, or flash request and transfer ids, nor the limits that the specification gives only in prose (test plan, section "Regression run time").
 - The invariant that a corrected completion was decoded to a zero syndrome and passed its CRC is asserted only in simulation, by the completion checkers of the top-level tests, and is not proved. The stop checker takes each layer's parity verdict from the write stage of the core (syndrome_bad5_r), so a fault in the slices' parity bits or their reduction ahead of that register is left to the comparisons with the model. The result checker sees the beats as they enter the CRC unit, so a fault in forming beats from the unloaded columns is likewise left to the data comparison. The done queue of the spine, which carries a stop to the writeback, is checked only through the model comparisons. The netlist simulation binds no checker.
 - Some assertions of the RTL restate a continuous assignment of their own module or of the module that drives them, so they fail only if that assignment is edited and check no behavior beyond it: a_one_outcome (ks_front_check), a_irq_level (ks_front_end), a_tasks_fit (ks_dispatcher), a_credit_held (ks_flash_port), a_grant_free (ks_seq_dies), a_granted_open, a_dropped_closed and a_load_wait_for_cal (ks_soft_buffer), a_no_underflow (ks_dec_qfifo), and the reset parts of the a_quiet_in_reset assertions whose outputs are ANDed with i_rst_n. They were found by reading (test plan, section "Assertions of the RTL") and were left as they are.

@@ -233,6 +233,27 @@ strong, weak entry   two replicas, FER 1e-2           frame errors in 2,500 at 1
 
 With 11 the single-replica crossing was 4.025 dB against 4.015 dB. Neither table removes the floor, and both cost a little near the crossing, so no rule or reset value is changed and the floor is listed among the known issues.
 
+Tracking on the TLC channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+make fer also runs dv/fer/track.py, which follows one die class from T = 0 on the TLC channel of the section "Channel" at 7.15 dB, where pass 0 at zero offsets fails about 3 % of single-replica frames. Replica A alone is read in pass 0 at the class's T, classified, merged with the class's entries and decoded with a budget of 20 iterations, and only a corrected frame is counted, as calibration counts it. The tracking registers keep their reset values, and the class keeps the reset entries because no derivation runs during the walk. The class has settled at the first decision that leaves T unchanged. Eight more decisions are then followed to show whether T stays.
+
+After the walk, 200 frames read at the settled offset are counted from a clear and derived at CAL_SCALE 6. Three pass-0 frame-error rates are then measured on the same 5,000 frames (seeds from 0x4B530000 up, none of them used in the walk or the derivation): zero offsets with the reset entries, the settled offset with the reset entries, and the settled offset with the derived entries. The script fails when the class does not settle within 3,000 frames, when fewer than eight decisions follow, or when the derivation passes no class.
+
+=============================================== ==============================================
+measurement at 7.15 dB, replica A alone          result
+=============================================== ==============================================
+decisions until settled                          0 to -16 (L 4,166, H 14), -16 to -30, -30 kept
+counted frames until settled                     76 (76 read)
+decisions after settling                         a move to -31, then seven that keep -31
+entries derived at -30, CAL_SCALE 6              40, 0, 9, -12, 12, -9, 0, -40
+pass-0 FER, zero offsets, reset entries          2.94e-2 (147 of 5,000)
+pass-0 FER, -30, reset entries                   0 of 5,000
+pass-0 FER, -30, derived entries                 2.4e-3 (12 of 5,000, none converged)
+=============================================== ==============================================
+
+The walk reaches the channel's best offset in two moves, and the decisions after it keep T within one unit of it. The derived entries do worse than the reset entries at the settled offset. Their strong entries of 40 exceed the largest check message (22), which is the cause named in the section "Two-replica floor". With CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (track.py --cal-scale 2, run outside make fer). The tracking part of make fer FER_JOBS=2 took 174 s on 2 processes.
+
 Default register values
 -----------------------
 

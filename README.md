@@ -121,6 +121,8 @@ Every figure names the make target that measured it. Targets are the requirement
 | fixed point against floating-point sum-product at FER 1e-2, two replicas | 0.06 dB | at most 0.25 dB | `make fer` |
 | gain of two equal-quality replicas over one at FER 1e-2 | 2.64 dB | at least 2.5 dB | `make fer` |
 | correction rate, good plus misdirected replica against the good one alone | 0.00 % difference | within 1 % | `make fer` |
+| read-threshold tracking of one class from T = 0 on the model's TLC channel at 7.15 dB (replica A alone, tracking registers at reset), counted frames until the first decision that leaves T unchanged, and the offset | 76 counted frames (76 read), settled at -30 | none | `make fer` |
+| pass-0 frame-error rate at 7.15 dB on the TLC channel, replica A alone, 5,000 frames each: zero offsets with the reset entries, -30 with the reset entries, -30 with entries derived at CAL_SCALE 6 from 200 frames read there | 2.94e-2 (147 errors), 0, 2.4e-3 (12 errors) | none | `make fer` |
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 155 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
@@ -131,7 +133,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
-The figures of `make load` were measured under the simulator alone on the current RTL (`make load SIMULATORS=sim JOBS=3`, 12 runs passed in 37 minutes on three cores). The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
+The figures of `make load` were measured under the simulator alone on the current RTL (`make load SIMULATORS=sim JOBS=3`, 12 runs passed in 37 minutes on three cores). The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Its tracking figures have no target. They come from the same channel with the TLC drift, and `make fer` fails them only when the class does not settle or a figure is not measured (design document, section "Tracking on the TLC channel" of the reference model). They add about 3 minutes on 2 processes. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
 
 `make pnr` lays out the block unit by unit, every unit of PNR_UNITS at its full size, and `make equiv` checks the equivalence of each routed netlist with its RTL. ks_dec_core and ks_soft_buffer are laid out after their leaf blocks (a lane slice and a slot slice). The design document's section on implementation gives the layout figures of each unit (section "Sign-off run" under "Layout"): setup and hold slack at WC and at BC, router violations and clock arrival. The block's clock insertion delay is given in the interface specification, section "Timing".
 
