@@ -21,7 +21,9 @@ module ks_dec_sched
     output sched_entry_t            o_head_entry,
     output edge_addr_t              o_head_address,
     output logic                    o_head_wrap,
-    output degree_t                 o_head_degree
+    output degree_t                 o_head_degree,
+    output column_t                 o_stay_column,
+    output column_t                 o_next_column
 );
 
   localparam int RAM_DEPTH = 2 * CIRC_MAX;
@@ -166,6 +168,8 @@ module ks_dec_sched
   assign o_head_address = head_entry_r.address;
   assign o_head_wrap    = head_entry_r.wrap;
   assign o_head_degree  = degree_r[i_buffer][head_entry_r.entry.row];
+  assign o_stay_column  = head_stay.entry.column;
+  assign o_next_column  = head_next.entry.column;
 
 `ifndef SYNTHESIS
   a_queue_bound :

@@ -5,7 +5,8 @@ module ks_dec_scoreboard
     input  logic    i_clk,
     input  logic    i_rst_n,
     input  logic    i_flush,
-    input  column_t i_lookup_column,
+    input  column_t i_stay_column,
+    input  column_t i_next_column,
     output logic    o_pending,
     output layer_t  o_reader,
     input  logic    i_set_valid,
@@ -19,6 +20,14 @@ module ks_dec_scoreboard
   // youngest reader of each column that has not yet written it
   logic   pending_r[NB_MAX];
   layer_t reader_r [NB_MAX];
+  logic   pending_kept[NB_MAX];
+
+  always_comb begin
+    for (int c = 0; c < NB_MAX; c++) begin
+      pending_kept[c] = pending_r[c]
+          && !(i_clear_valid && i_clear_column == column_t'(c) && reader_r[c] == i_clear_layer);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NB_MAX; c++) begin
@@ -28,22 +37,51 @@ module ks_dec_scoreboard
         pending_r[c] <= 1'b0;
       end else if (i_set_valid && i_set_column == column_t'(c)) begin
         pending_r[c] <= 1'b1;
-      end else if (i_clear_valid && i_clear_column == column_t'(c) && reader_r[c] == i_clear_layer) begin
-        pending_r[c] <= 1'b0;
+      end else begin
+        pending_r[c] <= pending_kept[c];
       end
     end
   end
 
+  // The lookup is registered for the column that the schedule head will hold in the next cycle,
+  // so the issue decision starts from a flop. Both candidate heads are looked up with this cycle's
+  // set and clear applied, and the issue only picks one of them.
+  logic   stay_pending;
+  layer_t stay_reader;
+  logic   next_pending;
+  layer_t next_reader;
+  logic   lookup_pending_r;
+  layer_t lookup_reader_r;
+
   always_comb begin
-    o_pending = 1'b0;
-    o_reader  = '0;
+    stay_pending = 1'b0;
+    stay_reader  = '0;
+    next_pending = 1'b0;
+    next_reader  = '0;
     for (int c = 0; c < NB_MAX; c++) begin
-      if (i_lookup_column == column_t'(c)) begin
-        o_pending = pending_r[c];
-        o_reader  = reader_r[c];
+      if (i_stay_column == column_t'(c)) begin
+        stay_pending = pending_kept[c];
+        stay_reader  = reader_r[c];
+      end
+      if (i_next_column == column_t'(c)) begin
+        next_pending = pending_kept[c];
+        next_reader  = reader_r[c];
       end
     end
+    if (i_next_column == i_set_column) begin
+      next_pending = 1'b1;
+      next_reader  = i_set_layer;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    lookup_reader_r <= i_set_valid ? next_reader : stay_reader;
+    if (!i_rst_n || i_flush) lookup_pending_r <= 1'b0;
+    else lookup_pending_r <= i_set_valid ? next_pending : stay_pending;
+  end
+
+  assign o_pending = lookup_pending_r;
+  assign o_reader  = lookup_reader_r;
 
 `ifndef SYNTHESIS
   // The flush follows the last commit of a decode, and a flush term here would skip that commit.
@@ -55,6 +93,13 @@ module ks_dec_scoreboard
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_set_valid |-> i_set_column < column_t'(NB_MAX))
       and (i_clear_valid |-> i_clear_column < column_t'(NB_MAX)));
+
+  // the set column is the current head, whose entry the registered lookup must match
+  a_lookup_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$isunknown(i_set_column) && i_set_column < column_t'(NB_MAX)
+      |-> o_pending == pending_r[i_set_column]
+          && (!o_pending || o_reader == reader_r[i_set_column]));
 `endif
 
 endmodule

@@ -172,6 +172,8 @@ module ks_dec_spine
   edge_addr_t    head_address;
   logic          head_wrap;
   degree_t       head_degree;
+  column_t       stay_column;
+  column_t       next_column;
   logic          pop_head;
   logic          commit_valid;
   column_t       commit_column;
@@ -201,7 +203,9 @@ module ks_dec_spine
       .o_head_entry   (head_entry),
       .o_head_address (head_address),
       .o_head_wrap    (head_wrap),
-      .o_head_degree  (head_degree)
+      .o_head_degree  (head_degree),
+      .o_stay_column  (stay_column),
+      .o_next_column  (next_column)
   );
 
   ks_dec_issue u_issue (
@@ -216,6 +220,8 @@ module ks_dec_spine
       .i_head_address(head_address),
       .i_head_wrap   (head_wrap),
       .i_head_degree (head_degree),
+      .i_stay_column (stay_column),
+      .i_next_column (next_column),
       .o_pop         (pop_head),
       .i_clear_valid (commit_valid),
       .i_clear_column(commit_column),
