@@ -21,6 +21,8 @@ The soft buffer's single read port changed the files of rows M015, M036 to M039,
 
 The fold of pointers past the end in ``ks_fifo`` and the return of the syndrome accumulator's hard and packet queues to six entries moved the line of M028 in ks_fifo from 67 to 79, and those of M014 and M021 in ks_ingest_syndrome from 320 and 398 to 318 and 396, and left their text unchanged. ``dv/scripts/mutants.py run --ids M005 M014 M020 M021 M028 M064 M065 --jobs 1``, the rows of the two changed files and every row of tb_sense_path, with the simulator commands of the make include in tools/, then gave ``2 equivalent, 4 killed, 1 waived`` with the same verdict for every row as before. M020 and M021 are counted by their committed proofs. The proof of M021 has not been run to its end on the six-entry queues (``dv/mutants/equiv/M021/README.rst``).
 
+The registered scoreboard lookup of the decoder core moved the lines of M043, M045, M046 and M049 in ks_dec_spine from 252, 347, 303 and 184 to 258, 353, 309 and 186, and left their text unchanged. ``dv/scripts/mutants.py run --ids M016 M040 M041 M042 M043 M044 M045 M046 M047 M048 M049 --jobs 2``, every row of tb_dec_core, with the simulator commands of the make include in tools/, then gave ``1 equivalent, 10 killed`` with the same verdict for every row as before. M047 is counted by its committed proof, as its module did not change.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 6 18 28 28 8 6
@@ -272,7 +274,7 @@ The fold of pointers past the end in ``ks_fifo`` and the return of the syndrome 
      - killed
    * - M043
      - dec
-     - rtl/dec/ks_dec_spine.sv:252
+     - rtl/dec/ks_dec_spine.sv:258
      - ``assign o_old_first     = stage_valid_r[5] && stage_edge_r[5].first;``
      - ``assign o_old_first     = stage_valid_r[5] || stage_edge_r[5].first;``
      - tb_dec_core
@@ -286,14 +288,14 @@ The fold of pointers past the end in ``ks_fifo`` and the return of the syndrome 
      - killed
    * - M045
      - dec
-     - rtl/dec/ks_dec_spine.sv:347
+     - rtl/dec/ks_dec_spine.sv:353
      - ``direct_shift_r <= 1'b0;``
      - ``direct_shift_r <= 1'b1;``
      - tb_dec_core
      - killed
    * - M046
      - dec
-     - rtl/dec/ks_dec_spine.sv:303
+     - rtl/dec/ks_dec_spine.sv:309
      - ``else wr_en_r <= load || commit;``
      - ``else wr_en_r <= load && commit;``
      - tb_dec_core
@@ -314,7 +316,7 @@ The fold of pointers past the end in ``ks_fifo`` and the return of the syndrome 
      - killed
    * - M049
      - dec
-     - rtl/dec/ks_dec_spine.sv:184
+     - rtl/dec/ks_dec_spine.sv:186
      - ``assign run = decoding_r && !flush_r;``
      - ``assign run = decoding_r || !flush_r;``
      - tb_dec_core

@@ -65,7 +65,7 @@ Stages are named by the cycle after issue (I0) for the read phase and after the 
 ===== ==================================================================================================
 stage work
 ===== ==================================================================================================
-I0    issue decision on the head of the schedule queue, which is held in a register: scoreboard, forward source, hand-off rule, budget
+I0    issue decision on the head of the schedule queue, which is held in a register with its scoreboard entry: forward source, hand-off rule, budget
 I1    posterior and rotation state read of the column, or capture of a forwarded posterior
 I2    source select, shift difference (layer shift minus stored rotation, modulo Z), shifter input register
 I3-I6 cyclic shifter in the spine, two of its eight levels a stage, fed from the slices' I3 registers; sign and check-state reads in I4
@@ -126,6 +126,8 @@ Hazards
 The scoreboard keeps, for each base column, a pending bit and the sequence number of the youngest layer that has read the column and not yet written it. An issue sets its column's entry. A commit clears the entry only if the entry still names the committing layer, so that an older layer's write never releases a column that a younger layer has read.
 
 A column without a pending entry is read from the RAM. The commit clears the entry in W6, and the earliest read of the cleared column reaches the RAM in I1 two cycles later, after the write of W7 has landed.
+
+The entry of the head column is held in a register beside the head entry, so the issue decision starts from flops and not from a select over 160 columns. In every cycle the scoreboard looks up both candidates for the next head, the current head and the entry behind it, with that cycle's commit clear applied to both and an issue on the same column applied to the entry behind. The issue then only picks one of the two. The register is cleared with the pending bits on reset and flush, and assertion a_lookup_current compares it with the scoreboard's entry of the head column in every cycle after reset (the reader only while the entry is pending).
 
 Bypass
 ------
@@ -249,7 +251,7 @@ adverse order, Mb of 2                        551            476
 adverse order, row degrees 4 and 64           2,535          2,380
 ============================================= ============== =========== ==============
 
-The figures with the bypass were measured again (``make test-one TB=tb_dec_core``) on the core built of slices, and again after the sign memory and schedule copies were packed and the core's input registers were added, and are unchanged. A load and a start take one cycle more to reach the spine, but in a back-to-back run the next buffer is loaded and started long before the decode in flight ends, so the added cycle never reaches the decode.
+The figures with the bypass were measured again (``make test-one TB=tb_dec_core``) on the core built of slices, again after the sign memory and schedule copies were packed and the core's input registers were added, and again with the registered scoreboard lookup, and are unchanged. With that lookup the simulator's logs of tb_dec_core, tb_dec_parity_slices, tb_dec_stop_in_flight and tb_dec_core_largest are the same, line for line, as on the RTL before it, except for the processor time. A load and a start take one cycle more to reach the spine, but in a back-to-back run the next buffer is loaded and started long before the decode in flight ends, so the added cycle never reaches the decode.
 
 The tests tb_dec_parity_slices and tb_dec_stop_in_flight (test plan, section "Decoder core tests") pass under both simulators. The test plan also lists the deliberate test bugs, planted in copies of the RTL, that each of these tests and tb_dec_core find.
 

@@ -60,7 +60,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the rows of ks_dec_slice and ks_dec_spine from the same core after its sign memory and schedule copies were packed two entries to a macro word, the rows of ks_soft_slot and ks_soft_buffer from the soft buffer with one read port and one read tree, synthesized before its layout size was set (section "Soft buffer with one read tree"), the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 18,038 registers of its own, most of them the group, side and output registers of the read tree (10,752), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 794 registers, most of them the write word at its macros. ``make synth-unit UNIT=ks_soft_buffer`` now synthesizes the size that ``make pnr`` lays out, 4 slots and 2 ports (24,080 cells, +28 ps). Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the row of ks_dec_slice from the same core after its sign memory and schedule copies were packed two entries to a macro word, the row of ks_dec_spine from the registered scoreboard lookup (section "Timing measures in the RTL"), the rows of ks_soft_slot and ks_soft_buffer from the soft buffer with one read port and one read tree, synthesized before its layout size was set (section "Soft buffer with one read tree"), the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 18,038 registers of its own, most of them the group, side and output registers of the read tree (10,752), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 794 registers, most of them the write word at its macros. ``make synth-unit UNIT=ks_soft_buffer`` now synthesizes the size that ``make pnr`` lays out, 4 slots and 2 ports (24,080 cells, +28 ps). Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -75,7 +75,7 @@ ks_dispatcher   10,019    0       13                ``make synth-unit UNIT=ks_di
 ks_llr_tables   14,836    0       2                 ``make synth-unit UNIT=ks_llr_tables``
 ks_dec_core     231,071   314     47                ``make synth-unit UNIT=ks_dec_core``
 ks_dec_slice    20,070    36      54                ``make synth-unit UNIT=ks_dec_slice``
-ks_dec_spine    68,011    5       5                 ``make synth-unit UNIT=ks_dec_spine``
+ks_dec_spine    69,175    5       37                ``make synth-unit UNIT=ks_dec_spine``
 ks_writeback    21,455    0       7                 ``make synth-unit UNIT=ks_writeback``
 ks_ingest       33,794    0       19                ``make synth-unit UNIT=ks_ingest``
 ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_slot_alloc``
@@ -86,7 +86,7 @@ ks_soft_buffer  54,312    16      39                ``make synth-unit UNIT=ks_so
 ks_soft_slot    3,923     6       501               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
 ks_large        1,537,483 1,306   3                 ``make synth``
-ks_small        641,393   343     8                 ``make synth-unit UNIT=ks_small``
+ks_small        635,483   343     4                 ``make synth-unit UNIT=ks_small``
 =============== ========= ======= ================= ===============================
 
 The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 717 fakeregfile_128x64 and 392 fakeregfile_32x46, most of them in the four decoder cores, 84 register files fewer than before the message-sign memories and the schedule copies were packed two entries to a word.
@@ -112,9 +112,15 @@ ks_small        current               632,590   1                 u_writeback.z2
 ks_large        current               1,520,336 1                 u_calib.count.z256_r to count.group_count_r
 ks_small        port registers        641,393   8                 u_calib.count.z256_r to count.group_count_r
 ks_large        port registers        1,537,483 3                 u_calib.count.z256_r to count.group_count_r
+ks_small        release 1.0           640,277   47                u_calib.claim_class_r to add_r
+ks_small        six-entry queues      634,728   -48               u_spine.u_sched.head_entry_r to u_issue.u_scoreboard.reader_r
+ks_small        after release         634,758   -41               u_spine.u_sched.head_entry_r to u_issue.u_scoreboard.reader_r
+ks_small        registered lookup     635,483   4                 u_writeback.columns_r to crc.group_r
 =============== ===================== ========= ================= =================================================
 
 The rows "merged" are the RTL with the decoder core built of lane slices, the soft buffer built of slot slices, the registered requests between units and the count store of calibration written from registers, which closed the miss of 54 ps in ks_large. In ks_small the saturating add that fills the write register of the count store missed the clock by 1 ps. That add now takes two cycles (see "Timing measures in the RTL"), and the rows "split count add" are the merged RTL with this change alone. The changes made to other units at the same time are not in these runs: a register stage at the decoder core's inputs, one shared write channel of the soft buffer and the ingest, and the front end's register region behind the register slave. Each build was synthesized once on each RTL, since synthesis repeats its netlist and figure for the same input. On the split RTL ks_small meets the clock with 2 ps to spare, its latest path being the frame's Z select into a group count of calibration, the latest path of ks_large on the merged RTL. ks_large meets it with 1 ps to spare, on the path from the head entry of the decoder schedule queue to the layer register of the issue stage, in the fourth core. No path of calibration is among the paths of its estimate report. That report also times the decoder core alone, as a module of its own, and there gives -30 ps from i_rst_n to o_done_valid at the core's own port budget and -12 ps from the valid register of the write phase (valid8_r), through four levels of buffers of about 250 pins each, to the write-phase state of a lane slice (wp_state_r). These module figures do not count in the result, which comes from the timing of the whole block, but they are the next paths to watch in the core. On two threads of a machine loaded by other runs, ks_small took 33 minutes of wall time (374 s of processor time, 3.1 GB at the peak) and ks_large 30 minutes (690 s, 6.1 GB). The rows "current" are the RTL that this document describes, with all of these changes in. Both builds meet the clock with 1 ps to spare, ks_large on the Z select of calibration and ks_small on the Z select of the writeback's CRC update, so a few picoseconds in either unit decide the result. The rows "port registers" are the RTL of this document, in which the soft buffer takes the port words into port registers and copies its write channel and read controls for each group of four slices, with a read latency of 7. The soft buffer alone gives 1 ps on the port path from i_rst_n to o_load_rd_ready at its port budgets and 96.5 ps on its latest path between registers.
+
+The last four rows are ks_small from release 1.0 on, each from ``make synth-unit UNIT=ks_small`` on two threads. The RTL after the release (row "after release") misses the clock by 41 ps on the path from the head entry of the decoder schedule queue, through the scoreboard lookup and the issue decision, to a reader register of the scoreboard. The decoder core's RTL on that path is the same as at the release. The release's RTL with one change, the syndrome accumulator's hard and packet queues returned from eight entries to six (row "six-entry queues"), misses by 48 ps on the same path. A change in the sense path thus moved the flat synthesis of a decoder path that was already long, which ends at -127.6 ps in the timing with ideal clocks of the release's run and at -324.5 ps in that of the run after it. The scoreboard entry of the head is now registered a cycle ahead (see "Timing measures in the RTL"). On that RTL (row "registered lookup") ks_small meets the clock with 4 ps to spare, and no register of the decoder core is among the 500 latest endpoints of its timing with ideal clocks, which end at -63.2 ps. ks_large has not been synthesized on it.
 
 =============== ============================================================= ============================================
 unit            latest path                                                   logic
@@ -129,7 +135,7 @@ ks_dispatcher   g_cores[3].g_buffers[0].state_r to o_start                    bu
 ks_llr_tables   i_class_b to o_table_b                                        table of a die class, input to output
 ks_dec_core     i_rst_n to o_unload_valid                                     reset gate on the unload valid
 ks_dec_slice    valid8_r to wp_parity_r                                       lane-group valid copy to the write-phase parity
-ks_dec_spine    u_sched.head_entry_r to u_sched.head_entry_r                  schedule queue head update
+ks_dec_spine    u_write.layer6_r to u_issue.u_scoreboard.lookup_pending_r     commit layer through the scoreboard clear to the registered lookup
 ks_writeback    half_valid_r to crc.group_r                                   CRC group update
 ks_ingest       engine.pair_r to engine.chunk_r                               syndrome weight count of a row pair
 ks_slot_alloc   i_wr_xfer to o_wr_ok                                          transfer check of an ingest write
@@ -138,7 +144,7 @@ ks_soft_buffer  held_valid_r to channel_data_r                                po
 ks_soft_slot    i_channel_write to wdata_r                                    write strobe to the enable of the write word
 ks_top_glue     i_rst_n to o_freq_valid                                       port gate
 ks_large        u_calib.count.z256_r to count.group_count_r                   Z select of the frame to a group count
-ks_small        u_writeback.z256_r to crc.group_r                             Z select to a CRC group update
+ks_small        u_writeback.columns_r to crc.group_r                          last-column compare to a CRC group update
 =============== ============================================================= ============================================
 
 Timing measures in the RTL
@@ -155,6 +161,7 @@ reset to the done valid of a decoder core       Every ks_fifo registers its pop 
 next page of the writeback DMA                  The page after the current one is summed in two 26-bit halves over two cycles. The first burst of a task waits two cycles for it, and later page crossings are at least eight bursts apart.
 i_rst_n through the reset fanout                ks_top_glue registers i_rst_n and resets the units from registers, and gates only the port handshakes with i_rst_n itself. The first transfer after reset moves to the second cycle.
 schedule queue head to the issue counters       The head entry of the decoder schedule queue is a register of its own. Both candidates for the next head are formed a cycle ahead and the pop selects one.
+scoreboard lookup to the scoreboard readers     The scoreboard entry of the head column is registered beside the head entry. Both candidates for the next head are looked up a cycle ahead with that cycle's set and clear applied, and the issue picks one (decoder design, section "Hazards"). The issue decision thus starts from flops, and the 160-way lookup no longer lies between the head entry and the issue, which drives the enables of every reader register. Synthesized alone, ks_dec_spine had 6 ps to spare before the change (66,771 cells, latest path from the head entry to the issue's layer register) and 37 ps after it (69,175 cells).
 calibration class total                         The low and the high halves of the 16 counts of a class are summed by two trees of two-input adders, one level a cycle. The halves are joined in a fifth cycle and compared with the minimum count in a sixth, long before the class is written. No adder is wider than 20 bits.
 reset register to the port handshakes           Each of the front end, the host master, the sequencer, the sense path and the decoder cores has a reset register of its own, so the reset gate of a valid or ready output hangs on a net of one unit.
 calibration count store                         The saturated sums of a class are registered a cycle before the write, in the register that holds the class read for the add, and the write enable of the RAM is a register too, so no adder drives a macro pin. Synthesized alone, ks_calib had 28 ps to spare before the write was registered, on the path from add_r to the write data of a count store macro, and 43 ps after it (48,436 cells). The saturating add into that register then missed the clock by 1 ps in ks_small, so it now takes two cycles. The low 17 bits of each count are summed with the frame count and registered with their carry, and in the next cycle the carry is added into the high 15 bits, which saturate the count. A commit of a class takes a cycle more. With the split, ks_small meets the clock with 2 ps to spare elsewhere (``make synth-unit UNIT=ks_small``), and no register of the count store is among the 500 latest endpoints of its timing with ideal clocks, which end at -4.4 ps.
