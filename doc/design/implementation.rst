@@ -1334,7 +1334,7 @@ Every row measured by ``make -j2 equiv`` is from one run of it over PNR_UNITS, o
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-``make netsim`` runs the top-level test tb_top_single on the synthesized netlist of ks_small (563,790 cells and 341 macros, with the reset registered in ks_top) with the platform's cell models, without their timing, and the macro models of the RTL. Every register and macro word starts unknown. The test's own checks run together with the testbench's assertion that no ready or valid output is high in reset, and with a check bound into the netlist (``dv/gate``) that every valid, ready and interrupt output is known on every cycle out of reset, and wlast on every write beat. The run passed with one job accepted and completed in 19,810 cycles, and the control outputs known on all 19,800 cycles out of reset. It took about 8 minutes on a loaded machine. The run was repeated on the netlist of the second ks_small run above (564,188 cells, with the reset registers of ks_top_glue and the register slave in every region) and passed with the job completed in 19,927 cycles and the control outputs known on all 19,917 cycles out of reset. It was run again on the netlist of the merged RTL (587,547 cells and 364 macros, the run of ks_small at -1 ps above) and passed with the job completed in 19,814 cycles and the control outputs known on all 19,804 cycles out of reset. A fourth run was made on the netlist of the RTL with the count store add split (592,750 cells and 364 macros, the run of ks_small at 2 ps above). It passed with the job completed in 19,814 cycles and the control outputs known on all 19,804 cycles out of reset, as on the merged RTL, since the test leaves calibration disabled. The netlist of the current RTL (632,590 cells and 343 macros, the run "current" of ks_small above) passed ``make netsim`` with the job completed in 19,933 cycles and the control outputs known on all 19,923 cycles out of reset. The job takes more cycles than before, because the front end's register region now answers through the register slave and the decoder core registers its inputs.
+``make netsim`` runs the top-level test tb_top_single on the synthesized netlist of ks_small (563,790 cells and 341 macros, with the reset registered in ks_top) with the platform's cell models, without their timing, and the macro models of the RTL. Every register and macro word starts unknown. The test's own checks run together with the testbench's assertion that no ready or valid output is high in reset, and with a check bound into the netlist (``dv/gate``) that every valid, ready and interrupt output is known on every cycle out of reset, and wlast on every write beat. The run passed with one job accepted and completed in 19,810 cycles, and the control outputs known on all 19,800 cycles out of reset. It took about 8 minutes on a loaded machine. The run was repeated on the netlist of the second ks_small run above (564,188 cells, with the reset registers of ks_top_glue and the register slave in every region) and passed with the job completed in 19,927 cycles and the control outputs known on all 19,917 cycles out of reset. It was run again on the netlist of the merged RTL (587,547 cells and 364 macros, the run of ks_small at -1 ps above) and passed with the job completed in 19,814 cycles and the control outputs known on all 19,804 cycles out of reset. A fourth run was made on the netlist of the RTL with the count store add split (592,750 cells and 364 macros, the run of ks_small at 2 ps above). It passed with the job completed in 19,814 cycles and the control outputs known on all 19,804 cycles out of reset, as on the merged RTL, since the test leaves calibration disabled. The netlist of the current RTL (632,590 cells and 343 macros, the run "current" of ks_small above) passed ``make netsim`` with the job completed in 19,933 cycles and the control outputs known on all 19,923 cycles out of reset. The job takes more cycles than before, because the front end's register region now answers through the register slave and the decoder core registers its inputs. The netlist with the registered scoreboard lookup (635,483 cells and 343 macros, the run "registered lookup" of ks_small above) passed with the same figures, 19,933 cycles and the control outputs known on all 19,923 cycles out of reset.
 
 A first run of the same check that took o_m_wlast as a control output failed, because wlast is unknown out of reset until the first write beat. AXI only needs it known while wvalid is high, as the check now requires.
 
