@@ -54,7 +54,7 @@ Verification gaps
 Implementation
 --------------
 
-- ``make synth-unit UNIT=ks_small`` meets the clock with only 4 ps to spare (635,483 cells), on the path from the writeback's column count into its CRC update. Before the scoreboard entry of the decoder's schedule head was registered, the same run missed the clock by 41 ps (634,758 cells) on the path from the head entry through the scoreboard lookup and the issue decision to a reader register of the scoreboard, where the release met it with 47 ps to spare. The decoder RTL on that path had not changed since the release. The release's RTL with the syndrome accumulator's queues returned to six entries, and no other change, missed by 48 ps on the same path, so a change in another unit can move the flat synthesis of the whole build by tens of picoseconds (design document, section "Results" under "Synthesis" of the implementation). The 4 ps can be lost in the same way. ``make synth`` has not been run on this RTL, and gave ks_large 2 ps to spare before the change (1,505,128 cells and 1,306 macros, latest path from an ingest port's word valid into the allocator's write check). The layout of ks_dec_core has not been repeated on it either.
+- ``make synth-unit UNIT=ks_small`` meets the clock with only 4 ps to spare (635,483 cells), on the path from the writeback's column count into its CRC update. Before the scoreboard entry of the decoder's schedule head was registered, the same run missed the clock by 41 ps (634,758 cells) on the path from the head entry through the scoreboard lookup and the issue decision to a reader register of the scoreboard, where the release met it with 47 ps to spare. The decoder RTL on that path had not changed since the release. The release's RTL with the syndrome accumulator's queues returned to six entries, and no other change, missed by 48 ps on the same path, so a change in another unit can move the flat synthesis of the whole build by tens of picoseconds (design document, section "Results" under "Synthesis" of the implementation). The 4 ps can be lost in the same way. ``make synth`` has not been run on this RTL, and gave ks_large 2 ps to spare before the change (1,505,128 cells and 1,306 macros, latest path from an ingest port's word valid into the allocator's write check). Neither the layout of ks_dec_core and its equivalence check nor ``make load`` has been run on it.
 - ks_soft_buffer is laid out at its full size without the flow's design repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``), because at the full size that repair buffered 42,724 nets running into or over the slices and left global routing over capacity. The layout of the release therefore kept 917 pins above the library's largest transition of 320 ps in the flow's final report, the worst at 490.5 ps, at read-word outputs of the slices and at inputs of buffers that the repairs added. ``make pnr-check`` now fails a unit on any pin above its transition or capacitance limit at WC or at BC, so the soft buffer's settings repair slews and loads after global routing on the nets within 20% of a limit alone (design document, section "Slews and loads" of the implementation). The one attempt with that repair so far (``make pnr-layout UNIT=ks_soft_buffer``, resumed from the clock tree by the flow's own make call after the first run was ended for want of memory) routed without a violation and met setup and hold at both corners (93.5, 20.1, 406.8 and 14.9 ps), but kept 11 pins above 320 ps at WC, the worst at 367.8 ps, and 1 at BC at 321.0 ps, each the input of a buffer that a repair added. ``make pnr-check`` fails it. The second attempt, within ``make -j3 pnr PNR_CORES=2`` on the current RTL, took the nets within 30% of a limit in its last repair and kept 14 pins above 320 ps at WC, the worst at 376.0 ps, and none at BC, with setup and hold met at both corners (design document, section "Run on the current RTL" of the implementation). Both attempts miss, so ``make pnr`` fails ks_soft_buffer, and the best figure is the first attempt's 12 pins. Each is the input of a buffer that a repair added, where the extracted wires of the final layout give a slower edge than the global routes on which the repair kept its margin. A repair on the extracted wires of the routed layout, or stronger drivers placed by the floorplan, is the next step before tape-out.
 - The timer sets no transition limit on the input pins of the fakeram7 macros, although their Liberty files give a default of 227 ps, so ``make pnr-check`` does not count these pins and no repair of the flow works on them. A probe that put a limit of 320 ps on every pin found 27 macro address and write-data pins above it in the routed ks_soft_slot at WC, the worst at 615.7 ps, and 12 at BC, and none in ks_code_table, ks_slot_alloc or ks_front_end. The other units with macros (ks_seq, ks_calib, ks_dec_slice, ks_dec_core) were not probed. The macros' timing at these pins is read past the range of their tables. A limit there would take ``set_max_transition`` in the constraints, so that every repair of the flow sees it, and a new layout of every unit with macros.
 - Of the units of PNR_UNITS, ks_seq and ks_dec_core, with the lane slice, have not been laid out under the limits on transitions, capacitance and fanout. The flow's final reports of the release listed no pin above the libraries' limits in them.
