@@ -79,7 +79,7 @@ The flush rises in the cycle after every stop. Because disable iff takes current
 
 No other assertion was found that holds whatever the design does. Apart from D52 to D54 (section "Deliberate test bugs on copies of the RTL" of the sense path and soft buffer tests), no deliberate test bug was planted for this reading.
 
-Assertion a_lookup_current of ks_dec_scoreboard came with the registered scoreboard lookup, after this reading. It is disabled by reset alone, its antecedent asks only for a known head column inside the table, and it fails on D58.
+Assertion a_lookup_current of ks_dec_scoreboard came with the registered scoreboard lookup, after this reading. It is disabled by reset alone, its antecedent asks only for a known head column inside the table, and it fails on D61.
 
 Completion checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -1187,7 +1187,7 @@ Each bug below was planted in a copy of the repository, never in rtl/. The repos
      - the current file, the file of commit 302801e (a response taken ahead of a packet end in every cycle)
      - tb_top_expiry_flood by the delivery check (8 packets that ended 207 to 214 cycles after their transfers timed out, where up to 214 they must be delivered) and the LATE_RESPONSES check of every round (378 counted of 469 dropped in the first), tb_top_large_expiry_flood by the same checks (16 packets at 145 to 160, bound 160). o_fresp_ready never went low
      - none
-   * - D58
+   * - D61
      - ks_dec_scoreboard.sv:71 to 74
      - the four lines from ``if (i_next_column == i_set_column) begin`` on, removed (the registered lookup of the entry behind the head misses an issue on the same column)
      - tb_dec_core by assertion a_lookup_current (2,042 failures, the first in the case "column in three consecutive layers"), then by the commit counts, the convergence flags, the iteration counts and decoded bits (255 columns)
@@ -1208,7 +1208,7 @@ D55 and D56 were planted in the same way, each in its own copy of the repository
 
 D57 is the flash request port of the release, from before responses and packet ends took the lookup in turn. Its file (rtl/seq) replaced the current one in a copy of the repository outside it, whose own file lists the copy's tests read, and ``make test-one TB="tb_top_expiry_flood tb_top_large_expiry_flood" SIMULATORS=sim JOBS=1`` was run inside the copy. The copy built without error, and both tests failed by their own checks. With a response offered in every cycle every packet timed out, those placed at the delivery bound included.
 
-D58 was planted in the same way, in its own copy of the repository, and ran ``make test-one TB=tb_dec_core SIMULATORS=sim JOBS=1``. It shows that a_lookup_current fails when the registered scoreboard lookup misses a set, and that the miss reaches the decoded data, because the last column of a layer is the first the next one reads in several test codes.
+D61 was planted in the same way, in its own copy of the repository, and ran ``make test-one TB=tb_dec_core SIMULATORS=sim JOBS=1``. It shows that a_lookup_current fails when the registered scoreboard lookup misses a set, and that the miss reaches the decoded data, because the last column of a layer is the first the next one reads in several test codes.
 
 D17 to D25 are deliberate test bugs like the others, planted in the same way on copies of the soft buffer with one read port and a SOFT_READ_LATENCY of 8, and each ran the five read-port runs: tb_soft_buffer, tb_soft_buffer_seed7, tb_soft_buffer_small, tb_soft_buffer_read_sweep and tb_soft_buffer_read_sweep_small. The ingest runs were not made on them. The small build has one read group, the first of its only side, so D20 cannot show there, and the read sweeps never present a load while another waits, so the skid entry never fills in them (D23).
 
