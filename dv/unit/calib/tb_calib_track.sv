@@ -294,6 +294,7 @@ module tb_calib_track;
   // port monitor
   always @(posedge clk) begin
     if (!rst_n) begin
+      check(!track_valid, "change pulse in reset");
       lock_req_q <= 1'b0;
       lock_grant_q <= 1'b0;
       irq_q <= 1'b0;
@@ -1798,6 +1799,26 @@ module tb_calib_track;
     check_tables(where);
   endtask
 
+  // A reset that falls in the access window of a TRACK_OFFSET write, at each cycle of it, so
+  // that one of them meets the change pulse. No pulse may leave in reset, and the table is back
+  // at its reset values after it.
+  task automatic reset_at_change();
+    for (int delay = 0; delay < 6; delay++) begin
+      firmware_due.push_back('{1'b0, 5, 17});
+      @(negedge clk);
+      csr_req = '{valid: 1'b1, write: 1'b1, addr: TRACK_OFFSET + 16'(4 * 5), wdata: 32'h0000_0011};
+      repeat (delay) begin
+        @(negedge clk);
+        if (csr_rsp.ack) csr_req = '0;
+      end
+      reset_all();
+      repeat (4) @(negedge clk);
+      check(changes.size() == 0, $sformatf("change pulse after a reset %0d cycles into a write",
+                                           delay));
+      check_tracking($sformatf("reset %0d cycles into a write of TRACK_OFFSET", delay));
+    end
+  endtask
+
   // register map
   task automatic register_map();
     logic [31:0] rdata;
@@ -1910,6 +1931,7 @@ module tb_calib_track;
     // reset during a move and a new start
     write_params(600, 20, 2, 20, 64);
     reset_during_move();
+    reset_at_change();
     csr_write(CAL_CTRL, 32'h1);
     write_params(1500, 16, 2, 16, 40);
     write_enable(1'b1);
