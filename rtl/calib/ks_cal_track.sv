@@ -290,12 +290,34 @@ module ks_cal_track
     high_inc[1] = BOTH_W'(high_add_r[1]);
   end
 
+  // The counts of the claimed classes are selected a cycle ahead, so the addition starts from
+  // registers. Between two additions a class count changes only by a clear, which the registered
+  // flag stands for, and an addition never follows a claim or another addition in the next cycle.
   for (genvar r = 0; r < REPLICAS; r++) begin : g_add
     logic [TRACK_W:0] low_sum;
     logic [TRACK_W:0] high_sum;
+    track_count_t     low_selected_r;
+    track_count_t     high_selected_r;
+    logic             selected_cleared_r;
 
-    assign low_sum = (TRACK_W + 1)'(low_r[i_class[r]]) + (TRACK_W + 1)'(low_inc[r]);
-    assign high_sum = (TRACK_W + 1)'(high_r[i_class[r]]) + (TRACK_W + 1)'(high_inc[r]);
+    always_ff @(posedge i_clk) begin
+      low_selected_r     <= low_r[i_class[r]];
+      high_selected_r    <= high_r[i_class[r]];
+      selected_cleared_r <= discard[i_class[r]] || (move_finish && move_class_r == i_class[r]);
+    end
+
+    assign low_sum = (TRACK_W + 1)'(selected_cleared_r ? '0 : low_selected_r) +
+        (TRACK_W + 1)'(low_inc[r]);
+    assign high_sum = (TRACK_W + 1)'(selected_cleared_r ? '0 : high_selected_r) +
+        (TRACK_W + 1)'(high_inc[r]);
+
+`ifndef SYNTHESIS
+    a_selected_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        update[r] |-> (selected_cleared_r ? '0 : low_selected_r) == low_r[i_class[r]]
+        && (selected_cleared_r ? '0 : high_selected_r) == high_r[i_class[r]]);
+`endif
+
     assign low_new[r] = low_sum[TRACK_W] ? '1 : low_sum[TRACK_W-1:0];
     assign high_new[r] = high_sum[TRACK_W] ? '1 : high_sum[TRACK_W-1:0];
   end

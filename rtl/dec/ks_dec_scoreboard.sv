@@ -53,21 +53,13 @@ module ks_dec_scoreboard
   logic   lookup_pending_r;
   layer_t lookup_reader_r;
 
+  // Indexed reads, so that synthesis builds balanced multiplexers. A loop of compares was built
+  // as a chain through all 160 columns in the large build.
   always_comb begin
-    stay_pending = 1'b0;
-    stay_reader  = '0;
-    next_pending = 1'b0;
-    next_reader  = '0;
-    for (int c = 0; c < NB_MAX; c++) begin
-      if (i_stay_column == column_t'(c)) begin
-        stay_pending = pending_kept[c];
-        stay_reader  = reader_r[c];
-      end
-      if (i_next_column == column_t'(c)) begin
-        next_pending = pending_kept[c];
-        next_reader  = reader_r[c];
-      end
-    end
+    stay_pending = pending_kept[column_in_range(i_stay_column)];
+    stay_reader  = reader_r[column_in_range(i_stay_column)];
+    next_pending = pending_kept[column_in_range(i_next_column)];
+    next_reader  = reader_r[column_in_range(i_next_column)];
     if (i_next_column == i_set_column) begin
       next_pending = 1'b1;
       next_reader  = i_set_layer;
