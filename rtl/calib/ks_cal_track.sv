@@ -111,11 +111,12 @@ module ks_cal_track
   track_count_t                     low_new          [   REPLICAS];
   track_count_t                     high_new         [   REPLICAS];
 
-  // move decision, the cycle after the addition
+  // registered sums and the move decision
+  logic                             sum_valid_r      [   REPLICAS];
+  class_t                           sum_class_r      [   REPLICAS];
+  track_count_t                     sum_low_r        [   REPLICAS];
+  track_count_t                     sum_high_r       [   REPLICAS];
   logic                             decide_valid_r   [   REPLICAS];
-  class_t                           decide_class_r   [   REPLICAS];
-  track_count_t                     decide_low_r     [   REPLICAS];
-  track_count_t                     decide_high_r    [   REPLICAS];
   logic                             decide           [   REPLICAS];
 
   // move engine
@@ -322,8 +323,10 @@ module ks_cal_track
     assign high_new[r] = high_sum[TRACK_W] ? '1 : high_sum[TRACK_W-1:0];
   end
 
-  // A write of TRACK_OFFSET in the cycle of the addition is applied after it, so the class ends
-  // up cleared. The move's own clear never meets an addition, which skips pending classes.
+  // The sums of an addition are registered and written a cycle later, because the saturating
+  // add and the write of 32 classes do not fit one cycle in the large build. A write of
+  // TRACK_OFFSET in the cycle of the addition or the next drops the registered sums, so the class
+  // ends up cleared. The move's own clear never meets an addition, which skips pending classes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < DIE_CLASSES; c++) begin
@@ -340,9 +343,9 @@ module ks_cal_track
           anchored_r[c] <= 1'b0;
         end else begin
           for (int r = 0; r < REPLICAS; r++) begin
-            if (update[r] && i_class[r] == class_t'(c)) begin
-              low_r[c]  <= low_new[r];
-              high_r[c] <= high_new[r];
+            if (sum_valid_r[r] && sum_class_r[r] == class_t'(c)) begin
+              low_r[c]  <= sum_low_r[r];
+              high_r[c] <= sum_high_r[r];
             end
             if (set_anchor[r] && i_class[r] == class_t'(c)) begin
               anchor_r[c]   <= i_record[r].hard;
@@ -354,34 +357,40 @@ module ks_cal_track
     end
   end
 
-  // move decision
+  // registered sums, then the move decision a cycle after their write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int r = 0; r < REPLICAS; r++) decide_valid_r[r] <= 1'b0;
+      for (int r = 0; r < REPLICAS; r++) begin
+        sum_valid_r[r]    <= 1'b0;
+        decide_valid_r[r] <= 1'b0;
+      end
     end else begin
-      for (int r = 0; r < REPLICAS; r++) decide_valid_r[r] <= update[r] && !discard[i_class[r]];
+      for (int r = 0; r < REPLICAS; r++) begin
+        sum_valid_r[r]    <= update[r] && !discard[i_class[r]];
+        decide_valid_r[r] <= sum_valid_r[r] && !discard[sum_class_r[r]];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < REPLICAS; r++) begin
       if (update[r]) begin
-        decide_class_r[r] <= i_class[r];
-        decide_low_r[r]   <= low_new[r];
-        decide_high_r[r]  <= high_new[r];
+        sum_class_r[r] <= i_class[r];
+        sum_low_r[r]   <= low_new[r];
+        sum_high_r[r]  <= high_new[r];
       end
     end
   end
 
   for (genvar r = 0; r < REPLICAS; r++) begin : g_decide
-    assign decide[r] = decide_valid_r[r] && enable_r && !cancel[decide_class_r[r]] &&
-        (TRACK_W + 1)'(decide_low_r[r]) + (TRACK_W + 1)'(decide_high_r[r]) >=
+    assign decide[r] = decide_valid_r[r] && enable_r && !cancel[sum_class_r[r]] &&
+        (TRACK_W + 1)'(sum_low_r[r]) + (TRACK_W + 1)'(sum_high_r[r]) >=
         (TRACK_W + 1)'(min_count_r);
   end
 
   always_comb begin
     pending_nxt = pending_r;
-    for (int r = 0; r < REPLICAS; r++) if (decide[r]) pending_nxt[decide_class_r[r]] = 1'b1;
+    for (int r = 0; r < REPLICAS; r++) if (decide[r]) pending_nxt[sum_class_r[r]] = 1'b1;
     if (move_finish) pending_nxt[move_class_r] = 1'b0;
     pending_nxt = pending_nxt & ~cancel;
   end
