@@ -88,11 +88,14 @@ class ks_cal_scoreboard;
   function void count(ks_job job);
     int status = ks_job_field(job.model, KS_JF_STATUS);
     int result;
-    result = ks_cal_count_frame(job.code_slot, job.frame, ks_job_field(job.model, KS_JF_DIE_CLASS_A),
-                                ks_job_field(job.model, KS_JF_WEIGHT_A),
-                                ks_job_field(job.model, KS_JF_DIE_CLASS_B),
-                                ks_job_field(job.model, KS_JF_WEIGHT_B));
+    result = ks_cal_count_frame_tracked(job.code_slot, job.frame, ks_job_field(job.model, KS_JF_DIE_CLASS_A),
+                                        ks_job_field(job.model, KS_JF_WEIGHT_A),
+                                        ks_sense_record(job.sense_offsets[0]),
+                                        ks_job_field(job.model, KS_JF_DIE_CLASS_B),
+                                        ks_job_field(job.model, KS_JF_WEIGHT_B),
+                                        ks_sense_record(job.sense_offsets[1]));
     if (result < 0) tb_error($sformatf("%s: model refused to count the frame", job.name()));
+    sb.track.after_count(job);
     if (result == 1) threshold_reached++;
     if (ks_cal_holding()) sb.hit("cal frame held in the model");
     flagged++;

@@ -215,6 +215,8 @@ class ks_firmware;
     for (int ch = 0; ch < 16; ch++) for (int d = 0; d < 8; d++) void'(ks_die_class_set(ch, d, 0));
     foreach (sb.recipe_offsets[r, p]) sb.recipe_offsets[r][p] = 0;
     sb.recipe_valid = 1;
+    sb.track.die_class = '{default: 0};
+    sb.track.params_written();
   endfunction
 
   task set_register(bit [15:0] addr, int value);
@@ -279,10 +281,10 @@ class ks_firmware;
     write_ok(R_IRQ_STATUS, IRQ_CODE_COMMIT);
   endtask
 
-  task program_recipe(int recipe, int pass, bit [23:0] offsets);
+  task program_recipe(int recipe, int pass, bit [23:0] offsets, bit relative = 0);
     write_ok(R_RECIPE_SELECT, recipe | (pass << 4));
-    write_ok(R_RECIPE_DATA, offsets);
-    sb.recipe_offsets[recipe][pass] = offsets;
+    write_ok(R_RECIPE_DATA, {7'b0, relative, offsets});
+    sb.recipe_offsets[recipe][pass] = {7'b0, relative, offsets};
   endtask
 
   task set_recipe_valid(int mask);
@@ -293,6 +295,7 @@ class ks_firmware;
   task set_die_class(int channel, int die, int die_class);
     write_ok(R_DIE_CLASS + 16'(4 * (8 * channel + die)), die_class);
     void'(ks_die_class_set(channel, die, die_class));
+    sb.track.die_class[8 * channel + die] = die_class;
   endtask
 
   // one class through the shadow tables and a swap

@@ -375,7 +375,7 @@ class ks_flash_backend;
   function void take_sense(ks_job job, int replica, int die_index);
     int pass = job.sense_count[replica];
     int offsets = vif.freq_offsets;
-    int expected_offsets;
+    longint unsigned pass_start = job.pass_start_cycle;
     plan_e plan;
     ks_flash_response response;
     int kind;
@@ -409,10 +409,8 @@ class ks_flash_backend;
     if (plan == PLAN_BLOCKED)
       tb_error($sformatf("%s replica %0d: sense in pass %0d, its die should be blocked",
                          job.name(), replica, pass));
-    expected_offsets = pass == 0 ? 0 : sb.recipe_offsets[job.recipe][pass];
-    if (offsets != expected_offsets)
-      tb_error($sformatf("%s replica %0d pass %0d: offsets %h, recipe %0d gives %h", job.name(),
-                         replica, pass, offsets, job.recipe, expected_offsets));
+    sb.track.check_sense(job, replica, pass, offsets, pass_start);
+    job.sense_offsets[replica] = offsets;
 
     if (die_index == dead_die) begin
       plan = PLAN_NO_SENSE_RESPONSE;

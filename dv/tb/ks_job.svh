@@ -47,6 +47,8 @@ class ks_job;
   outcome_e outcome[2];
   int outcome_flags;
   longint unsigned sense_cycle[2];
+  int sense_offsets[2];
+  longint unsigned pass_start_cycle;
   longint unsigned transfer_cycle[2];
   int transfer_id[2];
   longint unsigned end_cycle[2];

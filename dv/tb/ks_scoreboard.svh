@@ -40,6 +40,7 @@ class ks_scoreboard;
   int reaped_entries;
   int covered[string];
   ks_cal_scoreboard cal;
+  ks_track_scoreboard track;
   ks_window_judge judge;
 
   bit irq_completion_enabled;
@@ -50,6 +51,7 @@ class ks_scoreboard;
   function new(build_t build_value);
     build = build_value;
     cal = new(this);
+    track = new(this);
   endfunction
 
   function void hit(string name);
@@ -96,6 +98,7 @@ class ks_scoreboard;
     irq_completion_enabled = 0;
     irq_deadline = 0;
     cal.on_reset();
+    track.on_reset();
   endfunction
 
   // descriptor checks, the first failing one gives the cause
@@ -114,6 +117,7 @@ class ks_scoreboard;
 
   function void on_submit(ks_job job);
     job.submit_cycle = cycle;
+    job.pass_start_cycle = cycle;
     jobs.push_back(job);
     job.cause = reject_cause(job);
     job.accept = job.cause == CAUSE_NONE;
@@ -150,6 +154,7 @@ class ks_scoreboard;
   function void evaluate(ks_job job);
     int done = ks_job_pass(job.model, job.outcome[0], job.outcome[1]);
     job.passes_evaluated++;
+    job.pass_start_cycle = cycle;
     for (int r = 0; r < 2; r++)
       case (job.outcome[r])
         OUT_TIMEOUT: job.outcome_flags |= FL_TIMEOUT_A << r;

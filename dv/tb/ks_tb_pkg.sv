@@ -301,6 +301,7 @@ package ks_tb_pkg;
   typedef class ks_flash_backend;
   typedef class ks_job;
   typedef class ks_window_judge;
+  typedef class ks_track_scoreboard;
 
   `include "ks_random.svh"
   `include "ks_job.svh"
@@ -308,10 +309,12 @@ package ks_tb_pkg;
   `include "ks_flash_backend.svh"
   `include "ks_firmware.svh"
   `include "ks_cal_scoreboard.svh"
+  `include "ks_track_scoreboard.svh"
   `include "ks_scoreboard.svh"
   `include "ks_env.svh"
   `include "ks_tests_cal.svh"
   `include "ks_tests_order.svh"
+  `include "ks_tests_track.svh"
   `include "ks_tests.svh"
   `include "ks_tests_load.svh"
   `include "ks_tests_backpressure.svh"

@@ -6,6 +6,7 @@ class ks_tests;
   ks_scoreboard sb;
   ks_tests_cal cal_tests;
   ks_tests_order order_tests;
+  ks_tests_track track_tests;
 
   function new(ks_env env_value);
     env = env_value;
@@ -15,6 +16,7 @@ class ks_tests;
     sb = env.sb;
     cal_tests = new(env_value);
     order_tests = new(env_value);
+    track_tests = new(env_value);
   endfunction
 
   task run(string name);
@@ -45,6 +47,8 @@ class ks_tests;
           cal_tests.run(name);
         end else if (order_tests.handles(name)) begin
           order_tests.run(name);
+        end else if (track_tests.handles(name)) begin
+          track_tests.run(name);
         end else begin
           run_more(name, found);
           if (!found) tb_error($sformatf("unknown test %s", name));

@@ -163,6 +163,41 @@ class ks_tests_cal;
         end
     if (wrong > 8) tb_error($sformatf("%s: %0d of 512 counts differ from the model", when, wrong));
     sb.hit("cal counts read back");
+    check_track(when);
+  endtask
+
+  // A class whose move the registers show done is served in the model before it is compared. A
+  // move still running shows pending in both.
+  task check_track(string when);
+    bit [31:0] value;
+    int anchor;
+    bit [31:0] state;
+    for (int c = 0; c < 32; c++) begin
+      fw.write_ok(R_TRACK_SELECT, c);
+      fw.read_ok(R_TRACK_STATE, value);
+      if (sb.track.pending[c] && !(value & TRACK_STATE_PENDING)) begin
+        sb.track.serve(c, cycle);
+        fw.read_ok(R_TRACK_STATE, value);
+      end
+      anchor = ks_track_anchor(c);
+      state = anchor == TRACK_NO_ANCHOR ? 0 : TRACK_STATE_SET | (anchor & 'hFF);
+      if (ks_track_pending(c)) state |= TRACK_STATE_PENDING;
+      if (value != state)
+        tb_error($sformatf("%s: TRACK_STATE of class %0d is %h, model %h", when, c, value, state));
+      fw.read_ok(R_TRACK_LOW, value);
+      if (value != ks_track_low(c))
+        tb_error($sformatf("%s: TRACK_LOW of class %0d is %0d, model %0d", when, c, value, ks_track_low(c)));
+      fw.read_ok(R_TRACK_HIGH, value);
+      if (value != ks_track_high(c))
+        tb_error($sformatf("%s: TRACK_HIGH of class %0d is %0d, model %0d", when, c, value, ks_track_high(c)));
+      fw.read_ok(R_TRACK_OFFSET + 16'(4 * c), value);
+      if (value[7:0] != 8'(ks_track_offset(c)))
+        tb_error($sformatf("%s: TRACK_OFFSET%0d is %h, model %0d", when, c, value, ks_track_offset(c)));
+    end
+    fw.read_ok(R_TRACK_MOVES, value);
+    if (value != ks_track_moves())
+      tb_error($sformatf("%s: TRACK_MOVES %0d, model %0d", when, value, ks_track_moves()));
+    sb.hit("track state read back");
   endtask
 
   function bit [31:0] table_word(int die_class, int half);
@@ -864,10 +899,12 @@ class ks_tests_cal;
 
   // the model's count of a flagged frame, as the scoreboard makes it at the completion
   function void model_count(ks_job job);
-    if (ks_cal_count_frame(job.code_slot, job.frame, ks_job_field(job.model, KS_JF_DIE_CLASS_A),
-                           ks_job_field(job.model, KS_JF_WEIGHT_A), ks_job_field(job.model, KS_JF_DIE_CLASS_B),
-                           ks_job_field(job.model, KS_JF_WEIGHT_B)) < 0)
+    if (ks_cal_count_frame_tracked(job.code_slot, job.frame, ks_job_field(job.model, KS_JF_DIE_CLASS_A),
+                                   ks_job_field(job.model, KS_JF_WEIGHT_A), ks_sense_record(job.sense_offsets[0]),
+                                   ks_job_field(job.model, KS_JF_DIE_CLASS_B),
+                                   ks_job_field(job.model, KS_JF_WEIGHT_B), ks_sense_record(job.sense_offsets[1])) < 0)
       tb_error($sformatf("%s: model refused to count the frame", job.name()));
+    sb.track.after_count(job);
   endfunction
 
   // one fixed frame of the test code on the dies of class_job, so every copy decodes alike
