@@ -28,7 +28,7 @@ The flash back end injects these cases per pass and replica: an erased page, a m
 Checks at the flash port
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each request must hold a credit and carry a request id whose kind bit matches the port, whose tag belongs to a job in flight and whose sequence count is one more than the last of that tag (0 for the first after reset). The locator must be the descriptor's. A die may have one request outstanding. A sense may not go to a die that still holds another job's untransferred page. A transfer must take the page that the same job and replica sensed in the current pass. A die that expired a request may not see a request until 5 TIMEOUT cycles after the expired one. Sense offsets must be zero in pass 0 and the recipe entry in later passes. A later pass may start only after the model has settled the earlier one. Each response that the back end offers must be taken in the cycle in which it is first offered or in the next.
+Each request must hold a credit and carry a request id whose kind bit matches the port, whose tag belongs to a job in flight and whose sequence count is one more than the last of that tag (0 for the first after reset). The locator must be the descriptor's. A die may have one request outstanding. A sense may not go to a die that still holds another job's untransferred page. A transfer must take the page that the same job and replica sensed in the current pass. A die that expired a request may not see a request until 5 TIMEOUT cycles after the expired one. Sense offsets must be those that the tracking rule gives (section "Read-threshold tracking" below), which with tracking disabled are zero in pass 0 and the recipe entry in later passes. A later pass may start only after the model has settled the earlier one. Each response that the back end offers must be taken in the cycle in which it is first offered or in the next.
 
 Transfer timeouts
 ~~~~~~~~~~~~~~~~~
@@ -655,6 +655,48 @@ class 5 table   mean iterations corrected jobs
 poor            8.96            17 of 24
 derived         3.83            22 of 24
 =============== =============== ==========================
+
+Read-threshold tracking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench keeps its own copy of the die-class map, of every recipe entry with its RELATIVE bit, and of the history of each tracked offset T[c] and of the tracking enable. Each value in that history carries the first and the last cycle in which calibration may have held it. A firmware write of TRACK_OFFSET or TRACK_CTRL holds the new value from the cycle its write is offered and the old one until the cycle after its response. A move is known to the testbench only when the registers show it done, so its new offset is taken as possible from the first sense of the frame that decided it, and the old one as possible until the read that showed the move done.
+
+Every sense of every top-level test is checked against the rule of the interface specification (section "Region 0x3, sequencer and flash"). The expected offsets come from the model (ks_sense_offsets) for the entry of the pass, the class of the replica's die, and each pair of enable and T[c] that calibration may have held from two cycles before the job's previous settled pass (or its submission) to two cycles before the request. Outside moves and writes only one pair is possible, and the check is then exact. The hard offset and the level bit of each replica's latest sense are kept with the job as its sense record.
+
+Where the calibration scoreboard counts a flagged frame in the model, it now passes both sense records to ks_cal_count_frame_tracked, which applies the pattern-count rule and the tracking additions. A class that the model then marks pending gets the offset that the step arithmetic of the model gives from L, H and A at that moment, and this offset is checked again against the model's move when the move is served. The model serves the move of a class when TRACK_STATE shows it no longer pending, and a move that changed T also puts the class's model table back to the reset entries. Wherever the calibration tests compare counts, they also read TRACK_STATE, TRACK_LOW, TRACK_HIGH and TRACK_OFFSET of all 32 classes and TRACK_MOVES, and compare them with the model.
+
+The tracking tests run on both builds (tb_top_track_NAME and tb_top_large_track_NAME). Unless a test says otherwise, both replicas lie on dies of class 3, the channel is TLC, every job runs alone, and every completion and data byte is compared with the model as in the other tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 70 14
+
+   * - test
+     - stimulus and checks
+     - review finding
+   * - track_walk
+     - Class 3 starts with weak entries of plus and minus 10, TRACK_MIN_COUNT is 256, pass 0 only, 5.5 dB, up to 40 frames. Firmware holds the shadow tables until the first move is decided, and for 400 cycles after that T[3] must not change while the move stays pending. After every move that changes T, the shadow and active tables of every class must equal the model, whose class 3 then holds the reset entries, and T[3] must never read changed while LLR_STATUS shows the swap pending. T[3] must change at least twice and end below 0.
+     - 22
+   * - track_recipe
+     - Recipe 1 senses pass 1 at -30 on all three planes, 2.5 dB, TRACK_MIN_COUNT 200. Frames that the model decodes in pass 0 at zero offsets are skipped before submission. The first move must gather at A = -30 and end within TRACK_STEP_MAX of it, after which four jobs read pass 0 at the new T[3].
+     - 24
+   * - track_relative
+     - T[3] = -60 and T[7] = 100 are written while tracking is disabled, then tracking is enabled with calibration disabled. Jobs on classes 3, 7 and 5 (T = 0) fail the sense of passes 0 to 4 and decode in pass 5. Recipe 2 holds relative entries of +10 and -100 on all planes and of -20, +100, +127 on the three planes, an absolute entry of -20, -40, -60 and a zero absolute entry, so sums saturate at both ends. A second round runs after T[3] is written to -128. RECIPE_DATA must read back bit 24.
+     - 23
+   * - track_write_meet
+     - TRACK_MIN_COUNT 1, so every counted frame decides a move. A write of T[3] while its move waits for the tables cancels it, and the class keeps its entries. A write of T[5] while the move of class 3 waits lets both changes through. Then 16 rounds place a write of T[5] (even rounds) or of T[3] (odd rounds) from 8 cycles before to 8 cycles after the cycle in which a first round measured the move's change of T[3], counted from the release of the tables. Each round's next job senses replica A on class 3 and replica B, misdirected, on class 5, so the sense checker sees both copies of the sequencer.
+     - 25
+   * - track_disable
+     - T[3] = -40 written while disabled, recipe 1 a relative entry of -10. Pass 0 must sense at zero and pass 1 at -10 while disabled, at -40 and -50 while enabled. A move held by the firmware lock is cancelled by disabling, and L, H, A and T must stay. Tracking enabled again restores the offsets of T.
+     - 26
+   * - track_reset
+     - Reset while a move of class 3 waits for the tables and T[7] holds 33. TRACK_OFFSET7 is read in the first access after reset, every tracking register must hold its reset value, and a job afterwards senses at zero offsets.
+     - none
+   * - track_clear
+     - CLEAR while a move of class 3 waits for the tables. L, H and A of every class must clear and T stay, the class must keep its entries, and the next job senses at T[3] = 0 and T[5] = -16.
+     - none
+
+The tests require these cover points: track move decided, track move, track move held by the firmware lock, track move cancelled by an offset write, track move cancelled by disabling, track move cancelled by CLEAR, track move done before an offset write, track sense of pass 0 at T, track sense of a relative entry with T nonzero, track sense saturated, track sense of an absolute entry with T nonzero, track sense while disabled with T nonzero, track count from a recipe pass, track state read back and track reset with a move pending. A test fails when one of its required points is not reached. The points track sense with two possible values, track move without a change, track move at the limit and track entries restored by a cancelled move are reported and not required.
 
 Channels
 ~~~~~~~~

@@ -184,7 +184,7 @@ class ks_tests_track extends ks_tests_cal;
     return job;
   endfunction
 
-  // replica A on a class 3 die, replica B on a die of class 5, misdirected so that it does not count
+  // replica A on a class 3 die, replica B on a die of class 5, misdirected so that it does not count, at an SNR where replica A decodes alone
   function ks_job two_class_job(int snr_mdb);
     ks_job job = track_job(snr_mdb);
     job.channel = '{2, 4};
@@ -412,14 +412,14 @@ class ks_tests_track extends ks_tests_cal;
 
     // a write of T[5] while the move of class 3 waits, both reach the sequencer
     hold_tables();
-    run_alone(two_class_job(5500));
+    run_alone(two_class_job(9000));
     check_held_move(3, 200, "move held for a write of another class");
     write_offset(5, 20);
     check_track("after a write of another class");
     release_tables();
     wait_moves("move after the write of another class");
     check_tables("after the move");
-    run_alone(two_class_job(5500));
+    run_alone(two_class_job(9000));
     wait_moves("move of the checking job");
 
     // The write of T[5] is swept over the cycle in which the move's change leaves, and a write of
@@ -428,14 +428,14 @@ class ks_tests_track extends ks_tests_cal;
     for (int delay = 0; delay < 17; delay++) begin
       longint unsigned released;
       bit [31:0] moves;
-      run_alone(two_class_job(5500));
+      run_alone(two_class_job(9000));
       wait_moves($sformatf("checking job of round %0d", delay));
       follow_restore(3, poor_table, $sformatf("checking job of round %0d", delay));
 
       write_offset(3, 0);
       fw.set_llr_class(3, poor_table);
       hold_tables();
-      run_alone(two_class_job(5500));
+      run_alone(two_class_job(9000));
       release_tables();
       if (!sb.track.pending[3]) continue;
       released = cycle;
@@ -461,7 +461,7 @@ class ks_tests_track extends ks_tests_cal;
     end
 
     // the senses of the last round check both classes' mirrors
-    run_alone(two_class_job(5500));
+    run_alone(two_class_job(9000));
     wait_moves("last job");
     set_enable(0);
     check_counts("after the sweep");
@@ -554,8 +554,11 @@ class ks_tests_track extends ks_tests_cal;
     check_track_reset_values("after reset with a move pending");
     sb.hit("track reset with a move pending");
 
-    // the block works on at release 1.0's offsets
+    // the block works on at release 1.0's offsets, and the counters start again
     cal.enabled = 0;
+    sb.accepted = 0;
+    sb.rejected = 0;
+    sb.completions = 0;
     track_bring_up();
     run_alone(track_job(9000));
     check_track("after reset");
@@ -572,7 +575,7 @@ class ks_tests_track extends ks_tests_cal;
     write_offset(5, -16);
     fw.set_llr_class(3, poor_table);
     hold_tables();
-    run_alone(two_class_job(5500));
+    run_alone(two_class_job(9000));
     check_held_move(3, 200, "move held before CLEAR");
     fw.write_ok(R_CAL_CTRL, CAL_CLEAR | CAL_ENABLE);
     void'(ks_cal_clear());
@@ -581,7 +584,7 @@ class ks_tests_track extends ks_tests_cal;
     release_tables();
     repeat (200) @(posedge env.vif.clk);
     check_tables("CLEAR before the move wrote entries");
-    run_alone(two_class_job(5500));
+    run_alone(two_class_job(9000));
     wait_moves("after CLEAR");
     set_enable(0);
     check_counts("after CLEAR");
