@@ -79,27 +79,27 @@ Findings
      - TLC at 5.7 dB. Calibration derives the entries of class 3 at T = 0, where upper-state cells outnumber lower ones in the band below the hard threshold, so pattern 5 gets +5 and pattern 2 gets -5. Tracking then walks T[3] to -30, where that band holds more lower-state cells, and both weak entries now carry the wrong sign. A single-replica job needs about 6.2 dB instead of 5.3 and fails in pass 0 where release 1.0 corrected it. Later derivations do not repair the entries, because the old reads dominate the counts.
      - high
      - While tracking is enabled, the pattern counts take only level reads at T[c]. A move restores the class's reset entries through the shadow tables and a swap, and T[c] changes only once that swap has taken effect. The class's pattern counts are cleared at the same time.
-     - tb_top_track_walk and tb_top_large_track_walk: T[3] walks from 0 on the TLC channel in pass 0, firmware holds the tables and T[3] must not change while the first move waits, T[3] must never read changed while the move's swap is pending, every class's shadow and active table is compared with the model after each move (class 3 then holds the reset entries), and every job after a move is decoded by the model with the reset entries. The C model's pass-0 frame-error rate at the settled offset with the reset and the derived entries, against zero offsets, is the figure of ``make fer`` given in the README.
+     - tb_top_track_walk and tb_top_large_track_walk: T[3] walks from 0 on the TLC channel in pass 0, firmware holds the tables and T[3] must not change while the first move waits, T[3] must never read changed while the move's swap is pending, every class's shadow and active table is compared with the model after each move (class 3 then holds the reset entries), and every job after a move is decoded by the model with the reset entries. Both passed (``make test-one``), T[3] walking 0, -16, -25, -29, -30 in 4 moves over 39 counted frames. The C model's pass-0 frame-error rate at the settled offset with the reset and the derived entries, against zero offsets, is the figure of ``make fer`` given in the README.
    * - 23
      - A recipe reads -20, -40 and -60 in passes 1 to 3, and class 3 has walked to -30 from drifted pages. A fresh page of class 3 at 2.5 dB, which pass 0 at offset 0 corrects in release 1.0, fails at -30, and the recipe added to T reads at -50, -70 and -90, so the job ends uncorrectable.
      - high
      - Each recipe entry has a RELATIVE bit. Only relative entries are added to T, and absolute entries sense at their own offsets as in release 1.0.
-     - tb_top_track_relative and tb_top_large_track_relative: relative and absolute entries on classes with T at -60, -128, 0 and +100, sums saturating at both ends, every sense's offsets checked against the rule
+     - tb_top_track_relative and tb_top_large_track_relative: relative and absolute entries on classes with T at -60, -128, 0 and +100, sums saturating at both ends, every sense's offsets checked against the rule. Both passed under Verilator and the small build's test under the simulator (``make test-one``)
    * - 24
      - TLC at 3 dB, both replicas in class 3, recipe pass 1 at -30. Pass 0 at T = 0 almost never corrects, so with only pass-0 frames counted L[3] and H[3] stay 0, T[3] never moves, and every job senses twice indefinitely.
      - high
      - A level read at any offset counts. Each class gathers L and H at one anchor offset A[c], set by the first counted read after a clear, and reads at other offsets are skipped. A move sets T[c] to A[c] minus the step.
-     - tb_top_track_recipe and tb_top_large_track_recipe: frames that pass 0 cannot decode are corrected by a level pass at -30, the first move must gather at A = -30 and bring T[3] within TRACK_STEP_MAX of it, and pass 0 then senses at the new T[3]
+     - tb_top_track_recipe and tb_top_large_track_recipe: frames that pass 0 cannot decode are corrected by a level pass at -30, the first move must gather at A = -30 and bring T[3] within TRACK_STEP_MAX of it, and pass 0 then senses at the new T[3]. Both passed (``make test-one``), two frames counted from pass 1 moving T[3] from 0 to -30
    * - 25
      - A move changes T[3] in the cycle in which a firmware write of T[5] takes effect. One change pulse cannot carry both, and a lost change leaves the sequencer's copy at 0 while the table holds -8, so class 3 never counts or moves again. A move that read T[3] before a firmware write of it and writes after loses the write, with a step from counts that the write discarded.
      - high
      - At most one change leaves a cycle. A firmware write of T[c] cancels a move of class c in any phase, and a move's change waits a cycle behind a firmware change. The interface specification states every meeting of a write with a move, an addition or a sense.
-     - tb_top_track_write_meet and tb_top_large_track_write_meet: writes of T[3] and T[5] while a move of class 3 waits for the tables, and writes of either swept over 16 cycles around the measured change of the move, with both classes' offsets checked at the next senses and the registers, the entries and TRACK_MOVES compared with the model
+     - tb_top_track_write_meet and tb_top_large_track_write_meet: writes of T[3] and T[5] while a move of class 3 waits for the tables, and writes of either swept from 11 cycles before to 4 cycles after the measured change of the move, with both classes' offsets checked at the next senses and the registers, the entries and TRACK_MOVES compared with the model. Both passed (``make test-one``). Whether a write fell in the very cycle of the move's change is not seen at the ports (known issues)
    * - 26
      - The plan added T to every sense whether or not tracking was enabled. After disabling, or after firmware preloads T with tracking disabled, pass 0 then reads at T and not at the zero offsets of release 1.0, as the plan itself stated.
      - low
      - T is added only while tracking is enabled, and the enable reaches the sequencer by the same change pulse and lag as T.
-     - tb_top_track_disable and tb_top_large_track_disable: T[3] preloaded while disabled, senses at the offsets of release 1.0 while disabled, disabling with a move pending keeps T, L, H and A, and enabling again restores the offsets of T
+     - tb_top_track_disable and tb_top_large_track_disable: T[3] preloaded while disabled, senses at the offsets of release 1.0 while disabled, disabling with a move pending keeps T, L, H and A, and enabling again restores the offsets of T. Both passed (``make test-one``)
    * - R1
      - The channel controllers descramble every page, so an erased page (all ones) reaches the ingest as a pseudo-random pattern with a zero count near half the bits and is never recognized.
      - high

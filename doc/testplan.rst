@@ -684,7 +684,7 @@ The tracking tests run on both builds (tb_top_track_NAME and tb_top_large_track_
      - T[3] = -60 and T[7] = 100 are written while tracking is disabled, then tracking is enabled with calibration disabled. Jobs on classes 3, 7 and 5 (T = 0) fail the sense of passes 0 to 4 and decode in pass 5. Recipe 2 holds relative entries of +10 and -100 on all planes and of -20, +100, +127 on the three planes, an absolute entry of -20, -40, -60 and a zero absolute entry, so sums saturate at both ends. A second round runs after T[3] is written to -128. RECIPE_DATA must read back bit 24.
      - 23
    * - track_write_meet
-     - TRACK_MIN_COUNT 1, so every counted frame decides a move. A write of T[3] while its move waits for the tables cancels it, and the class keeps its entries. A write of T[5] while the move of class 3 waits lets both changes through. Then 16 rounds place a write of T[5] (even rounds) or of T[3] (odd rounds) from 8 cycles before to 8 cycles after the cycle in which a first round measured the move's change of T[3], counted from the release of the tables. Each round's next job senses replica A on class 3 and replica B, misdirected, on class 5, so the sense checker sees both copies of the sequencer.
+     - TRACK_MIN_COUNT 1, so every counted frame decides a move. A write of T[3] while its move waits for the tables cancels it, and the class keeps its entries. A write of T[5] while the move of class 3 waits lets both changes through. Then 16 rounds place a write of T[5] (even rounds) or of T[3] (odd rounds) from 11 cycles before to 4 cycles after the cycle in which a first round measured the move's change of T[3], counted from the release of the tables. Each round's next job senses replica A on class 3 and replica B, whose sense fails, on class 5, so the sense checker sees both copies of the sequencer.
      - 25
    * - track_disable
      - T[3] = -40 written while disabled, recipe 1 a relative entry of -10. Pass 0 must sense at zero and pass 1 at -10 while disabled, at -40 and -50 while enabled. A move held by the firmware lock is cancelled by disabling, and L, H, A and T must stay. Tracking enabled again restores the offsets of T.
@@ -697,6 +697,24 @@ The tracking tests run on both builds (tb_top_track_NAME and tb_top_large_track_
      - none
 
 The tests require these cover points: track move decided, track move, track move held by the firmware lock, track move cancelled by an offset write, track move cancelled by disabling, track move cancelled by CLEAR, track move done before an offset write, track sense of pass 0 at T, track sense of a relative entry with T nonzero, track sense saturated, track sense of an absolute entry with T nonzero, track sense while disabled with T nonzero, track count from a recipe pass, track state read back and track reset with a move pending. A test fails when one of its required points is not reached. The points track sense with two possible values, track move without a change, track move at the limit and track entries restored by a cancelled move are reported and not required.
+
+tb_top_track_relative also runs under the simulator in ``make test``. The other tracking tests run under Verilator alone (``dv/tests_verilator_only.list``).
+
+Every tracking test passed on both builds under Verilator (``make test-one SIMULATORS=verilator JOBS=2`` with the 14 tests), and tb_top_track_relative passed under the simulator. The two builds gave the same results. In track_walk T[3] went from 0 to -16, -25, -29 and -30 in 4 moves over 39 counted frames. In track_recipe two frames counted from pass 1 moved T[3] from 0 to -30. In track_write_meet the move changed T 10 cycles after firmware gave the tables back, and the swept writes of T[3] cancelled 2 moves after their entries were written and followed 4 moves that had completed. No swept write cancelled a move before its write, a case that only the write while firmware holds the tables reaches. In track_relative all 72 senses had a single possible value. The runs took this processor time, in seconds:
+
+================== ============= =============
+test               small build   large build
+================== ============= =============
+track_walk         22.9          116.5
+track_recipe       6.2           24.2
+track_relative     1.2           4.4
+track_write_meet   13.4          52.4
+track_disable      4.6           23.0
+track_reset        1.2           4.5
+track_clear        3.2           12.2
+================== ============= =============
+
+Under the simulator tb_top_track_relative took 19.1 s. The tests use the existing top-level builds, so they add no Verilator build.
 
 Channels
 ~~~~~~~~
