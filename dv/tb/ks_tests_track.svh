@@ -165,7 +165,7 @@ class ks_tests_track extends ks_tests_cal;
     end
     if (value == reset_word) begin
       void'(ks_llr_table_default(die_class));
-      if (reset_word != earlier_word) sb.hit("track entries restored by a cancelled move");
+      if (!model_reset && reset_word != earlier_word) sb.hit("track entries restored by a cancelled move");
     end else if (value == earlier_word) begin
       if (model_reset)
         tb_error($sformatf("%s: class %0d keeps its earlier entries after a move that changed T", when, die_class));
@@ -184,12 +184,12 @@ class ks_tests_track extends ks_tests_cal;
     return job;
   endfunction
 
-  // replica A on a class 3 die, replica B on a die of class 5, misdirected so that it does not count, at an SNR where replica A decodes alone
+  // replica A on a class 3 die, replica B on a die of class 5, whose sense fails so that it does not count
   function ks_job two_class_job(int snr_mdb);
     ks_job job = track_job(snr_mdb);
     job.channel = '{2, 4};
     job.die = '{1, 2};
-    job.plan[0][1] = PLAN_MISDIRECTED;
+    job.plan[0][1] = PLAN_SENSE_FAIL;
     return job;
   endfunction
 
@@ -227,7 +227,7 @@ class ks_tests_track extends ks_tests_cal;
 
   // T[3] walks from 0 on the TLC channel, pass 0 alone
   task walk_test();
-    int offsets[$];
+    string path = "0";
     int changes = 0;
     bit held = 0;
     track_bring_up();
@@ -235,7 +235,6 @@ class ks_tests_track extends ks_tests_cal;
     set_track_min_count(256);
     set_enable(1);
     set_track_enable(1);
-    offsets.push_back(0);
 
     for (int i = 0; i < 40; i++) begin
       ks_job job = track_job(5500);
@@ -258,7 +257,7 @@ class ks_tests_track extends ks_tests_cal;
       wait_moves($sformatf("move after frame %0d", i));
       if (sb.track.current_offset(3) != start_offset) begin
         changes++;
-        offsets.push_back(sb.track.current_offset(3));
+        path = $sformatf("%s, %0d after %0d counted frames", path, sb.track.current_offset(3), cal.flagged);
         check_tables($sformatf("entries after the move to %0d", sb.track.current_offset(3)));
       end
       check_counts($sformatf("after the move of frame %0d", i));
@@ -267,8 +266,7 @@ class ks_tests_track extends ks_tests_cal;
     set_enable(0);
     check_counts("after the walk");
 
-    $display("tracking: class 3 offsets %p after %0d counted frames, %0d moves", offsets, cal.flagged,
-             ks_track_moves());
+    $display("tracking: class 3 at %s, %0d moves in %0d counted frames", path, ks_track_moves(), cal.flagged);
     if (changes < 2) tb_error($sformatf("class 3 changed T %0d times on the TLC channel", changes));
     if (sb.track.current_offset(3) >= 0) tb_error($sformatf("T[3] ends at %0d, the drift is downward",
                                                             sb.track.current_offset(3)));
@@ -447,7 +445,7 @@ class ks_tests_track extends ks_tests_cal;
         follow_restore(3, poor_table, "measured move");
         continue;
       end
-      while (cycle + 8 < released + longint'(release_to_move) + delay) @(posedge env.vif.clk);
+      while (cycle + 12 < released + longint'(release_to_move) + delay) @(posedge env.vif.clk);
       if (delay % 2) begin
         write_offset(3, -8 - delay);
         follow_restore(3, poor_table, $sformatf("write of T[3] at delay %0d", delay));
