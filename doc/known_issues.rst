@@ -52,7 +52,7 @@ Verification gaps
 - ``make test`` runs every top-level test under Verilator alone except tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init (``dv/tests_verilator_only.list``), so CI runs the other top-level tests in two states only. ``make test-full`` runs them under both simulators (test plan, section "Regression run time").
 - CI misses the half hour held to two cores, and the 60 minutes of processor time, that it aims at. Two attempts were made on clean clones with an empty HOME, each held to two cores while the machine's other six cores ran the layouts of ``make pnr``, ``make load`` and further simulations at a load average of 8 to 35. The first, with every top-level test but tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init under Verilator alone, had not finished its test target after 95 minutes. Its builds and runs took 153.7 minutes of processor time in the 159 runs that had ended: 3,938 s in Verilator builds, 5,073 s in Verilator runs and 208 s under the simulator. The second added a compiler level for each unit-test build (``opt=`` of ``dv/tests.list``) and shorter sweeps of two calibration edge tests. After 45 minutes it had taken 78.7 minutes of processor time in 132 runs, 3,987 s of it in Verilator builds, and its test target ended at 181 runs, 87.1 minutes of processor time, when the machine's disk filled, so neither run is a complete measurement. Both runs passed every test that had ended, and their figures are inflated by the load, which raised the processor time of one run of tb_top_large_cal_take_edge to 1,359 s. The time goes to the Verilator builds (the large top alone takes 850 to 970 s, the small top 390 to 470 s, and 27 unit builds most of the rest) and to the Verilator runs of the large build's calibration edge tests, which sweep each event over every cycle of a window and read all 512 counts at each point. The threshold, derivation and enable edge tests, whose sweeps and 1,900-cycle waits before each BUSY read sit in ``dv/tb/ks_tests_order.svh``, are not shortened yet, and the top-level builds still compile at -Os. Ten unit builds keep the default level because their figures at other levels were not measured, each level adds one compile of the Verilator runtime, and ``make coverage`` reuses the builds of ``make test`` only when both are given the same JOBS, since the builds' -j now follows it.
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
-- In tb_seq, a change pulse meets a starting pass only in the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. The random runs change the mirror only while the sequencer is idle, so no unit test changes T while a later pass with relative entries starts or while the arbiter holds back a die grant. The assertion a_sense_rule holds every sense to the mirror value taken in its prepare stage in every run.
+- In tb_seq, the exact cycle at which a change pulse stops reaching a starting pass is checked only by the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. In the last random run, where pulses meet passes under load, the testbench cannot see the prepare stage and allows each sense any mirror contents held between the end of the pass before and 5 cycles before the sense leaves. A sequencer that took the mirror some cycles early or late there would pass it. The assertion a_sense_rule holds every sense to the mirror value registered in its prepare stage in every run.
 
 Implementation
 --------------

@@ -211,10 +211,10 @@ reset                        reset with 40 jobs in flight, then a job, a respons
 mirror lag                   offset and enable changes, the mirror unchanged one cycle after the pulse and changed after two
 issue window                 a change pulse from 2 cycles before to 12 cycles after a job's accept, for an offset change and for disabling, with the pass-0 sense at the new value exactly up to accept + 9 and leaving 16 cycles after the accept
 tracked offsets              relative entries that saturate at +127 and -128 and an absolute entry, on three classes with tracking enabled
-tracking in random runs      the first and last random runs with tracking enabled and random T (0, +127 and -128 among them), the second with tracking disabled and T nonzero
+tracking in random runs      the first and last random runs with tracking enabled and random T (0, +127 and -128 among them), the second with tracking disabled and T nonzero, and in the last one change pulses of offsets and of the enable at random times while jobs run
 ============================ ==========================================================================================
 
-The flash model computes the offsets of every sense from the offset rule, the recipe table and its own copy of T and the enable, and checks the sense record of every replica sensed in a dispatched pass. Changes reach the mirror in the random runs only while the sequencer is idle. Only the issue-window test changes the mirror while a pass starts.
+The flash model computes the offsets of every sense from the offset rule, the recipe table and its own history of the mirror, and checks the sense record of every replica sensed in a dispatched pass. The prepare stage of a pass is not visible at the ports, so a sense may take any mirror contents held from the last sense of the pass before (or the job's accept) until 5 cycles before it leaves. Where the mirror did not change in that window, which holds in every run but the last random one, exactly one value is allowed.
 
 The deliberate test bugs below were each applied to a copy of the RTL and run under the simulator with the assertions dropped, and the test failed on every one. Every cover point of tracking was reached in a run of the test under the simulator.
 
@@ -222,6 +222,7 @@ The deliberate test bugs below were each applied to a copy of the RTL and run un
 deliberate test bug                                             first failing check
 =============================================================== ==========================================
 relative sum wraps above +127 instead of saturating             sense offsets, tracked offsets test
+replica B's tracked offset taken from replica A's class          sense offsets, random runs
 tracking enable ignored for relative entries                    sense offsets
 change pulse taken into the mirror without the port register    mirror lag
 level bit from the hard and first strobe planes only            dispatched sense record

@@ -77,6 +77,13 @@ module tb_seq;
     logic [1:0]  status;
   } response_t;
 
+  // mirror contents from cycle "from" until the next entry
+  typedef struct {
+    int      from;
+    bit      enable;
+    offset_t tracked[DIE_CLASSES];
+  } mirror_state_t;
+
   typedef struct {
     int             due;
     ingest_report_t report;
@@ -240,6 +247,14 @@ module tb_seq;
   logic         [24:0] mirror_recipe               [ RECIPES] [8];
   offset_t             model_tracked               [DIE_CLASSES];
   bit                  model_enable;
+  mirror_state_t       mirror_history              [$];
+  int                  window_start                [NUM_TAGS];
+  int                  window_pass                 [NUM_TAGS];
+  int                  last_sense                  [NUM_TAGS];
+  bit                  churn = 1'b0;
+  bit                  churn_running = 1'b0;
+  int                  churn_pulses = 0;
+  int                  churn_senses = 0;
   logic         [23:0] expect_offsets              [ ENTRIES];
   int                  sensed_pass                 [ ENTRIES];
   int                  sense_cycle                 [ ENTRIES];
@@ -282,7 +297,8 @@ module tb_seq;
   endfunction
 
   // offsets of a sense, from the recipe entry and the tracked offset of the die's class
-  function automatic logic [23:0] rule_offsets(input int tag, input int pass, input int replica);
+  function automatic logic [23:0] rule_offsets(input int tag, input int pass, input int replica,
+                                               input mirror_state_t state);
     logic [24:0] entry;
     int          tracked;
     int          plane;
@@ -290,15 +306,49 @@ module tb_seq;
     locator_t    locator;
     locator = replica == 0 ? plan[tag].desc.locator_a : plan[tag].desc.locator_b;
     entry = mirror_recipe[plan[tag].desc.recipe][pass];
-    tracked = int'(model_tracked[mirror_class[die_of(locator)]]);
+    tracked = int'(state.tracked[mirror_class[die_of(locator)]]);
     for (int p = 0; p < 3; p++) begin
       plane = int'($signed(entry[8*p+:8]));
-      if (!model_enable) plane = pass == 0 ? 0 : plane;
+      if (!state.enable) plane = pass == 0 ? 0 : plane;
       else if (pass == 0) plane = tracked;
       else if (entry[24]) plane = clamp8(plane + tracked);
       offsets[8*p+:8] = 8'(plane);
     end
     return offsets;
+  endfunction
+
+  // A pass starts after the last sense of the pass before, and its prepare stage comes at least
+  // five cycles before its sense leaves, so any mirror contents held in between are allowed.
+  function automatic bit offsets_allowed(input int tag, input int pass, input int replica,
+                                         input logic [23:0] offsets, output logic [23:0] first);
+    int last;
+    bit found;
+    last = mirror_history.size() - 1;
+    found = 1'b0;
+    for (int i = last; i >= 0; i--) begin
+      if (mirror_history[i].from <= cycle - 5
+          && (i == last || mirror_history[i+1].from - 1 >= window_start[tag])) begin
+        logic [23:0] allowed;
+        allowed = rule_offsets(tag, pass, replica, mirror_history[i]);
+        if (!found) first = allowed;
+        found = 1'b1;
+        if (allowed == offsets) return 1'b1;
+      end
+      if (i < last && mirror_history[i+1].from - 1 < window_start[tag]) break;
+    end
+    if (!found) first = 'x;
+    return 1'b0;
+  endfunction
+
+  function automatic void note_change(input bit enable_change, input int class_id, input int value,
+                                     input int from);
+    mirror_state_t state;
+    if (enable_change) model_enable = value[0];
+    else model_tracked[class_id] = offset_t'(value);
+    state.from = from;
+    state.enable = model_enable;
+    state.tracked = model_tracked;
+    mirror_history.push_back(state);
   endfunction
 
   function automatic locator_t locator_of(input int tag, input int replica);
@@ -577,6 +627,9 @@ module tb_seq;
     accept_cycle[tag] = cycle;
     seen_closes[tag] = 0;
     for (int r = 0; r < 2; r++) sensed_pass[replica_index(tag, r)] = -1;
+    window_start[tag] = cycle;
+    window_pass[tag] = 0;
+    last_sense[tag] = cycle;
     model_job(tag);
     jobs_accepted++;
     presenting = 1'b0;
@@ -649,9 +702,21 @@ module tb_seq;
       pass = sense_q[index].pop_front();
       sensed_pass[index] = pass;
       sense_cycle[index] = cycle;
-      if (tag == override_tag) expect_offsets[index] = override_offsets;
-      else expect_offsets[index] = rule_offsets(tag, pass, replica);
-      if (freq_offsets != expect_offsets[index]) begin
+      if (pass != window_pass[tag]) begin
+        window_start[tag] = last_sense[tag];
+        window_pass[tag] = pass;
+      end
+      last_sense[tag] = cycle;
+      if (churn_running) churn_senses++;
+      if (tag == override_tag) begin
+        expect_offsets[index] = override_offsets;
+      end else if (offsets_allowed(tag, pass, replica, freq_offsets, expect_offsets[index])) begin
+        expect_offsets[index] = freq_offsets;
+      end else if ($isunknown(expect_offsets[index])) begin
+        fail($sformatf("tag %0d pass %0d replica %0d offsets %h with no mirror contents in its window",
+                       tag, pass, replica, freq_offsets));
+      end
+      if (freq_offsets !== expect_offsets[index]) begin
         fail($sformatf("tag %0d pass %0d replica %0d offsets %h expected %h", tag, pass, replica,
                        freq_offsets, expect_offsets[index]));
       end
@@ -1278,7 +1343,16 @@ module tb_seq;
     run_random(3, 150, 3);
     run_reset_mid_traffic();
     randomize_tracking(1'b1);
+    churn = 1'b1;
+    fork
+      churn_tracking();
+    join_none
     run_random(2, 150, 16);
+    churn = 1'b0;
+    wait (!churn_running);
+    $display("tb_seq: %0d change pulses during random traffic, %0d senses beside them",
+             churn_pulses, churn_senses);
+    if (churn_pulses == 0 || churn_senses == 0) fail("no change pulse met random traffic");
 
     wait_cycles(20);
     csr_expect(TIMEOUTS, 32'(expected_timeouts), "TIMEOUTS");
@@ -1807,13 +1881,21 @@ module tb_seq;
 
   // tracked offsets, driven as calibration's change pulses
   function automatic void clear_tracking();
+    mirror_state_t state;
     for (int c = 0; c < DIE_CLASSES; c++) model_tracked[c] = '0;
     model_enable = 1'b0;
     override_tag = -1;
+    state.from = cycle;
+    state.enable = 1'b0;
+    state.tracked = model_tracked;
+    mirror_history.push_back(state);
   endfunction
+
+  int pulse_cycle;
 
   task automatic track_pulse(input bit enable_change, input int class_id, input int value);
     @(negedge clk);
+    pulse_cycle = cycle;
     track_valid = 1'b1;
     track_change = '{enable: enable_change, class_id: class_t'(class_id), value: offset_t'(value)};
     @(negedge clk);
@@ -1824,8 +1906,7 @@ module tb_seq;
   // only while no pass is starting, so every sense sees the new value
   task automatic track_set(input bit enable_change, input int class_id, input int value);
     track_pulse(enable_change, class_id, value);
-    if (enable_change) model_enable = value[0];
-    else model_tracked[class_id] = offset_t'(value);
+    note_change(enable_change, class_id, value, pulse_cycle + 2);
     wait_cycles(2);
   endtask
 
@@ -1841,6 +1922,24 @@ module tb_seq;
       track_set(1'b0, c, value);
     end
     track_set(1'b1, 0, int'(enable));
+  endtask
+
+  // random changes while jobs run, as moves and firmware writes would send them
+  task automatic churn_tracking();
+    churn_running = 1'b1;
+    while (churn) begin
+      bit enable_change;
+      int class_id;
+      int value;
+      wait_cycles(pick(5, 200));
+      enable_change = chance(15);
+      class_id = pick(0, DIE_CLASSES - 1);
+      value = enable_change ? int'(!model_enable) : pick(-128, 127);
+      track_pulse(enable_change, class_id, value);
+      note_change(enable_change, class_id, value, pulse_cycle + 2);
+      churn_pulses++;
+    end
+    churn_running = 1'b0;
   endtask
 
   // the mirror takes a change two cycles after the pulse
@@ -1866,8 +1965,7 @@ module tb_seq;
         fail($sformatf("mirror after two cycles: class %0d %0d enable %0d", class_id,
                        dut.tracked[class_id], dut.track_enable));
       end
-      if (enable_change) model_enable = value[0];
-      else model_tracked[class_id] = offset_t'(value);
+      note_change(enable_change, class_id, value, pulse_cycle + 2);
     end
     track_set(1'b1, 0, 0);
   endtask
@@ -1922,14 +2020,14 @@ module tb_seq;
           job = job_plan.desc;
         end
         track_valid = i == k;
+        if (i == k) pulse_cycle = cycle;
         track_change = '{enable: enable_change, class_id: class_t'(class_id),
                          value: offset_t'(enable_change ? 0 : new_value)};
       end
       @(negedge clk);
       track_valid = 1'b0;
       accept = accept_cycle[tag];
-      if (enable_change) model_enable = 1'b0;
-      else model_tracked[class_id] = offset_t'(new_value);
+      note_change(enable_change, class_id, enable_change ? 0 : new_value, pulse_cycle + 2);
       wait_idle(20000);
       override_tag = -1;
       if (sense_cycle[replica_index(tag, 0)] - accept != SENSE_AFTER_ACCEPT) begin
