@@ -21,6 +21,8 @@ Weaknesses
 - The slot proof's property module, bound into ks_sense_path of tb_top_many to check m_load_end_answered and m_free_answered in the block, failed its assertion a_grant_order 16 times under the simulator, from the 17th slot request on. Each time the module's own queue of requests read an unknown value at entry 16 or above, while the test's completions and data matched the model. The module is sized for the 32 tags of the small build there, as in tb_sense_path_small_props, which passes. The cause was not found and the run was not made under Verilator, so the module is not bound into the top-level tests.
 - Synthesis lint (``make elab``) reports reads that can pass the end of an array, and none of them can be reached. In both builds it reports the flop form of ``ks_ram_1r1w`` in the spine's 80-entry write tag queue and 160-entry rotation memories, because it judges the wrapper alone. The spine folds both addresses inside the arrays before they reach the wrapper. In both builds it also reports the read of the flop array of ``ks_fifo`` in the six-entry hard and packet queues of the ingest ports, whose index the FIFO folds inside the array in the same expression. Its check does not follow the fold, and tb_ks_fifo_fold reads every pointer value past the end of a six-entry queue at a real entry. In ks_small, with one core, ks_dispatcher reads its buffer states, and ks_writeback its done, job, unload valid and unload data inputs, at a one-bit index on arrays of one entry. The dispatcher's index and the writeback's done index come from the encoder of a one-input arbiter, which gives 0 in every state, and the writeback's core register is reset to 0 and loads only that index. The 100-entry ``ks_ram_1p`` of the common lint wrapper does read past its end at addresses 100 to 127 of the wrapper's address port. That wrapper is only linted and elaborated, and neither build has a flop ``ks_ram_1p`` of that shape. A read past the end gives x in the simulator and any value in the netlist, so a unit that gives either wrapper a depth that is not a power of two, or an array of one entry, must keep its indices inside the array. Verilator's lint reports only an index wider than its array needs, so it finds none of these reads. These verdicts come from reading the code, and no test or proof checks them.
 - Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
+- A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
+- The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 
 Verification gaps
 -----------------
@@ -60,6 +62,7 @@ Verification gaps
 - tb_top_track_write_meet places its writes around the cycle of the move's change that a first round measured by polling TRACK_MOVES, with the random delays of the register bus. Whether a write met the move's change in the same cycle cannot be seen at the ports, and the test does not report it.
 - The tracking tests write TRACK_OFFSET and TRACK_CTRL only with no job in flight, and count frames only while no move is pending or running, because the model serves a move only when the registers show it done. A frame added in the cycle of a write, or while another class's move runs, is not exercised at the top level.
 - tb_top_track_recipe screens its frames with the model before submission and keeps only those that pass 0 at zero offsets does not decode, taking both weight codes as 3. The screen is the test's own choice of stimulus and checks nothing.
+- In tb_seq, the exact cycle at which a change pulse stops reaching a starting pass is checked only by the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. In the last random run, where pulses meet passes under load, the testbench cannot see the prepare stage and allows each sense any mirror contents held between the end of the pass before and 5 cycles before the sense leaves. A sequencer that took the mirror some cycles early or late there would pass it. The assertion a_sense_rule holds every sense to the mirror value registered in its prepare stage in every run.
 
 Implementation
 --------------
@@ -73,6 +76,7 @@ Implementation
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.
 - The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free, as ``make equiv`` checks every routed netlist of ``make pnr``. The routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. ``ks_fifo`` folds a pointer past its last entry inside the array, but the flop form of ``ks_ram_1r1w`` still reads x at an address past the end, so a unit that gives that wrapper a depth that is no power of two must keep its addresses inside the array, as the spine and ``ks_fifo`` do. tb_ks_fifo_fold forces pointers past the end only in the flop form of ``ks_fifo``. The fold of its RAM form is covered by no test and no proof, and no unit of either build has a RAM-form queue whose depth is no power of two.
 - Every unit but the lane slice (20 ps) and ks_cal_hold (10 ps) repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. The flow's hold repair ends on the parasitics of the global route, and in an earlier layout the routed wires moved a path of the lane slice by 9.6 ps, to -8.2 ps of hold slack at WC, before it took its margin. In the sign-off run of ``make pnr`` the least hold slack is 2.8 ps at BC (ks_host_master) and 19.3 ps at WC (ks_soft_buffer) (design document, section "Sign-off run" of the implementation).
+- The sequencer with read-threshold tracking (a wider job context and recipe table, the mirror and its port register) has been synthesized (``make synth-unit UNIT=ks_seq``) but not laid out, and no equivalence check has been run on it.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 - Release 1.0 is signed off unit by unit. The ks_large and ks_small tops are not assembled, as the architecture has it, so the balance of the top's clock tree to every unit's registers, on which the port budgets of every unit rest, and the nets between units are not laid out or timed, and no routed netlist of a whole build exists to check or simulate.
