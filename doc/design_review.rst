@@ -79,7 +79,7 @@ Findings
      - TLC at 5.7 dB. Calibration derives the entries of class 3 at T = 0, where upper-state cells outnumber lower ones in the band below the hard threshold, so pattern 5 gets +5 and pattern 2 gets -5. Tracking then walks T[3] to -30, where that band holds more lower-state cells, and both weak entries now carry the wrong sign. A single-replica job needs about 6.2 dB instead of 5.3 and fails in pass 0 where release 1.0 corrected it. Later derivations do not repair the entries, because the old reads dominate the counts.
      - high
      - While tracking is enabled, the pattern counts take only level reads at T[c]. A move restores the class's reset entries through the shadow tables and a swap, and T[c] changes only once that swap has taken effect. The class's pattern counts are cleared at the same time.
-     - tb_top_track_walk and tb_top_large_track_walk: T[3] walks from 0 on the TLC channel in pass 0, firmware holds the tables and T[3] must not change while the first move waits, T[3] must never read changed while the move's swap is pending, every class's shadow and active table is compared with the model after each move (class 3 then holds the reset entries), and every job after a move is decoded by the model with the reset entries. Both passed (``make test-one``), T[3] walking 0, -16, -25, -29, -30 in 4 moves over 39 counted frames. The C model's pass-0 frame-error rate at the settled offset with the reset and the derived entries, against zero offsets, is the figure of ``make fer`` given in the README.
+     - tb_top_track_walk and tb_top_large_track_walk: T[3] walks from 0 on the TLC channel in pass 0, firmware holds the tables and T[3] must not change while the first move waits, T[3] must never read changed while the move's swap is pending, every class's shadow and active table is compared with the model after each move (class 3 then holds the reset entries), and every job after a move is decoded by the model with the reset entries. Both passed (``make test-one``), T[3] settling at -30 after 28 counted frames in 4 moves (-16, -25, -29, -30). The C model's pass-0 frame-error rate at 7.15 dB on the TLC channel with replica A alone (``make fer``, README) is 2.94e-2 at zero offsets, 0 at the settled offset of -30 with the reset entries and 2.4e-3 there with entries derived from 200 frames read at -30.
    * - 23
      - A recipe reads -20, -40 and -60 in passes 1 to 3, and class 3 has walked to -30 from drifted pages. A fresh page of class 3 at 2.5 dB, which pass 0 at offset 0 corrects in release 1.0, fails at -30, and the recipe added to T reads at -50, -70 and -90, so the job ends uncorrectable.
      - high

@@ -700,7 +700,7 @@ The tests require these cover points: track move decided, track move, track move
 
 tb_top_track_relative also runs under the simulator in ``make test``. The other tracking tests run under Verilator alone (``dv/tests_verilator_only.list``).
 
-Every tracking test passed on both builds under Verilator (``make test-one SIMULATORS=verilator JOBS=2`` with the 14 tests), and tb_top_track_relative passed under the simulator. The two builds gave the same results. In track_walk T[3] went from 0 to -16, -25, -29 and -30 in 4 moves over 39 counted frames. In track_recipe two frames counted from pass 1 moved T[3] from 0 to -30. In track_write_meet the move changed T 10 cycles after firmware gave the tables back, and the swept writes of T[3] cancelled 2 moves after their entries were written and followed 4 moves that had completed. No swept write cancelled a move before its write, a case that only the write while firmware holds the tables reaches. In track_relative all 72 senses had a single possible value. The runs took this processor time, in seconds:
+Every tracking test passed on both builds under Verilator (``make test-one SIMULATORS=verilator JOBS=2`` with the 14 tests), and tb_top_track_relative passed under the simulator. The two builds gave the same results. In track_walk T[3] went from 0 to -16, -25, -29 and -30 after 3, 8, 14 and 28 counted frames and stayed at -30 up to the 39th. In track_recipe two frames counted from pass 1 moved T[3] from 0 to -30. In track_write_meet the move changed T 10 cycles after firmware gave the tables back, and the swept writes of T[3] cancelled 2 moves after their entries were written and followed 4 moves that had completed. No swept write cancelled a move before its write, a case that only the write while firmware holds the tables reaches. In track_relative all 72 senses had a single possible value. The runs took this processor time, in seconds:
 
 ================== ============= =============
 test               small build   large build
