@@ -663,7 +663,7 @@ The testbench keeps its own copy of the die-class map, of every recipe entry wit
 
 Every sense of every top-level test is checked against the rule of the interface specification (section "Region 0x3, sequencer and flash"). The expected offsets come from the model (ks_sense_offsets) for the entry of the pass, the class of the replica's die, and each pair of enable and T[c] that calibration may have held from two cycles before the job's previous settled pass (or its submission) to two cycles before the request. Outside moves and writes only one pair is possible, and the check is then exact. The hard offset and the level bit of each replica's latest sense are kept with the job as its sense record.
 
-Where the calibration scoreboard counts a flagged frame in the model, it now passes both sense records to ks_cal_count_frame_tracked, which applies the pattern-count rule and the tracking additions. A class that the model then marks pending gets the offset that the step arithmetic of the model gives from L, H and A at that moment, and this offset is checked again against the model's move when the move is served. The model serves the move of a class when TRACK_STATE shows it no longer pending, and a move that changed T also puts the class's model table back to the reset entries. Wherever the calibration tests compare counts, they also read TRACK_STATE, TRACK_LOW, TRACK_HIGH and TRACK_OFFSET of all 32 classes and TRACK_MOVES, and compare them with the model.
+Where the calibration scoreboard counts a flagged frame in the model, it passes both sense records to ks_cal_count_frame_tracked, which applies the pattern-count rule and the tracking additions. A class that the model then marks pending gets the offset that the step arithmetic of the model gives from L, H and A at that moment, and this offset is checked again against the model's move when the move is served. The model serves the move of a class when TRACK_STATE shows it no longer pending, and a move that changed T also puts the class's model table back to the reset entries. Wherever the calibration tests compare counts, they also read TRACK_STATE, TRACK_LOW, TRACK_HIGH and TRACK_OFFSET of all 32 classes and TRACK_MOVES, and compare them with the model.
 
 The tracking tests run on both builds (tb_top_track_NAME and tb_top_large_track_NAME). Unless a test says otherwise, both replicas lie on dies of class 3, the channel is TLC, every job runs alone, and every completion and data byte is compared with the model as in the other tests.
 
@@ -705,16 +705,16 @@ Every tracking test passed on both builds under Verilator (``make test-one SIMUL
 ================== ============= =============
 test               small build   large build
 ================== ============= =============
-track_walk         22.9          116.5
-track_recipe       6.2           24.2
-track_relative     1.2           4.4
-track_write_meet   13.4          52.4
-track_disable      4.6           23.0
-track_reset        1.2           4.5
-track_clear        3.2           12.2
+track_walk         29.6          121.9
+track_recipe       8.1           28.8
+track_relative     1.4           4.4
+track_write_meet   13.4          53.7
+track_disable      6.6           22.5
+track_reset        1.2           4.6
+track_clear        3.3           13.2
 ================== ============= =============
 
-Under the simulator tb_top_track_relative took 19.1 s. The tests use the existing top-level builds, so they add no Verilator build.
+Under the simulator tb_top_track_relative took 15.7 s. The tests use the existing top-level builds, so they add no Verilator build. With the tracking rule in the sense checker and the tracking registers in the count comparison, tb_top_single, tb_top_random_init and tb_top_random_init_seed5 passed under the simulator, and tb_top_large_cal_swap, tb_top_large_many and tb_top_large_random_init under Verilator. The other top-level tests of the large build were not run with them.
 
 Channels
 ~~~~~~~~
