@@ -714,7 +714,7 @@ track_reset        1.2           4.6
 track_clear        3.3           13.2
 ================== ============= =============
 
-Under the simulator tb_top_track_relative took 15.7 s. The tests use the existing top-level builds, so they add no Verilator build. With the tracking rule in the sense checker and the tracking registers in the count comparison, tb_top_single, tb_top_random_init and tb_top_random_init_seed5 passed under the simulator, and tb_top_large_cal_swap, tb_top_large_many and tb_top_large_random_init under Verilator. The other top-level tests of the large build were not run with them.
+Under the simulator tb_top_track_relative took 15.7 s. The tests use the existing top-level builds, so they add no Verilator build. With the tracking rule in the sense checker and the tracking registers in the count comparison, the other 47 top-level tests of the small build and tb_top_large_cal_swap, tb_top_large_many and tb_top_large_random_init passed under Verilator, and tb_top_single, tb_top_random_init and tb_top_random_init_seed5 under the simulator. The other top-level tests of the large build were not run with them.
 
 Channels
 ~~~~~~~~
