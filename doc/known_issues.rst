@@ -23,6 +23,9 @@ Weaknesses
 - A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
 - The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 - Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
+- Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
+- A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
+- The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 
 Verification gaps
 -----------------
@@ -58,6 +61,12 @@ Verification gaps
 - In tb_seq, a change pulse meets a starting pass only in the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. The random runs change the mirror only while the sequencer is idle, so no unit test changes T while a later pass with relative entries starts or while the arbiter holds back a die grant. The assertion a_sense_rule holds every sense to the mirror value taken in its prepare stage in every run.
 - tb_calib_track (make test-one TB=tb_calib_track) saturates L but not H, and does not test a move and a derivation that ask for the tables in the same cycle, which its ports cannot place. Its enable sweep uses reads that count the same under both pattern rules, so which enable the pattern counts of a frame took is not checked. The phase in which a move holds the tables and has not yet written them is reached at one point of its lock sweep.
 - A move's change that waits a cycle behind a firmware change cannot be told at calibration's ports from one that falls a cycle later by itself. tb_calib_track checks only that the two pulses fall in different cycles and that its copy of T built from the pulses equals TRACK_OFFSET of every class, and in its default runs a move's pulse came one cycle after a firmware pulse twice.
+- The sense checker of the top-level tests learns of a move only from the registers, so from the first sense of the frame that decided the move until the read that shows it done it accepts both the old and the new tracked offset. Within that window the order of a move's change against a sense is not checked at the ports. Outside moves and writes the check is exact (test plan, section "Read-threshold tracking").
+- That T[c] changes only after the move's swap has taken effect is checked by reading TRACK_OFFSET and then LLR_STATUS while the move runs, and through the decode of every job after the move. The tracking tests run their jobs alone, so no load falls between a move's swap and its change of T, and a fault that changes T a few cycles early would pass.
+- tb_top_track_write_meet places its writes around the cycle of the move's change that a first round measured by polling TRACK_MOVES, with the random delays of the register bus. Whether a write met the move's change in the same cycle cannot be seen at the ports, and the test does not report it.
+- The tracking tests write TRACK_OFFSET and TRACK_CTRL only with no job in flight, and count frames only while no move is pending or running, because the model serves a move only when the registers show it done. A frame added in the cycle of a write, or while another class's move runs, is not exercised at the top level.
+- tb_top_track_recipe screens its frames with the model before submission and keeps only those that pass 0 at zero offsets does not decode, taking both weight codes as 3. The screen is the test's own choice of stimulus and checks nothing.
+- In tb_seq, the exact cycle at which a change pulse stops reaching a starting pass is checked only by the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. In the last random run, where pulses meet passes under load, the testbench cannot see the prepare stage and allows each sense any mirror contents held between the end of the pass before and 5 cycles before the sense leaves. A sequencer that took the mirror some cycles early or late there would pass it. The assertion a_sense_rule holds every sense to the mirror value registered in its prepare stage in every run.
 
 Implementation
 --------------
