@@ -428,7 +428,7 @@ While tracking is enabled, a replica adds to the pattern counts only if its weig
 Moves
 '''''
 
-A class whose L + H is at or above TRACK_MIN_COUNT after an addition to it gets a pending move (TRACK_STATE.PENDING). The decision is taken in the cycle after the addition, with TRACK_MIN_COUNT and the enable of that cycle, and TRACK_STATE shows the pending bit from the cycle after the decision. A write of TRACK_OFFSET of the class, of TRACK_CTRL with ENABLE 0 or of CLEAR in the cycle of the addition or of the decision leaves the class without a pending move. Only an addition to the class decides its move, so a write that lowers TRACK_MIN_COUNT below a class's L + H takes effect at the class's next addition. A pending move stops the tracking additions of its class until it completes or is cancelled. It never holds back a claim, the pattern counts of a frame, CAL_FRAMES or a load.
+A class whose L + H is at or above TRACK_MIN_COUNT after an addition to it gets a pending move (TRACK_STATE.PENDING). The decision is taken in the second cycle after the addition, with TRACK_MIN_COUNT and the enable of that cycle, and TRACK_STATE shows the pending bit from the cycle after the decision. A write of TRACK_OFFSET of the class, of TRACK_CTRL with ENABLE 0 or of CLEAR in the cycle of the addition or in either of the two cycles after it leaves the class without a pending move. Only an addition to the class decides its move, so a write that lowers TRACK_MIN_COUNT below a class's L + H takes effect at the class's next addition. A pending move stops the tracking additions of its class until it completes or is cancelled. It never holds back a claim, the pattern counts of a frame, CAL_FRAMES or a load.
 
 Calibration carries out one move at a time, the lowest pending class first, and only while tracking is enabled. When it takes class c it uses L[c], H[c], A[c], T[c], TRACK_GAIN, TRACK_DEAD_BAND, TRACK_STEP_MAX and TRACK_LIMIT as they are in that cycle, and computes the new offset N as the design document's section "Tracking step" gives it. N lies within plus or minus TRACK_LIMIT. If N equals T[c], the move clears L[c], H[c], A[c] and the pending bit, and nothing else. Otherwise the class's LLR entries, which were derived for reads at T[c], are replaced before T[c] changes:
 
@@ -454,7 +454,7 @@ TRACK_OFFSET c write and a move of class c       the move is cancelled in every 
 TRACK_OFFSET c write and a move of another class both take effect, and the move's change of T waits a cycle if it falls in the cycle of the write
 TRACK_CTRL write and a frame added               the tracking additions use the enable as it was before the write, and the pattern counts the enable of the cycle in which the frame's addition started
 TRACK_CTRL write of ENABLE 0 and a move          the move is cancelled in every phase
-TRACK_MIN_COUNT write and a frame added          the decision uses a write of the cycle of the addition or earlier, and not a write of a later cycle
+TRACK_MIN_COUNT write and a frame added          the decision uses a write of the cycle after the addition or earlier, and not a write of a later cycle
 TRACK_GAIN to TRACK_LIMIT write and a move       the move uses the values of the cycle in which it takes its class
 CLEAR and a frame added                          L, H and A of every class are clear in the cycle after the CLEAR, whatever addition meets it
 CLEAR and a move                                 the move is cancelled in every phase

@@ -97,12 +97,12 @@ Tracking counts
 
 The weak-band sums of each replica are registered in the commit's first cycle from its frame counts. L_r is the count of pattern 5 with bit 0 plus that of pattern 2 with bit 1, and H_r the count of pattern 4 with bit 1 plus that of pattern 3 with bit 0. Their sum over both replicas is registered as well, so the addition needs one saturating 24-bit adder per replica path.
 
-The tracking addition takes place in the cycle in which the frame is added (COMMIT_END without a CLEAR, the cycle in which CAL_FRAMES steps), if the enable is set at the start of that cycle. Replica A is taken first. A replica with a nonzero weight code and a level read whose class has no pending move sets A of its class to its hard offset if A is not set, and adds L_r and H_r to the class if its hard offset equals A. Replica B compares with the anchor that A set in the same cycle when both are in one class, and the two additions are then made in one step. The new L, H and A can be read from the following cycle.
+The tracking addition takes place in the cycle in which the frame is added (COMMIT_END without a CLEAR, the cycle in which CAL_FRAMES steps), if the enable is set at the start of that cycle. Replica A is taken first. A replica with a nonzero weight code and a level read whose class has no pending move sets A of its class to its hard offset if A is not set, and adds L_r and H_r to the class if its hard offset equals A. Replica B compares with the anchor that A set in the same cycle when both are in one class, and the two additions are then made in one step. A is set in that cycle, while the saturated sums of L and H are registered and written into the class in the next cycle, so the new A can be read from the following cycle and the new L and H from the cycle after. The sums are written a cycle late because the 32-way selection, the saturating add and the write of 32 classes did not meet the clock in one cycle in the large build (``make synth``). For the same reason the counts of the claimed classes are selected into registers a cycle before the addition, with a flag for a class cleared in that cycle, since between two additions a class changes only by a clear. A write of TRACK_OFFSET of the class or CLEAR in the cycle of the addition or the next drops the registered sums.
 
 Move decision
 ~~~~~~~~~~~~~
 
-A move is decided in the cycle after the addition, from the sums that the addition wrote. A class that was added to gets its pending bit if its L + H is at or above TRACK_MIN_COUNT and tracking is still enabled at the start of that cycle. The pending bit is seen from the second cycle after the addition (TRACK_STATE bit 9). A cancel of the class in the decision cycle (a write of its TRACK_OFFSET, a write of TRACK_CTRL with ENABLE 0, or CLEAR) drops the decision. A pending class adds no tracking counts, but its frames are claimed, counted and loaded as usual.
+A move is decided in the second cycle after the addition, from the registered sums, which the class took in the cycle before. A class that was added to gets its pending bit if its L + H is at or above TRACK_MIN_COUNT and tracking is still enabled at the start of that cycle. The pending bit is seen from the third cycle after the addition (TRACK_STATE bit 9). A cancel of the class in the cycle of the addition or in either of the two cycles after it (a write of its TRACK_OFFSET, a write of TRACK_CTRL with ENABLE 0, or CLEAR) drops the decision. A pending class adds no tracking counts, but its frames are claimed, counted and loaded as usual.
 
 Move engine
 ~~~~~~~~~~~
@@ -127,7 +127,7 @@ MOVE_SETTLE   waits until i_swap_pending is low, so the swap has taken effect
 MOVE_CHANGE   changes T in a cycle in which the commit machine is idle and not starting and no firmware change is taken
 ============= ==========================================================================
 
-In the cycle in which the change is made, T of the class takes N, the change pulse is registered, the valid bit of the class in the count store is cleared, so its pattern counts read as zero, L, H, A and the pending bit are cleared and TRACK_MOVES steps. The CALIBRATION interrupt is raised only by a derivation's swap (o_irq), never by a move. When nothing holds it back and the swap takes effect in the cycle after its request, a move changes T 16 cycles after the cycle of the frame's addition, and its change pulse leaves a cycle later.
+In the cycle in which the change is made, T of the class takes N, the change pulse is registered, the valid bit of the class in the count store is cleared, so its pattern counts read as zero, L, H, A and the pending bit are cleared and TRACK_MOVES steps. The CALIBRATION interrupt is raised only by a derivation's swap (o_irq), never by a move. When nothing holds it back and the swap takes effect in the cycle after its request, a move changes T 17 cycles after the cycle of the frame's addition, and its change pulse leaves a cycle later.
 
 The engine enters MOVE_LOCK only from a cycle in which the derivation is idle. A derivation that starts while the move is in MOVE_LOCK to MOVE_CHANGE waits (BUSY) with its lock request held back, and its walk cannot start, until the move has changed T. It therefore waits a few cycles beyond the swap, for the commit machine. A walk that read the class before the change would otherwise derive its entries from reads at the old offset and write them back over the restored table. A move that becomes ready while a derivation waits, walks or swaps waits in MOVE_WAIT until the derivation is over. The calibration lock request is the OR of both requests, and o_wr_valid, o_wr_class, o_wr_table and o_swap_valid are shared, since the two never hold the tables together.
 
@@ -149,20 +149,21 @@ MOVE_CHANGE                     the engine is idle from the next cycle and T is 
 Meetings with a frame's addition
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every register value that a decision uses is the one at the start of the cycle. The table below gives the outcome where a write meets a frame's addition (cycle t, in which CAL_FRAMES steps) or its move decision (cycle t + 1).
+Every register value that a decision uses is the one at the start of the cycle. The table below gives the outcome where a write meets a frame's addition (cycle t, in which CAL_FRAMES steps), the write of its sums (cycle t + 1) or its move decision (cycle t + 2).
 
-===================================== ===============================================================
-write                                 outcome
-===================================== ===============================================================
-TRACK_OFFSET c in cycle t             the addition is made and L, H and A of c are then cleared, so they read 0, no move is decided
-TRACK_OFFSET c in cycle t + 1         L, H and A of c are cleared and no move is decided
-TRACK_OFFSET c at the commit start    the pattern-count rule uses the old T
-TRACK_CTRL ENABLE 0 in cycle t        the addition is made with the old enable, no move is decided, L, H and A keep the addition
-TRACK_CTRL ENABLE 1 in cycle t        no addition is made (tracking was disabled at the start of the cycle)
-CLEAR in cycle t                      the frame is not added at all, as for CAL_FRAMES, and L, H and A of every class are cleared
-CLEAR in cycle t + 1                  the addition is made, then every L, H and A is cleared, and no move is decided
-TRACK_MIN_COUNT in cycle t + 1        the decision uses the old minimum
-===================================== ===============================================================
+========================================== ===============================================================
+write                                      outcome
+========================================== ===============================================================
+TRACK_OFFSET c in cycle t                  the addition is made and L, H and A of c are then cleared, so they read 0, no move is decided
+TRACK_OFFSET c in cycle t + 1 or t + 2     L, H and A of c are cleared and no move is decided
+TRACK_OFFSET c at the commit start         the pattern-count rule uses the old T
+TRACK_CTRL ENABLE 0 in cycle t             the addition is made with the old enable, no move is decided, L, H and A keep the addition
+TRACK_CTRL ENABLE 1 in cycle t             no addition is made (tracking was disabled at the start of the cycle)
+CLEAR in cycle t                           the frame is not added at all, as for CAL_FRAMES, and L, H and A of every class are cleared
+CLEAR in cycle t + 1 or t + 2              every L, H and A is cleared, the sums of the addition included, and no move is decided
+TRACK_MIN_COUNT in cycle t + 1             the decision uses the new minimum
+TRACK_MIN_COUNT in cycle t + 2             the decision uses the old minimum
+========================================== ===============================================================
 
 Change pulse
 ~~~~~~~~~~~~
