@@ -285,6 +285,13 @@ ks_soft_slot    12,746   6      44,301    438.3    19.4     603.7    63.2     0(
 
 ks_soft_buffer is the second attempt with the repair of slews and loads (section "Slews and loads"), whose last repair worked on 6,334 nets within 30% of a limit. Its final report stopped when the machine's disk filled while it wrote the extracted parasitics, and the flow's own make call then ran the final report, the final netlist and the GDS again from the routed layout, and ``make pnr-check UNIT=ks_soft_buffer`` checked it. It routed without a violation or an open and met setup and hold at both corners (73.9 ps setup and 20.9 ps hold at WC, 406.2 ps setup and 21.7 ps hold at BC), with 181,437 cells with its 16 slices, 730,333 um2 of cells in a die of 1,317,079 um2, and no pin above its capacitance limit. It kept 14 pins above the transition limit of 320 ps at WC, the worst at 376.0 ps, and none at BC, where the slowest is 312.2 ps, so ``make pnr-check`` fails it and ``make pnr`` ended with exit 2. The first attempt kept 11 pins at WC and 1 at BC, the worst at 367.8 ps. Both attempts miss, and the first, with 12 pins, is the better. ``make -j3 equiv EQUIV_THREADS=2`` then proved all 18 routed netlists of this run equal to their RTL with x free (exit 0, 393 s), the soft buffer's among them.
 
+Run with read-threshold tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Read-threshold tracking and the registered scoreboard lookup change the netlists of ks_calib, ks_seq, ks_dispatcher, ks_mapper and ks_dec_core (its spine), and every unit is laid out again by one run of ``make -k -j3 pnr PNR_CORES=2`` on that RTL. The arithmetic below was written before the run from the synthesis of each unit and from trial layouts of ks_calib and ks_seq (``make pnr-unit``) on the tracking RTL before its last timing changes.
+
+ks_calib gains the table of 32 offsets, the counts L and H of 24 bits and the anchors of 32 classes, the move engine and the change pulse, all in registers and none in a macro: 11,463 registers against 8,847 and 67,413 cells against 51,653 (``make synth-unit UNIT=ks_calib``). Its 12 register-file macros and their pins are unchanged, so the channels between them carry the same macro nets, while the die grows with the cells at the utilization of the flow settings, to 27,320 um2 from 21,668 um2 in the trial layout, which passed the check with 112.0 ps of setup slack at WC, 18.4 ps of hold slack at BC and no pin above a limit. ks_seq keeps its 13 macros, since the job context grows by 18 bits a tag and the recipe table by one bit within the words of its macros, and its trial layout (103,556 cells) passed with 161.3 ps at WC and 15.6 ps of hold at BC. The spine of ks_dec_core gains the registered lookup of two candidate head columns, about 2,400 cells (69,175 against 66,771 by ``make synth-unit UNIT=ks_dec_spine``), inside the spine's own area of the core's floorplan, whose 517,777 um2 die is set by the slices. ks_dispatcher and ks_mapper gain 18 bits of sense record in each queued job and one output port, a few hundred registers, at their own utilization. No macro, block or pin edge changes, so the floorplans of section "Run on the current RTL" stand.
+
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~
 
