@@ -362,6 +362,12 @@ def main():
             results.append((test, None if state == "pass" else state, 0.0,
                             work / "coverage.dat", read_covers(work / "verilator.log"), True))
     else:
+        # a test with the settings of an earlier one takes that test's run, as in the test target
+        leaders = {}
+        for test in tests:
+            leaders.setdefault(run_tests.run_key(test, "verilator"), test)
+        followers = [t for t in tests if leaders[run_tests.run_key(t, "verilator")] is not t]
+        tests = [t for t in tests if t not in followers]
         keys = sorted({(t["files"], t["top"]) for t in tests},
                       key=lambda k: (not k[0].startswith("dv/tb/"), k))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builds, \
@@ -389,9 +395,16 @@ def main():
                       f"{how}", flush=True)
         for test, verdict, _, data, _, _ in results:
             (data.parent / "verdict").write_text((verdict or "pass") + "\n")
-        reused = sum(1 for r in results if r[5])
-        print(f"{reused} of {len(results)} runs taken from the test run, "
-              f"{len(results) - reused} run here")
+        by_leader = {r[0]["name"]: r for r in results}
+        for test in followers:
+            leader = by_leader[leaders[run_tests.run_key(test, "verilator")]["name"]]
+            results.append((test,) + leader[1:])
+            print(f"{'PASS' if leader[1] is None else 'FAIL ' + leader[1]} {test['name']} "
+                  f"from the run of {leader[0]['name']}", flush=True)
+        own = results[:len(results) - len(followers)]
+        reused = sum(1 for r in own if r[5])
+        print(f"{reused} of {len(own)} runs taken from the test run, {len(own) - reused} run here, "
+              f"{len(followers)} tests share the run of another")
 
     # merge the data of the passing tests only
     passing = [r for r in results if r[1] is None]
@@ -402,7 +415,7 @@ def main():
         print("FAIL coverage: no test passed, nothing to merge")
         sys.exit(1)
     merge = subprocess.run(["verilator_coverage", "--write", str(merged)]
-                           + [str(r[3]) for r in passing], capture_output=True, text=True)
+                           + sorted({str(r[3]) for r in passing}), capture_output=True, text=True)
     if merge.returncode != 0 or not merged.is_file():
         print(merge.stdout + merge.stderr)
         print("FAIL coverage: merging the coverage data failed")

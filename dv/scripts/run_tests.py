@@ -156,7 +156,11 @@ def sim_commands(test, args, work):
 # Tests with the same file list and top share one build, made by the first that needs it. The
 # build carries line coverage, so the coverage target can take the data of these runs. Its
 # command must stay the same from run to run: Verilator then skips a build whose sources are
-# unchanged, and the coverage target relies on that to reuse the builds of the test run.
+# unchanged, and the coverage target relies on that to reuse the builds of the test run. The
+# compile job count therefore reaches the build's make through MAKEFLAGS and not through -j,
+# which Verilator would record, and the output is grouped into a fixed number of files, which -j
+# would otherwise set.
+OUTPUT_GROUPS = 2
 shared_builds = {}
 shared_builds_lock = threading.Lock()
 
@@ -167,10 +171,11 @@ def verilator_work(out, test):
     return work, f"{work}/V{test['top']}"
 
 
-def build_env(out, root):
+def build_env(out, root, jobs):
     """Every build compiles the same Verilator runtime and model sources, so a compiler cache,
     where one is installed, lets the builds after the first take those objects from it."""
     env = dict(os.environ)
+    env["MAKEFLAGS"] = f"-j{max(1, jobs)}"
     if shutil.which("ccache"):
         env.update(OBJCACHE="ccache", CCACHE_DIR=str(Path(out).resolve() / "ccache"),
                    CCACHE_BASEDIR=str(root))
@@ -188,14 +193,14 @@ def verilator_build(test, args, root, log, cpu_seconds):
             entry["usage"] = {}
             build = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                     "--x-initial", "unique", "-j", str(max(1, args.jobs)),
+                     "--x-initial", "unique", "--output-groups", str(OUTPUT_GROUPS),
                      "--top-module", test["top"], "-f", test["files"], "-Mdir", str(work),
                      "-o", binary]
             if test["opt"]:
                 build += [word for variable in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")
                           for word in ("-MAKEFLAGS", f"{variable}=-O{test['opt']}")]
-            entry["status"] = execute(build, log, root, None, cpu_seconds, build_env(args.out, root),
-                                      entry["usage"])
+            entry["status"] = execute(build, log, root, None, cpu_seconds,
+                                      build_env(args.out, root, args.jobs), entry["usage"])
             entry["log"] = log
             return entry["status"], binary, entry["usage"].get("cpu", 0.0)
         if entry["log"] != log:
@@ -264,6 +269,11 @@ def run_one(test, simulator, args):
             commands = verilator_commands(test, binary, work / "coverage.dat") if status == 0 else []
             if status != 0:
                 verdict = f"build exit {status}"
+                build_log = shared_builds[build_key(test)].get("log")
+                if build_log and Path(build_log).is_file() and build_log != log:
+                    tail = Path(build_log).read_text(errors="replace").splitlines()[-15:]
+                    with open(log, "a") as out:
+                        out.write("".join(f"{line}\n" for line in tail))
         for command in commands:
             status = execute(command, log, root, timeout, usage=usage)
             if status != 0:
@@ -276,6 +286,114 @@ def run_one(test, simulator, args):
     times = {"wall": time.monotonic() - start, "build_cpu": build_cpu,
              "run_cpu": usage.get("cpu", 0.0)}
     return test, simulator, verdict, times, log
+
+
+def build_key(test):
+    return test["files"], test["top"]
+
+
+def run_key(test, simulator):
+    """Runs with equal keys execute the same command."""
+    return (simulator, test["files"], test["top"], test["seed"], test["module"], tuple(test["plus"]),
+            test["timeout"], test["opt"])
+
+
+def root_path(args):
+    return Path(args.root).resolve()
+
+
+def previous_times(path):
+    """Processor time of each build and run of an earlier run in the same folder, if any."""
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            try:
+                times[(fields[0], fields[1])] = (float(fields[4]), float(fields[5]))
+            except (IndexError, ValueError):
+                continue
+    return times
+
+
+def write_times(path, rows):
+    header = ("test", "simulator", "verdict", "wall_s", "build_cpu_s", "run_cpu_s")
+    path.write_text("".join("\t".join(row) + "\n" for row in [header] + sorted(rows)))
+
+
+# Without an earlier run, the large top's build and runs are taken as the longest, then the small
+# top's, and a top-level run as longer the later its wall-clock limit.
+def estimate_build(test, earlier):
+    if earlier.get(build_key(test), 0.0) > 0:
+        return earlier[build_key(test)]
+    if not test["files"].startswith("dv/tb/"):
+        return 150.0
+    return 1000.0 if "large" in test["top"] else 500.0
+
+
+def estimate_run(test, simulator, estimates):
+    if (test["name"], simulator) in estimates:
+        return estimates[(test["name"], simulator)][1]
+    if simulator == "verilator" and test["files"].startswith("dv/tb/"):
+        return (test["timeout"] or 1200) / 3
+    return 20.0
+
+
+def schedule(work, args, root, finished):
+    """Run the jobs of work, each (cost, job), on args.jobs slots, the costliest ready job first."""
+    pending = [job for _, job in work]
+    condition = threading.Condition()
+
+    def ready(job):
+        if job[0] == "build" or job[2] != "verilator":
+            return True
+        entry = shared_builds.get(build_key(job[1]))
+        return entry is not None and entry["status"] is not None
+
+    def perform(job):
+        test = job[1]
+        if job[0] == "build":
+            work_dir, _ = verilator_work(args.out, test)
+            status, _, cpu = verilator_build(test, args, root, work_dir / "build.log",
+                                             args.build_cpu_seconds)
+            state = "built" if status == 0 else f"FAIL build exit {status},"
+            print(f"{state} {test['top']} from {test['files']} "
+                  f"({cpu or 0.0:.1f}s of processor time), log {work_dir / 'build.log'}", flush=True)
+            return None
+        return run_one(test, job[2], args)
+
+    def worker():
+        while True:
+            with condition:
+                while True:
+                    if not pending:
+                        return
+                    index = next((i for i, job in enumerate(pending) if ready(job)), None)
+                    if index is not None:
+                        break
+                    condition.wait()
+                job = pending.pop(index)
+            try:
+                result = perform(job)
+            except Exception as error:  # a runner fault must fail its job, not stall the others
+                if job[0] == "build":
+                    with shared_builds_lock:
+                        entry = shared_builds.setdefault(build_key(job[1]), {"lock": threading.Lock()})
+                        entry.setdefault("usage", {})
+                        entry["status"] = f"runner error {error!r}"
+                        entry.setdefault("log", None)
+                    result = None
+                else:
+                    result = (job[1], job[2], f"runner error {error!r}",
+                              {"wall": 0.0, "build_cpu": None, "run_cpu": 0.0}, Path(os.devnull))
+            with condition:
+                finished(job, result)
+                condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
 
 def main():
@@ -317,56 +435,96 @@ def main():
                              f"{' '.join(sorted(missing))}")
         jobs = [(t, s) for t, s in jobs if s != "sim" or t["name"] not in alone]
 
-    # Each Verilator build starts before the runs, the top-level ones first, because they take
-    # longest. Other tests of a build wait for it in their worker.
-    builders = {}
-    if "verilator" in simulators:
-        for test in tests:
-            builders.setdefault((test["files"], test["top"]), (test, "verilator"))
-    first = sorted(builders.values(), key=lambda job: not job[0]["files"].startswith("dv/tb/"))
-    named = {(job[0]["name"], job[1]) for job in first}
-    jobs = first + [job for job in jobs if (job[0]["name"], job[1]) not in named]
+    # A test whose settings equal those of an earlier test under the same simulator shares its run.
+    leaders = {}
+    follows = {}
+    for test, simulator in jobs:
+        leader = leaders.setdefault(run_key(test, simulator), test)
+        if leader is not test:
+            follows.setdefault((leader["name"], simulator), []).append(test)
+    runs = [(t, s) for t, s in jobs if leaders[run_key(t, s)] is t]
 
     # processor time of every build and run, in seconds, also kept in times.tsv beside the logs
     summary = Path(args.out) / "times.tsv"
     summary.parent.mkdir(parents=True, exist_ok=True)
+    estimates = previous_times(summary)
+    build_estimates = {}
+    for test in tests:
+        cpu = estimates.get((test["name"], "verilator"), (0.0, 0.0))[0]
+        build_estimates[build_key(test)] = max(build_estimates.get(build_key(test), 0.0), cpu)
+    charged = set()
     rows = []
     totals = {}
-    passed = failed = known_failed = 0
+    counts = {"passed": 0, "failed": 0, "known": 0}
     started = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, s, args) for t, s in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            test, simulator, verdict, times, log = future.result()
-            reason = known.get(f"{test['name']}:{simulator}") or known.get(test["name"])
+
+    def report(test, simulator, verdict, times, log, leader=None):
+        reason = known.get(f"{test['name']}:{simulator}") or known.get(test["name"])
+        if leader:
+            label = f"{test['name']} {simulator} (the run of {leader})"
+            times = {"wall": 0.0, "build_cpu": None, "run_cpu": 0.0}
+        else:
             cpu = f"run {times['run_cpu']:.1f}s"
             if times["build_cpu"] is not None:
                 cpu = f"build {times['build_cpu']:.1f}s, {cpu}"
             label = f"{test['name']} {simulator} {times['wall']:.1f}s ({cpu} of processor time)"
-            build_cpu = times["build_cpu"] or 0.0
-            rows.append((test["name"], simulator, "pass" if verdict is None else "fail",
-                         f"{times['wall']:.1f}", f"{build_cpu:.1f}", f"{times['run_cpu']:.1f}"))
-            total = totals.setdefault(simulator, [0.0, 0.0])
-            total[0] += build_cpu
-            total[1] += times["run_cpu"]
-            if verdict is None:
-                passed += 1
-                note = f" (listed as a known failure: {reason})" if reason else ""
-                print(f"PASS {label}{note}", flush=True)
+        build_cpu = times["build_cpu"] or 0.0
+        rows.append((test["name"], simulator, "pass" if verdict is None else "fail",
+                     f"{times['wall']:.1f}", f"{build_cpu:.1f}", f"{times['run_cpu']:.1f}"))
+        total = totals.setdefault(simulator, [0.0, 0.0])
+        total[0] += build_cpu
+        total[1] += times["run_cpu"]
+        if verdict is None:
+            counts["passed"] += 1
+            note = f" (listed as a known failure: {reason})" if reason else ""
+            print(f"PASS {label}{note}", flush=True)
+        else:
+            counts["failed"] += 1
+            if reason:
+                counts["known"] += 1
+                print(f"FAIL {label} {verdict}, known failure: {reason}", flush=True)
             else:
-                failed += 1
-                if reason:
-                    known_failed += 1
-                    print(f"FAIL {label} {verdict}, known failure: {reason}", flush=True)
-                else:
-                    print(f"FAIL {label} {verdict}, log {log}", flush=True)
-                    tail = log.read_text(errors="replace").splitlines()[-15:]
-                    print("".join(f"    {line}\n" for line in tail), end="", flush=True)
+                print(f"FAIL {label} {verdict}, log {log}", flush=True)
+                tail = log.read_text(errors="replace").splitlines()[-15:]
+                print("".join(f"    {line}\n" for line in tail), end="", flush=True)
+        # rewritten after every run, so that a run stopped early leaves the times it took
+        write_times(summary, rows)
 
-    rows.sort()
-    summary.write_text("".join("\t".join(row) + "\n" for row in
-                               [("test", "simulator", "verdict", "wall_s", "build_cpu_s", "run_cpu_s")]
-                               + rows))
+    def finished(job, result):
+        if job[0] == "build":
+            return
+        test, simulator, verdict, times, log = result
+        # a build's processor time goes with the first of its runs to end
+        entry = shared_builds.get(build_key(test))
+        if simulator == "verilator" and entry and build_key(test) not in charged:
+            charged.add(build_key(test))
+            times = dict(times, build_cpu=entry.get("usage", {}).get("cpu", 0.0))
+        report(test, simulator, verdict, times, log)
+        for other in follows.get((test["name"], simulator), []):
+            report(other, simulator, verdict, times, log, leader=test["name"])
+
+    # Builds are separate jobs, and a run becomes ready once its build has ended, so that no job
+    # slot waits on a build. The longest chain of work goes first: a build with the longest run
+    # that needs it, then the longest runs.
+    work = []
+    builders = {}
+    if "verilator" in simulators:
+        for test, simulator in runs:
+            if simulator == "verilator":
+                builders.setdefault(build_key(test), test)
+    longest = {}
+    for test, simulator in runs:
+        cost = estimate_run(test, simulator, estimates)
+        work.append((cost, ("run", test, simulator)))
+        if simulator == "verilator":
+            longest[build_key(test)] = max(longest.get(build_key(test), 0.0), cost)
+    for key, test in builders.items():
+        work.append((estimate_build(test, build_estimates) + longest[key], ("build", test)))
+    work.sort(key=lambda item: -item[0])
+    schedule(work, args, root_path(args), finished)
+
+    write_times(summary, rows)
+    passed, failed, known_failed = counts["passed"], counts["failed"], counts["known"]
     for simulator, (build_cpu, run_cpu) in sorted(totals.items()):
         print(f"{simulator}: {build_cpu:.0f} s of processor time in builds, {run_cpu:.0f} s in runs")
     print(f"{time.monotonic() - started:.0f} s of wall time, times of each build and run in {summary}")
