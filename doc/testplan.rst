@@ -1243,13 +1243,36 @@ CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` o
 
 Since that run, ``make lint`` also checks the register header ``sw/include/ks_regs.h`` against the interface specification (``make lint-regs``, ``dv/scripts/regs_check.py``, under a second). The header must compile alone as C99 with -Wall and -Werror, and its values must agree with the register tables: the region bases, the offset of every register and register array, every field mask, shift and single bit, and every reset value that it gives. The same holds for the fields of the code image words, the status, reject-cause and flag codes of the completion entry, and the limits that a register row states (the ring size range, the least TIMEOUT, the saturation of CAL_COUNT and the number of dies). Every register of the tables must be in the header, because the header holds the whole map. The header's other limits, the commit results, the AXI4-Lite responses, the descriptor and completion layouts and the flash request and transfer ids are given in prose and are not compared.
 
-The test target starts the two top-level Verilator builds first, because they take longest, and every other build and run waits for a free job slot. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs), so that later builds take them from the cache. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. Each Verilator build passes the job count of the test target (``JOBS``) to Verilator's -j, which sets the number of its compile jobs, so that a build on two cores runs two compiles at once. No build takes every core of the machine (-j 0), because two top-level builds would then each run one compile a core, far more than two cores and their memory can hold. ``make coverage`` builds nothing and runs no test again, since it takes every Verilator build and run from the test target. Because -j is part of the build command, this holds only where both targets get the same ``JOBS``, as in CI, and a different ``JOBS`` makes ``make coverage`` build and run again.
+Each Verilator build is a job of its own. A run waits in the test runner's queue, not in a job slot, until its build has ended, and a free slot takes the ready job with the most work behind it: a build counts its own processor time and that of its longest run, and a run its own. These figures come from ``times.tsv`` of an earlier run in the same output folder. Without one, as in CI, the large top's build counts 1,000 s, the small top's 500 s and a unit build 150 s, a top-level run under Verilator a third of its wall-clock limit and any other run 20 s, so the large build and its calibration edge tests start first. Tests of one file list and top share one Verilator build, and the builds share the compiled Verilator runtime and model objects through a compiler cache (ccache, which ``.ci/run`` installs). Tests whose file list, top, seed, start state, plusargs, limit and level are all equal under one simulator share one run, which is reported under each of their names. This applies to tb_sense_path, tb_sense_path_small, tb_seq, tb_front_end and tb_mapper, which are built with the bindings of their property modules like their ``_props`` forms, and tb_mapper_four_state shares the build of tb_mapper. The simulator compiles each test on its own. Its compile takes about 1.5 s of processor time, against 10 to 80 s for a top-level run, and it keeps nothing in its cache folder from one run to the next, so the compiles are not shared. The job count of the test target (``JOBS``) reaches the make call of each Verilator build through MAKEFLAGS, so that a build on two cores runs two compiles at once, and every build groups its generated code into two files (``--output-groups 2``). The build command therefore does not depend on ``JOBS``. Verilator skips a build whose command and sources are unchanged, so ``make coverage`` builds nothing and runs no test again, whatever ``JOBS`` each target was given. Held to one core, the build of tb_seq at -Os took 124.4 s of processor time with two groups and 144.5 s without grouping.
 
 ``make test`` runs every test of ``dv/tests.list`` under Verilator, and the unit tests and four top-level tests also under the simulator: tb_top_single, tb_top_random_init and tb_top_random_init_seed5 on the small build and tb_top_large_random_init on the large build. The random-start tests are the ones kept in four states, because an unknown value that a reset fails to clear shows there first. Every other top-level test is listed in ``dv/tests_verilator_only.list`` and runs under Verilator alone, where its line and branch coverage and its cover points are counted as before. ``make test-full`` runs every test under both simulators.
 
 The test runner reads the processor time of every build and run (user and system time of the command and of every process that it waited for) from the kernel when the command ends. It prints the time beside each verdict, totals it for each simulator at the end, and writes each build's and run's wall and processor time to ``build/shared/tests/times.tsv``. Processor time is the figure to compare between runs, because the wall time of a test stretches with the other work of the machine.
 
-The figures below were measured on the current lists on a machine of 8 cores, with the test runner held to 4 of them while the other cores ran further simulations, layouts and proofs at a load average of 30 to 57. The whole test target was not run through on the current lists, so its two-core time and processor time, and those of ``.ci/run`` and of ``make coverage``, which takes its runs from the test target, are not yet measured. The other targets were timed one by one with ``JOBS=2`` on two of the cores.
+``.ci/run`` was run on the current lists on a clean clone with an empty HOME, held to two cores by ``taskset -c 6,7`` (so ``JOBS`` was 2), while the machine's other cores ran other simulations, syntheses and model runs at a load average of 3.3 to 13.7 (median 7.3, sampled every 20 s). It passed in 80.8 minutes of wall time (``.ci/run`` reported 81) and 156.3 minutes of processor time, read from the kernel for the whole command. The test target took 72.5 minutes of it and 141.8 minutes of processor time, for 28 Verilator builds and 196 results (145 tests under Verilator and 51 under the simulator), all passed. They came from 186 runs, because five tests took the run of another under each simulator. Its job slots were busy for 98% of that time. lint, elab, mutants, coverage and formal took about 8 minutes together: 46 mutants (5 equivalent, 40 killed, 1 waived), coverage with all 140 Verilator runs taken from the test target and 5 tests sharing the run of another (99.7% of lines and 99.2% of branches, every cover point reached) and every proof passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - part of the test target
+     - builds (s)
+     - runs (s)
+     - longest runs (s)
+   * - large build, 52 runs
+     - 733.5
+     - 4,543.2
+     - tb_top_large_cal_take_edge 834.8, cal_threshold_edge 481.4, cal_derive_start_edge 417.8, cal_enable_edge 365.6, cal_derive_end_edge 328.3, cal_clear_count_edge 297.0
+   * - small build, 50 runs
+     - 374.0
+     - 1,212.6
+     - tb_top_cal_take_edge 226.4, tb_top_cal_clear_count_edge 68.4
+   * - unit tests, 94 runs
+     - 1,109.6
+     - 536.7
+     - tb_ingest_end_reject 78.0 under Verilator at -O0
+
+The figures below were measured on earlier lists on a machine of 8 cores, with the test runner held to 4 of them while the other cores ran further simulations, layouts and proofs at a load average of 30 to 57. The other targets were timed one by one with ``JOBS=2`` on two of the cores.
 
 .. list-table::
    :header-rows: 1
@@ -1400,11 +1423,37 @@ Each unit build takes the level that gave the least processor time for its build
      - 30.5 + 0.4
      - 27.5 + 3.2
      - 35.3 + 0.6
-     - default
+     - -O0
 
 Over the 19 changed builds whose figures are complete at both levels, the builds and runs took 1,239.4 s of processor time at the default level and 711.8 s at the levels taken. tb_dec_findings took at least 215.3 s at the default level against 171.6 s at -O1, since its build alone took 212.0 s. An earlier measurement on the loaded machine gave 99 s for the build of tb_dec_core at -O0 and 116 s for its run, so -O0 was not tried on the decoder builds.
 
-The other unit builds keep the default level, because their default-level figures were not measured in the time available: tb_mapper, tb_ingest_channel, tb_ingest_channel_small, tb_soft_buffer, tb_soft_buffer_small and the five builds of the property tests (``dv/formal/*/bind.f``). Some of them had long runs at -O0 (tb_sense_path_props 62.9 + 22.2 s), but without the default figure no level is set for them. The effect of the levels on the whole test target, and of -j on the two top-level builds, has not been measured with ``make test``.
+The builds that kept the default level in that measurement now compile at -O0, and the unit tests with property modules share one build with their ``_props`` forms. The table below compares the earlier run of CI that ended when the disk filled, at the default level and with separate builds, with the run of CI on the current lists. Each figure is the processor time of the build and of all its runs. The earlier run was made at a load average of 8 to 35, which inflates its figures, and the later one at 3 to 14. tb_ingest_channel shows no gain from -O0, because its runs took 184.5 s against 19.8 s (tb_ingest_end_reject alone 78.0 s against 8.2 s).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - builds
+     - earlier run, build + runs (s)
+     - current lists, build + runs (s)
+   * - tb_sense_path, tb_sense_path_small, tb_seq, tb_front_end and tb_mapper with their ``_props`` forms and tb_mapper_four_state (10 builds before, 5 now)
+     - 1,147.0 + 57.3
+     - 248.3 + 56.3
+   * - tb_ingest_channel
+     - 253.5 + 19.8
+     - 82.0 + 184.5
+   * - tb_ingest_channel_small
+     - 218.8 + 8.1
+     - 66.5 + 66.9
+   * - tb_soft_buffer
+     - 102.6 + 2.1
+     - 39.9 + 26.1
+   * - tb_soft_buffer_small
+     - 68.8 + 0.7
+     - 28.7 + 4.8
+   * - tb_dispatcher
+     - 43.2 + 0.6
+     - 20.1 + 4.0
 
 After the levels were written into the test list, ``make test-one TB="tb_ks_onehot_enc tb_host_master" SIMULATORS=verilator JOBS=2`` built both at -O0 and passed (builds of 31.0 s and 34.4 s, each compiling the runtime into the empty cache, runs of 0.0 s and 1.3 s). ``dv/scripts/coverage.py --only tb_ks_onehot_enc --only tb_host_master --jobs 2`` then took both builds (0.2 s each, nothing rebuilt) and both runs from that test run and read their coverage data. ``make test-one TB=tb_writeback SIMULATORS=verilator JOBS=2`` then built tb_writeback at -O1 and passed (a build of 66.7 s, which also compiled the runtime at -O1, and a run of 1.6 s).
 
