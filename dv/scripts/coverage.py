@@ -355,18 +355,19 @@ def main():
         tests = [t for t in tests if t["name"] in args.only]
     results = []
 
+    # a test with the settings of an earlier one takes that test's run, as in the test target
+    leaders = {}
+    for test in tests:
+        leaders.setdefault(run_tests.run_key(test, "verilator"), test)
+    followers = [t for t in tests if leaders[run_tests.run_key(t, "verilator")] is not t]
+
     if args.report_only:
         for test in tests:
-            work = out / "tests" / test["name"]
+            work = out / "tests" / leaders[run_tests.run_key(test, "verilator")]["name"]
             state = (work / "verdict").read_text().strip() if (work / "verdict").is_file() else "not run"
             results.append((test, None if state == "pass" else state, 0.0,
                             work / "coverage.dat", read_covers(work / "verilator.log"), True))
     else:
-        # a test with the settings of an earlier one takes that test's run, as in the test target
-        leaders = {}
-        for test in tests:
-            leaders.setdefault(run_tests.run_key(test, "verilator"), test)
-        followers = [t for t in tests if leaders[run_tests.run_key(t, "verilator")] is not t]
         tests = [t for t in tests if t not in followers]
         keys = sorted({(t["files"], t["top"]) for t in tests},
                       key=lambda k: (not k[0].startswith("dv/tb/"), k))
