@@ -184,13 +184,18 @@ class ks_tests_order extends ks_tests_cal;
   // every derivation ended and its interrupt taken, with the number that ended since irqs
   task wait_quiet(int irqs, string when, output int derivations);
     bit [31:0] status;
+    int quiet = 0;
     longint unsigned start = cycle;
-    repeat (1500) @(posedge env.vif.clk);
+
+    // Two reads in a row must show neither BUSY nor CLAIMED. A frame's add starts its derivation
+    // a cycle after CLAIMED falls, and a derivation that ends can start the next a cycle after
+    // BUSY falls, so one quiet read may fall between the two.
     do begin
       fw.read_ok(R_CAL_STATUS, status);
+      quiet = status[1:0] == 2'b00 ? quiet + 1 : 0;
       yield_csr();
-    end while (status[0] && cycle - start < 40000);
-    if (status[0]) tb_error($sformatf("%s: derivation still busy after %0d cycles", when, cycle - start));
+    end while (quiet < 2 && cycle - start < 40000);
+    if (quiet < 2) tb_error($sformatf("%s: CAL_STATUS %h, still busy or claimed after %0d cycles", when, status, cycle - start));
     repeat (400) @(posedge env.vif.clk);
     wait_llr_idle(when);
     derivations = fw.irq_seen[4] - irqs;
