@@ -127,7 +127,7 @@ The scoreboard keeps, for each base column, a pending bit and the sequence numbe
 
 A column without a pending entry is read from the RAM. The commit clears the entry in W6, and the earliest read of the cleared column reaches the RAM in I1 two cycles later, after the write of W7 has landed.
 
-The entry of the head column is held in a register beside the head entry, so the issue decision starts from flops and not from a select over 160 columns. In every cycle the scoreboard looks up both candidates for the next head, the current head and the entry behind it, with that cycle's commit clear applied to both and an issue on the same column applied to the entry behind. The issue then only picks one of the two. The register is cleared with the pending bits on reset and flush, and assertion a_lookup_current compares it with the scoreboard's entry of the head column in every cycle after reset (the reader only while the entry is pending).
+The entry of the head column is held in a register beside the head entry, so the issue decision starts from flops and not from a select over 160 columns. In every cycle the scoreboard looks up both candidates for the next head, the current head and the entry behind it, with that cycle's commit clear applied to both and an issue on the same column applied to the entry behind. The issue then only picks one of the two. Both lookups are indexed reads of the column arrays, folded inside the 160 entries, because a loop of compares was built as a chain through every column in the large build. The register is cleared with the pending bits on reset and flush, and assertion a_lookup_current compares it with the scoreboard's entry of the head column in every cycle after reset (the reader only while the entry is pending).
 
 Bypass
 ------

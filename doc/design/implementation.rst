@@ -85,8 +85,8 @@ ks_csr_absent   37        0       924               ``make synth-unit UNIT=ks_cs
 ks_soft_buffer  54,312    16      39                ``make synth-unit UNIT=ks_soft_buffer``
 ks_soft_slot    3,923     6       501               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
-ks_large        1,537,483 1,306   3                 ``make synth``
-ks_small        635,483   343     4                 ``make synth-unit UNIT=ks_small``
+ks_large        1,532,881 1,306   55                ``make synth``
+ks_small        653,892   343     24                ``make synth-unit UNIT=ks_small``
 =============== ========= ======= ================= ===============================
 
 The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 717 fakeregfile_128x64 and 392 fakeregfile_32x46, most of them in the four decoder cores, 84 register files fewer than before the message-sign memories and the schedule copies were packed two entries to a word.
@@ -116,7 +116,13 @@ ks_small        release 1.0           640,277   47                u_calib.claim_
 ks_small        six-entry queues      634,728   -48               u_spine.u_sched.head_entry_r to u_issue.u_scoreboard.reader_r
 ks_small        after release         634,758   -41               u_spine.u_sched.head_entry_r to u_issue.u_scoreboard.reader_r
 ks_small        registered lookup     635,483   4                 u_writeback.columns_r to crc.group_r
+ks_large        tracking, first       1,575,747 -341              u_spine.u_sched.head_r to u_issue.u_scoreboard.lookup_pending_r, core 3
+ks_large        tracking, indexed     1,529,973 -32               u_calib.track.selected_cleared_r to track.high_r
+ks_large        tracking              1,532,881 55                u_calib.count.counts_r to track.high_both_r
+ks_small        tracking              653,892   24                u_calib.claim_class_r to add_r
 =============== ===================== ========= ================= =================================================
+
+The rows "tracking" are the RTL with read-threshold tracking and the registered scoreboard lookup, on three threads (ks_large) and two (ks_small). On the first of them ks_large missed the clock by 341 ps, on the registered lookup itself: its two 160-way selects were written as loops of compares, which synthesis built in ks_large as a chain of AND-OR cells through all 160 columns (about 40 cells in series), while in ks_small it had built a tree. The selects are now indexed reads (row "tracking, indexed"), and the next miss, 32 ps, was the tracking addition of calibration, from the selected count of the claimed class through the saturating add into the 32 classes' count registers. The sums are now registered and written a cycle later (calibration design, section "Tracking counts"), and on that RTL ks_large meets the clock with 55 ps to spare and ks_small with 24 ps (653,892 cells, with the register of the claimed class into the count store's add as latest path, the path of release 1.0). ``make netsim`` passed on that ks_small netlist, with its job completed in 19,933 cycles and the control outputs known on all 19,923 cycles out of reset.
 
 The rows "merged" are the RTL with the decoder core built of lane slices, the soft buffer built of slot slices, the registered requests between units and the count store of calibration written from registers, which closed the miss of 54 ps in ks_large. In ks_small the saturating add that fills the write register of the count store missed the clock by 1 ps. That add now takes two cycles (see "Timing measures in the RTL"), and the rows "split count add" are the merged RTL with this change alone. The changes made to other units at the same time are not in these runs: a register stage at the decoder core's inputs, one shared write channel of the soft buffer and the ingest, and the front end's register region behind the register slave. Each build was synthesized once on each RTL, since synthesis repeats its netlist and figure for the same input. On the split RTL ks_small meets the clock with 2 ps to spare, its latest path being the frame's Z select into a group count of calibration, the latest path of ks_large on the merged RTL. ks_large meets it with 1 ps to spare, on the path from the head entry of the decoder schedule queue to the layer register of the issue stage, in the fourth core. No path of calibration is among the paths of its estimate report. That report also times the decoder core alone, as a module of its own, and there gives -30 ps from i_rst_n to o_done_valid at the core's own port budget and -12 ps from the valid register of the write phase (valid8_r), through four levels of buffers of about 250 pins each, to the write-phase state of a lane slice (wp_state_r). These module figures do not count in the result, which comes from the timing of the whole block, but they are the next paths to watch in the core. On two threads of a machine loaded by other runs, ks_small took 33 minutes of wall time (374 s of processor time, 3.1 GB at the peak) and ks_large 30 minutes (690 s, 6.1 GB). The rows "current" are the RTL that this document describes, with all of these changes in. Both builds meet the clock with 1 ps to spare, ks_large on the Z select of calibration and ks_small on the Z select of the writeback's CRC update, so a few picoseconds in either unit decide the result. The rows "port registers" are the RTL of this document, in which the soft buffer takes the port words into port registers and copies its write channel and read controls for each group of four slices, with a read latency of 7. The soft buffer alone gives 1 ps on the port path from i_rst_n to o_load_rd_ready at its port budgets and 96.5 ps on its latest path between registers.
 
