@@ -71,7 +71,7 @@ Verification gaps
 Implementation
 --------------
 
-- ``make synth-unit UNIT=ks_small`` meets the clock with only 4 ps to spare (635,483 cells), on the path from the writeback's column count into its CRC update. Before the scoreboard entry of the decoder's schedule head was registered, the same run missed the clock by 41 ps (634,758 cells) on the path from the head entry through the scoreboard lookup and the issue decision to a reader register of the scoreboard, where the release met it with 47 ps to spare. The decoder RTL on that path had not changed since the release. The release's RTL with the syndrome accumulator's queues returned to six entries, and no other change, missed by 48 ps on the same path, so a change in another unit can move the flat synthesis of the whole build by tens of picoseconds (design document, section "Results" under "Synthesis" of the implementation). The 4 ps can be lost in the same way. ``make synth`` has not been run on this RTL, and gave ks_large 2 ps to spare before the change (1,505,128 cells and 1,306 macros, latest path from an ingest port's word valid into the allocator's write check). Neither the layout of ks_dec_core and its equivalence check nor ``make load`` has been run on it.
+- The synthesis estimates of both builds leave small margins that a change in another unit can take. On the RTL with read-threshold tracking ``make synth`` gives ks_large 55 ps to spare (1,532,881 cells) and ``make synth-unit UNIT=ks_small`` 24 ps (653,892 cells). On the way there ks_small missed the clock by 41 ps after the syndrome accumulator's queues returned to six entries, a change in the sense path that moved the flat synthesis of an unchanged decoder path (the same RTL with that change alone missed by 48 ps), and ks_large missed by 341 ps when a select written as a loop of compares was built as a chain in the large build only (design document, section "Results" under "Synthesis" of the implementation). ``make load`` has not been run on this RTL, whose decoder cycles are unchanged by the registered scoreboard lookup (``make test-one TB=tb_dec_core``).
 - ks_soft_buffer is laid out at its full size without the flow's design repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``), because at the full size that repair buffered 42,724 nets running into or over the slices and left global routing over capacity. The layout of the release therefore kept 917 pins above the library's largest transition of 320 ps in the flow's final report, the worst at 490.5 ps, at read-word outputs of the slices and at inputs of buffers that the repairs added. ``make pnr-check`` now fails a unit on any pin above its transition or capacitance limit at WC or at BC, so the soft buffer's settings repair slews and loads after global routing on the nets within 20% of a limit alone (design document, section "Slews and loads" of the implementation). The one attempt with that repair so far (``make pnr-layout UNIT=ks_soft_buffer``, resumed from the clock tree by the flow's own make call after the first run was ended for want of memory) routed without a violation and met setup and hold at both corners (93.5, 20.1, 406.8 and 14.9 ps), but kept 11 pins above 320 ps at WC, the worst at 367.8 ps, and 1 at BC at 321.0 ps, each the input of a buffer that a repair added. ``make pnr-check`` fails it. The second attempt, within ``make -j3 pnr PNR_CORES=2`` on the current RTL, took the nets within 30% of a limit in its last repair and kept 14 pins above 320 ps at WC, the worst at 376.0 ps, and none at BC, with setup and hold met at both corners (design document, section "Run on the current RTL" of the implementation). Both attempts miss, so ``make pnr`` fails ks_soft_buffer, and the best figure is the first attempt's 12 pins. Each is the input of a buffer that a repair added, where the extracted wires of the final layout give a slower edge than the global routes on which the repair kept its margin. A repair on the extracted wires of the routed layout, or stronger drivers placed by the floorplan, is the next step before tape-out.
 - The timer sets no transition limit on the input pins of the fakeram7 macros, although their Liberty files give a default of 227 ps, so ``make pnr-check`` does not count these pins and no repair of the flow works on them. A probe that put a limit of 320 ps on every pin found 27 macro address and write-data pins above it in the routed ks_soft_slot at WC, the worst at 615.7 ps, and 12 at BC, and none in ks_code_table, ks_slot_alloc or ks_front_end. The other units with macros (ks_seq, ks_calib, ks_dec_slice, ks_dec_core) were not probed. The macros' timing at these pins is read past the range of their tables. A limit there would take ``set_max_transition`` in the constraints, so that every repair of the flow sees it, and a new layout of every unit with macros.
 - Of the units of PNR_UNITS, ks_seq and ks_dec_core, with the lane slice, have not been laid out under the limits on transitions, capacitance and fanout. The flow's final reports of the release listed no pin above the libraries' limits in them.
@@ -80,7 +80,6 @@ Implementation
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.
 - The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free, as ``make equiv`` checks every routed netlist of ``make pnr``. The routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. ``ks_fifo`` folds a pointer past its last entry inside the array, but the flop form of ``ks_ram_1r1w`` still reads x at an address past the end, so a unit that gives that wrapper a depth that is no power of two must keep its addresses inside the array, as the spine and ``ks_fifo`` do. tb_ks_fifo_fold forces pointers past the end only in the flop form of ``ks_fifo``. The fold of its RAM form is covered by no test and no proof, and no unit of either build has a RAM-form queue whose depth is no power of two.
 - Every unit but the lane slice (20 ps) and ks_cal_hold (10 ps) repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. The flow's hold repair ends on the parasitics of the global route, and in an earlier layout the routed wires moved a path of the lane slice by 9.6 ps, to -8.2 ps of hold slack at WC, before it took its margin. In the sign-off run of ``make pnr`` the least hold slack is 2.8 ps at BC (ks_host_master) and 19.3 ps at WC (ks_soft_buffer) (design document, section "Sign-off run" of the implementation).
-- The sequencer with read-threshold tracking (a wider job context and recipe table, the mirror and its port register) has been synthesized (``make synth-unit UNIT=ks_seq``) but not laid out, and no equivalence check has been run on it.
 - The netlist simulation covers one top-level test on the synthesized ks_small, without cell delays. No routed netlist has been simulated.
 - The macro Liberty files have a typical corner only, which stands in for both corners.
 - Release 1.0 is signed off unit by unit. The ks_large and ks_small tops are not assembled, as the architecture has it, so the balance of the top's clock tree to every unit's registers, on which the port budgets of every unit rest, and the nets between units are not laid out or timed, and no routed netlist of a whole build exists to check or simulate.
