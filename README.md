@@ -124,14 +124,15 @@ Every figure names the make target that measured it. Targets are the requirement
 | correction rate, good plus misdirected replica against the good one alone | 0.00 % difference | within 1 % | `make fer` |
 | read-threshold tracking of one class from T = 0 on the model's TLC channel at 7.15 dB (replica A alone, tracking registers at reset), counted frames until the first decision that leaves T unchanged, and the offset | 76 counted frames (76 read), settled at -30 | none | `make fer` |
 | pass-0 frame-error rate at 7.15 dB on the TLC channel, replica A alone, 5,000 frames each: zero offsets with the reset entries, -30 with the reset entries, -30 with entries derived at CAL_SCALE 6 from 200 frames read there | 2.94e-2 (147 errors), 0, 2.4e-3 (12 errors) | none | `make fer` |
+| read-threshold tracking of class 3 from T = 0 in the block, TLC channel at 5.5 dB, pass 0 at the tracked offset, tracking registers at reset but TRACK_MIN_COUNT of 256 | T[3] moved to -16, -25, -29 and -30 after 3, 8, 14 and 28 counted frames, and stayed at -30 | none | `make test-one TB=tb_top_track_walk` |
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 155 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
-| setup slack of ks_large at the slow corner, synthesis estimate | 1 ps (1,513,606 cells and 1,306 macros, latest path from the Z select of calibration into a group count) | 0 or more at 600 MHz | `make synth` (outside CI) |
-| setup slack of ks_small at the slow corner, synthesis estimate | 47 ps (640,277 cells, latest path from a class register of calibration's claim into its count add) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
-| setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 37 ps (6 ps before the scoreboard lookup was registered) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
+| setup slack of ks_large at the slow corner, synthesis estimate | 55 ps (1,532,881 cells and 1,306 macros, latest path from a frame count of calibration into the registered weak-band sum of tracking) | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_small at the slow corner, synthesis estimate | 24 ps (653,892 cells, latest path from a class register of calibration's claim into its count add) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
+| setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 17 ps (68,197 cells) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
 | setup slack of ks_soft_buffer built of 16 slot slices with one read port and one read tree, synthesis estimate (slice) | 39 ps (501 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` before its layout size was set (and `UNIT=ks_soft_slot`, outside CI) |
-| ks_small netlist in tb_top_single from unknown registers | passed, control outputs known on 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
+| ks_small netlist in tb_top_single from unknown registers | passed, job completed in 19,933 cycles, control outputs known on all 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
 | mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
 
 The figures of `make load` were measured under the simulator alone on the current RTL (`make load SIMULATORS=sim JOBS=3`, 12 runs passed in 37 minutes on three cores). The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Its tracking figures have no target. They come from the same channel with the TLC drift, and `make fer` fails them only when the class does not settle or a figure is not measured (design document, section "Tracking on the TLC channel" of the reference model). They add about 3 minutes on 2 processes. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
