@@ -294,9 +294,34 @@ ks_soft_buffer is the second attempt with the repair of slews and loads (section
 Run with read-threshold tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Read-threshold tracking and the registered scoreboard lookup change the netlists of ks_calib, ks_seq, ks_dispatcher, ks_mapper and ks_dec_core (its spine), and every unit is laid out again by one run of ``make -k -j3 pnr PNR_CORES=2`` on that RTL. The arithmetic below was written before the run from the synthesis of each unit and from trial layouts of ks_calib and ks_seq (``make pnr-unit``) on the tracking RTL before its last timing changes.
+Read-threshold tracking and the registered scoreboard lookup change the netlists of ks_calib, ks_seq, ks_dispatcher, ks_mapper, ks_writeback and ks_dec_core (its spine), and every unit is laid out again by one run of ``make -k -j3 pnr PNR_CORES=2`` on that RTL. The arithmetic below was written before the run from the synthesis of each unit and from trial layouts of ks_calib and ks_seq (``make pnr-unit``) on the tracking RTL before its last timing changes.
 
-ks_calib gains the table of 32 offsets, the counts L and H of 24 bits and the anchors of 32 classes, the move engine and the change pulse, all in registers and none in a macro: 11,463 registers against 8,847 and 67,413 cells against 51,653 (``make synth-unit UNIT=ks_calib``). Its 12 register-file macros and their pins are unchanged, so the channels between them carry the same macro nets, while the die grows with the cells at the utilization of the flow settings, to 27,320 um2 from 21,668 um2 in the trial layout, which passed the check with 112.0 ps of setup slack at WC, 18.4 ps of hold slack at BC and no pin above a limit. ks_seq keeps its 13 macros, since the job context grows by 18 bits a tag and the recipe table by one bit within the words of its macros, and its trial layout (103,556 cells) passed with 161.3 ps at WC and 15.6 ps of hold at BC. The spine of ks_dec_core gains the registered lookup of two candidate head columns, about 2,400 cells (69,175 against 66,771 by ``make synth-unit UNIT=ks_dec_spine``), inside the spine's own area of the core's floorplan, whose 517,777 um2 die is set by the slices. ks_dispatcher and ks_mapper gain 18 bits of sense record in each queued job and one output port, a few hundred registers, at their own utilization. No macro, block or pin edge changes, so the floorplans of section "Run on the current RTL" stand.
+ks_calib gains the table of 32 offsets, the counts L and H of 24 bits and the anchors of 32 classes, the move engine and the change pulse, all in registers and none in a macro: 11,463 registers against 8,847 and 67,413 cells against 51,653 (``make synth-unit UNIT=ks_calib``). Its 12 register-file macros and their pins are unchanged, so the channels between them carry the same macro nets, while the die grows with the cells at the utilization of the flow settings, to 27,320 um2 from 21,668 um2 in the trial layout, which passed the check with 112.0 ps of setup slack at WC, 18.4 ps of hold slack at BC and no pin above a limit. ks_seq keeps its 13 macros, since the job context grows by 18 bits a tag and the recipe table by one bit within the words of its macros, and its trial layout (103,556 cells) passed with 161.3 ps at WC and 15.6 ps of hold at BC. The spine of ks_dec_core gains the registered lookup of two candidate head columns, about 2,400 cells (69,175 against 66,771 by ``make synth-unit UNIT=ks_dec_spine``), inside the spine's own area of the core's floorplan, whose 517,777 um2 die is set by the slices. ks_dispatcher and ks_writeback gain 18 bits of sense record in each job they hold, and ks_mapper one output port, a few hundred registers at most, at their own utilization. No macro, block or pin edge changes, so the floorplans of section "Run on the current RTL" stand.
+
+The run of ``make -k -j3 pnr PNR_CORES=2`` on that RTL took 50 minutes of wall time, three units at a time, while the machine's other cores ran the regression and synthesis. Every unit but ks_soft_buffer passed ``make pnr-check``, both leaf blocks included, with all four slacks met, no pin above its transition or capacitance limit, no router violation and no open. The platform sets no fanout limit, so none is counted. ks_soft_buffer, whose netlist did not change, repeated the figures of its second attempt to the tenth of a picosecond and failed the check with 14 pins above 320 ps at WC, so ``make pnr`` exited with an error (known issues). The units whose netlists did not change (ks_front_end, ks_host_master, ks_ingest, ks_top_glue, ks_code_table, ks_llr_tables, ks_slot_alloc, ks_cal_hold, ks_csr_absent and both leaf blocks) repeated the figures of section "Run on the current RTL". The transition columns give the count of pins above 320 ps and, in parentheses, the slowest transition in picoseconds.
+
+=============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
+unit            cells    macros die (um2) setup WC hold BC  setup BC hold WC  slew WC   slew BC   DRC, opens
+=============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
+ks_front_end    20,751   2      8,061     144.4    8.3      416.6    69.5     0(196.4)  0(10.0)   0, 0
+ks_host_master  8,500    0      1,795     324.9    2.8      472.0    78.1     0(173.1)  0(89.1)   0, 0
+ks_seq          103,556  13     44,780    161.3    15.6     396.4    45.8     0(201.3)  0(115.1)  0, 0
+ks_ingest       57,753   0      19,036    285.2    12.2     453.6    67.9     0(203.7)  0(125.2)  0, 0
+ks_top_glue     511      0      189       451.4    7.7      542.2    57.3     0(68.0)   0(35.0)   0, 0
+ks_code_table   5,897    9      78,569    104.0    13.0     469.6    63.3     0(181.3)  0(23.0)   0, 0
+ks_dispatcher   16,455   0      4,419     387.3    4.5      501.7    80.4     0(172.4)  0(106.1)  0, 0
+ks_llr_tables   16,568   0      5,778     90.2     5.9      351.1    81.1     0(188.0)  0(107.4)  0, 0
+ks_slot_alloc   21,220   2      8,045     131.2    5.8      420.8    86.0     0(200.4)  0(9.4)    0, 0
+ks_writeback    27,069   0      8,235     253.5    11.4     435.5    49.9     0(215.8)  0(106.3)  0, 0
+ks_cal_hold     98       0      47        524.9    10.2     573.8    73.4     0(82.6)   0(41.3)   0, 0
+ks_csr_absent   49       0      18        538.2    27.0     580.6    67.8     0(35.7)   0(16.5)   0, 0
+ks_calib        74,446   12     27,339    117.9    19.0     381.5    50.5     0(247.5)  0(153.5)  0, 0
+ks_mapper       65,919   0      18,749    335.3    9.1      466.8    85.0     0(203.4)  0(114.6)  0, 0
+ks_dec_slice    37,176   36     49,600    68.4     16.6     434.0    30.6     0(286.1)  0(183.7)  0, 0
+ks_dec_core     107,144  13     517,777   30.8     9.7      409.3    49.8     0(83.2)   0(38.8)   0, 0
+ks_soft_slot    12,746   6      44,301    438.3    19.4     603.7    63.2     0(260.7)  0(137.7)  0, 0
+ks_soft_buffer  181,437  16     1,317,080 73.9     21.7     406.2    20.9     14(376.0) 0(312.2)  0, 0
+=============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
 
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~
