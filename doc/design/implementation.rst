@@ -298,7 +298,7 @@ Read-threshold tracking and the registered scoreboard lookup change the netlists
 
 ks_calib gains the table of 32 offsets, the counts L and H of 24 bits and the anchors of 32 classes, the move engine and the change pulse, all in registers and none in a macro: 11,463 registers against 8,847 and 67,413 cells against 51,653 (``make synth-unit UNIT=ks_calib``). Its 12 register-file macros and their pins are unchanged, so the channels between them carry the same macro nets, while the die grows with the cells at the utilization of the flow settings, to 27,320 um2 from 21,668 um2 in the trial layout, which passed the check with 112.0 ps of setup slack at WC, 18.4 ps of hold slack at BC and no pin above a limit. ks_seq keeps its 13 macros, since the job context grows by 18 bits a tag and the recipe table by one bit within the words of its macros, and its trial layout (103,556 cells) passed with 161.3 ps at WC and 15.6 ps of hold at BC. The spine of ks_dec_core gains the registered lookup of two candidate head columns, about 2,400 cells (69,175 against 66,771 by ``make synth-unit UNIT=ks_dec_spine``), inside the spine's own area of the core's floorplan, whose 517,777 um2 die is set by the slices. ks_dispatcher and ks_writeback gain 18 bits of sense record in each job they hold, and ks_mapper one output port, a few hundred registers at most, at their own utilization. No macro, block or pin edge changes, so the floorplans of section "Run on the current RTL" stand.
 
-The run of ``make -k -j3 pnr PNR_CORES=2`` on that RTL took 50 minutes of wall time, three units at a time, while the machine's other cores ran the regression and synthesis. Every unit but ks_soft_buffer passed ``make pnr-check``, both leaf blocks included, with all four slacks met, no pin above its transition or capacitance limit, no router violation and no open. The platform sets no fanout limit, so none is counted. ks_soft_buffer, whose netlist did not change, repeated the figures of its second attempt to the tenth of a picosecond and failed the check with 14 pins above 320 ps at WC, so ``make pnr`` exited with an error (known issues). The units whose netlists did not change (ks_front_end, ks_host_master, ks_ingest, ks_top_glue, ks_code_table, ks_llr_tables, ks_slot_alloc, ks_cal_hold, ks_csr_absent and both leaf blocks) repeated the figures of section "Run on the current RTL". The transition columns give the count of pins above 320 ps and, in parentheses, the slowest transition in picoseconds.
+The run of ``make -k -j3 pnr PNR_CORES=2`` on that RTL took 50 minutes of wall time, three units at a time, while the machine's other cores ran the regression and synthesis. Every unit but ks_soft_buffer passed ``make pnr-check``, both leaf blocks included, with all four slacks met, no pin above its transition or capacitance limit, no router violation and no open. The platform sets no fanout limit, so none is counted. ks_soft_buffer, whose netlist did not change, repeated the figures of its second attempt to the tenth of a picosecond and failed the check with 14 pins above 320 ps at WC, so ``make pnr`` exited with an error (known issues). The units whose netlists did not change (ks_front_end, ks_host_master, ks_ingest, ks_top_glue, ks_code_table, ks_llr_tables, ks_slot_alloc, ks_cal_hold, ks_csr_absent and both leaf blocks) repeated the figures of section "Run on the current RTL". The transition columns give the count of pins above 320 ps and, in parentheses, the slowest transition in picoseconds. ``make -j3 equiv EQUIV_THREADS=2`` then proved all 18 routed netlists of that run equal to their RTL with x free (exit 0), in about 4 minutes.
 
 =============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
 unit            cells    macros die (um2) setup WC hold BC  setup BC hold WC  slew WC   slew BC   DRC, opens

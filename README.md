@@ -95,7 +95,7 @@ Release 1.0 is the RTL of commit a684765. Each sign-off step below ran as one co
 
 The release is signed off unit by unit, as the tops ks_large and ks_small are not assembled. The soft buffer's layout keeps 917 pins above the library's largest transition, which the layout check does not limit and which must be repaired before tape-out, and the figures of `make load` were measured on an earlier RTL. [doc/known_issues.rst](doc/known_issues.rst) lists these and every other open item.
 
-The RTL since release 1.0 is not released. Its decoder assertions a_finish_once, a_commit_unsquashed and a_clear_pending now check the cycles that their disables skipped. The flash request port serves responses and packet ends in turn, so a packet end waits a bounded number of cycles behind responses (interface specification, section "Timeouts"). The shared FIFO folds pointers past its end, and the ingest's queues hold six entries again. The mapper's load end is proved by `make formal` and checked in every top-level test, and the slot proof assumes that property. Top-level tests send jobs on the largest code through both builds. `make pnr-check` also limits transitions and capacitance at both corners. The decoder core holds the scoreboard entry of its schedule head in a register, looked up a cycle ahead, with no change to its cycles. On this RTL before that change `make load` passed with the figures below, `make synth` gave ks_large 2 ps to spare, `make netsim` passed, and `make synth-unit UNIT=ks_small` missed the clock by 41 ps. With the change `make synth-unit UNIT=ks_small` meets it with 4 ps to spare and `make netsim` passed on its netlist, while `make load` and `make synth` have not been run again. In one run of `make -j3 pnr PNR_CORES=2` every unit but the soft buffer passed the layout check with its new limits. The soft buffer met setup and hold at both corners without a router violation but kept 14 pins above the library's largest transition at WC, after 12 in the attempt before it, so `make pnr` fails it (design document, section "Run on the current RTL" of the implementation). `make -j3 equiv EQUIV_THREADS=2` proved all 18 routed netlists of that run equal to their RTL.
+The RTL since release 1.0 is not released. It mends the release's open items. Its decoder assertions a_finish_once, a_commit_unsquashed and a_clear_pending now check the cycles that their disables skipped. The flash request port serves responses and packet ends in turn, so a packet end waits a bounded number of cycles behind responses (interface specification, section "Timeouts"). The shared FIFO folds pointers past its end, and the ingest's queues hold six entries again. The mapper's load end is proved by `make formal` and checked in every top-level test, and the slot proof assumes that property. Top-level tests send jobs on the largest code through both builds. `make pnr-check` also limits transitions and capacitance at both corners. It adds read-threshold tracking with the relative bit of recipe entries (interface specification, region 0x4, section "Read-threshold tracking"), with its unit tests and its top-level tests on both builds (test plan, section "Read-threshold tracking"), and the decoder core holds the scoreboard entry of its schedule head in a register, looked up a cycle ahead, with no change to its cycles. On this RTL `make synth` gives ks_large 55 ps to spare and `make synth-unit UNIT=ks_small` 24 ps, `make netsim` passed, and `make fer` passed with the tracking figures below. In one run of `make -k -j3 pnr PNR_CORES=2` every unit but the soft buffer passed the layout check with its limits on transition, capacitance and fanout, both leaf blocks included. The soft buffer met setup and hold at both corners without a router violation but kept 14 pins above the library's largest transition at WC, as in its second attempt under that limit (12 in the first), so `make pnr` fails it (design document, section "Run with read-threshold tracking" of the implementation). `make -j3 equiv EQUIV_THREADS=2` proved all 18 routed netlists of that run equal to their RTL. The eight mutant rows drawn on the lines that tracking added are killed (six) or proved equivalent (two). `make load` has not been run on this RTL. Release 1.1 is therefore not signed off: the soft buffer's transitions and the time of CI on two cores, 81 minutes before the tracking tests were added where it aims at 30, remain open ([doc/known_issues.rst](doc/known_issues.rst)).
 
 ## Measured results
 
