@@ -21,6 +21,8 @@ The soft buffer's single read port changed the files of rows M015, M036 to M039,
 
 The fold of pointers past the end in ``ks_fifo`` and the return of the syndrome accumulator's hard and packet queues to six entries moved the line of M028 in ks_fifo from 67 to 79, and those of M014 and M021 in ks_ingest_syndrome from 320 and 398 to 318 and 396, and left their text unchanged. ``dv/scripts/mutants.py run --ids M005 M014 M020 M021 M028 M064 M065 --jobs 1``, the rows of the two changed files and every row of tb_sense_path, with the simulator commands of the make include in tools/, then gave ``2 equivalent, 4 killed, 1 waived`` with the same verdict for every row as before. M020 and M021 are counted by their committed proofs. The proof of M021 has not been run to its end on the six-entry queues (``dv/mutants/equiv/M021/README.rst``).
 
+Rows M066 to M073 were first run alone with ``dv/scripts/mutants.py run --ids M066 M067 M068 M069 M070 M071 M072 M073 --jobs 2``, with the simulator commands of the make include in tools/. tb_calib_track killed five of them. M068 (the reset mask of calibration's change pulse dropped) survived, and tb_calib_track now resets calibration at each cycle of a TRACK_OFFSET write's access and fails on a change pulse in reset, which kills it. M071 (the generate loop of the tracking eligibility widened past the replicas) and M073 (the step limit compared with ``>=`` instead of ``>``) change nothing and are proved equivalent (below). Read-threshold tracking and the registered count selection moved the lines of M001, M009, M010 and M027 in ks_seq_engine, M003 in ks_seq_regs, M015 in ks_mapper and M038 and M039 in ks_calib, and left their text unchanged. ``dv/scripts/mutants.py run --ids M001 M003 M009 M010 M015 M027 M038 M039 --jobs 2`` then gave ``8 killed``. After the tracking sums were registered, which moved the lines of M068 to M070, M072 and M073, the proofs of M071 and M073 were run again (``dv/mutants/equiv/prove.py M071 M073``) and passed, and the eight tracking rows run alone gave ``2 equivalent, 6 killed``.
+
 The registered scoreboard lookup of the decoder core moved the lines of M043, M045, M046 and M049 in ks_dec_spine from 252, 347, 303 and 184 to 258, 353, 309 and 186, and left their text unchanged. ``dv/scripts/mutants.py run --ids M016 M040 M041 M042 M043 M044 M045 M046 M047 M048 M049 --jobs 2``, every row of tb_dec_core, with the simulator commands of the make include in tools/, then gave ``1 equivalent, 10 killed`` with the same verdict for every row as before. M047 is counted by its committed proof, as its module did not change.
 
 .. list-table::
@@ -36,7 +38,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - result
    * - M001
      - seq
-     - rtl/seq/ks_seq_engine.sv:445
+     - rtl/seq/ks_seq_engine.sv:450
      - ``: s2_ctx_r.replica[event_replica].state == REPLICA_TRANSFERRING;``
      - ``: s2_ctx_r.replica[event_replica].state != REPLICA_TRANSFERRING;``
      - tb_seq
@@ -50,7 +52,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M003
      - seq
-     - rtl/seq/ks_seq_regs.sv:231
+     - rtl/seq/ks_seq_regs.sv:251
      - ``if (i_expired) timeout_count_r <= timeout_count_r + 1'b1;``
      - ``if (i_expired) timeout_count_r <= timeout_count_r - 1'b1;``
      - tb_seq
@@ -92,14 +94,14 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M009
      - seq
-     - rtl/seq/ks_seq_engine.sv:624
+     - rtl/seq/ks_seq_engine.sv:646
      - ``s3_valid_r <= 1'b0;``
      - ``s3_valid_r <= 1'b1;``
      - tb_seq
      - killed
    * - M010
      - seq
-     - rtl/seq/ks_seq_engine.sv:509
+     - rtl/seq/ks_seq_engine.sv:529
      - ``actions.close_valid = s3_r.event_data.kind == EVENT_TIMEOUT``
      - ``actions.close_valid = s3_r.event_data.kind != EVENT_TIMEOUT``
      - tb_seq
@@ -127,7 +129,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M015
      - mapper
-     - rtl/mapper/ks_mapper.sv:99
+     - rtl/mapper/ks_mapper.sv:101
      - ``LOAD_READ: if (read_fire && read_column_r == last_column) state_nxt = LOAD_DRAIN;``
      - ``LOAD_READ: if (!(read_fire && read_column_r == last_column)) state_nxt = LOAD_DRAIN;``
      - tb_mapper
@@ -190,7 +192,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M027
      - seq
-     - rtl/seq/ks_seq_engine.sv:384
+     - rtl/seq/ks_seq_engine.sv:389
      - ``ctx.flags[FLAG_TIMEOUT_A+int'(event_replica)] = 1'b1;``
      - ``ctx.flags[FLAG_TIMEOUT_A+int'(event_replica)] = 1'b0;``
      - tb_seq
@@ -239,14 +241,14 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M038
      - calib
-     - rtl/calib/ks_calib.sv:390
+     - rtl/calib/ks_calib.sv:426
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``
      - tb_calib
      - killed
    * - M039
      - calib
-     - rtl/calib/ks_calib.sv:376
+     - rtl/calib/ks_calib.sv:412
      - ``for (int bin = 0; bin < BINS; bin++) begin``
      - ``for (int bin = 0; bin <= BINS; bin++) begin``
      - tb_calib
@@ -356,6 +358,62 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - ``else held_valid_r <= accept | (held_valid_r | ~take);``
      - tb_sense_path
      - killed
+   * - M066
+     - calib
+     - rtl/calib/ks_calib.sv:431
+     - ``if (store_write) class_valid_r[commit_class_r] <= 1'b1;``
+     - ``if (store_write) class_valid_r[commit_class_r] <= 1'b0;``
+     - tb_calib_track
+     - killed
+   * - M067
+     - calib
+     - rtl/calib/ks_cal_track.sv:244
+     - ``BOTH_W'(i_counts[1][BIN_HIGH_UPPER]) + BOTH_W'(i_counts[1][BIN_HIGH_LOWER]);``
+     - ``BOTH_W'(i_counts[1][BIN_HIGH_UPPER]) - BOTH_W'(i_counts[1][BIN_HIGH_LOWER]);``
+     - tb_calib_track
+     - killed
+   * - M068
+     - calib
+     - rtl/calib/ks_cal_track.sv:539
+     - ``assign o_track_valid  = change_valid_r && i_rst_n;``
+     - ``assign o_track_valid  = change_valid_r;``
+     - tb_calib_track
+     - killed
+   * - M069
+     - calib
+     - rtl/calib/ks_cal_track.sv:484
+     - ``if (move_state_r == MOVE_SCALE) product_r <= magnitude_r * move_gain_r;``
+     - ``if (!(move_state_r == MOVE_SCALE)) product_r <= magnitude_r * move_gain_r;``
+     - tb_calib_track
+     - killed
+   * - M070
+     - calib
+     - rtl/calib/ks_cal_track.sv:368
+     - ``if (update[r]) begin``
+     - ``if (!(update[r])) begin``
+     - tb_calib_track
+     - killed
+   * - M071
+     - calib
+     - rtl/calib/ks_cal_track.sv:251
+     - ``for (genvar r = 0; r < REPLICAS; r++) begin : g_eligible``
+     - ``for (genvar r = 0; r <= REPLICAS; r++) begin : g_eligible``
+     - tb_calib_track
+     - equivalent
+   * - M072
+     - calib
+     - rtl/calib/ks_cal_track.sv:444
+     - ``else if (move_cancel) move_cancelled_r <= 1'b1;``
+     - ``else if (move_cancel) move_cancelled_r <= 1'b0;``
+     - tb_calib_track
+     - killed
+   * - M073
+     - calib
+     - rtl/calib/ks_cal_track.sv:452
+     - ``assign limited = scaled > SCALED_W'(move_step_max_r) ? move_step_max_r : scaled[TRACK_STEP_W-1:0];``
+     - ``assign limited = scaled >= SCALED_W'(move_step_max_r) ? move_step_max_r : scaled[TRACK_STEP_W-1:0];``
+     - tb_calib_track
+     - equivalent
 
 M050 first survived tb_sense_path and was then killed by an assertion of ks_soft_buffer on the slot of a granted write. Its line, like that of M051, went with the port registers when the soft buffer gained its shared write channel.
 
@@ -377,7 +435,7 @@ The first run of the table left six survivors. Three of them are now killed by c
 Equivalent mutants
 ------------------
 
-M018, M020, M021, M047 and M060 cannot be seen at the ports of the modules that their tests drive. Each is proved equivalent with eqy, which compares the module with a copy that holds the mutant, except M060, whose proof is a Yosys script that runs the same equivalence passes on the whole code table under the register bus protocol (``dv/mutants/equiv/M060/README.rst``). The proof of each mutant and a note of its result are kept in ``dv/mutants/equiv/<id>/``, and ``dv/mutants/equiv/prove.py <id>`` runs it from the repository root. A proof counts only if eqy proves every partition, or Yosys every matched pair, and ``make mutant-proofs`` reruns all of them. The first three take about 40 minutes on 8 cores.
+M018, M020, M021, M047 and M060 cannot be seen at the ports of the modules that their tests drive. Each is proved equivalent with eqy, which compares the module with a copy that holds the mutant, except M060, whose proof is a Yosys script that runs the same equivalence passes on the whole code table under the register bus protocol (``dv/mutants/equiv/M060/README.rst``). The proof of each mutant and a note of its result are kept in ``dv/mutants/equiv/<id>/``, and ``dv/mutants/equiv/prove.py <id>`` runs it from the repository root. A proof counts only if eqy proves every partition, or Yosys every matched pair, and ``make mutant-proofs`` reruns all of them. The first three take about 40 minutes on 8 cores. M071 and M073, in the tracking step of ks_cal_track, are proved with eqy in the same way on the module alone, each in about 2 minutes on one job (all 184 partitions). M071 widens a generate loop past the array it writes, which the checker's front end refuses by default, so its mutated side is read with that check off (``dv/mutants/equiv/M071/README.rst``). The same configuration failed on the non-equivalent fault of row M069, as recorded in ``dv/mutants/equiv/M073/README.rst``.
 
 .. list-table::
    :header-rows: 1
