@@ -168,6 +168,8 @@ module dispatcher_bench
     value.weight_b = weight_t'($urandom);
     value.class_a = class_t'($urandom);
     value.class_b = class_t'($urandom);
+    value.record_a = sense_record_t'($urandom);
+    value.record_b = sense_record_t'($urandom);
     value.budget = iter_t'($urandom_range(1, 63));
     value.dest = {$urandom, $urandom} & ~64'h1F;
     return value;
