@@ -367,49 +367,49 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M067
      - calib
-     - rtl/calib/ks_cal_track.sv:244
+     - rtl/calib/ks_cal_track.sv:245
      - ``BOTH_W'(i_counts[1][BIN_HIGH_UPPER]) + BOTH_W'(i_counts[1][BIN_HIGH_LOWER]);``
      - ``BOTH_W'(i_counts[1][BIN_HIGH_UPPER]) - BOTH_W'(i_counts[1][BIN_HIGH_LOWER]);``
      - tb_calib_track
      - killed
    * - M068
      - calib
-     - rtl/calib/ks_cal_track.sv:539
+     - rtl/calib/ks_cal_track.sv:548
      - ``assign o_track_valid  = change_valid_r && i_rst_n;``
      - ``assign o_track_valid  = change_valid_r;``
      - tb_calib_track
      - killed
    * - M069
      - calib
-     - rtl/calib/ks_cal_track.sv:484
+     - rtl/calib/ks_cal_track.sv:493
      - ``if (move_state_r == MOVE_SCALE) product_r <= magnitude_r * move_gain_r;``
      - ``if (!(move_state_r == MOVE_SCALE)) product_r <= magnitude_r * move_gain_r;``
      - tb_calib_track
      - killed
    * - M070
      - calib
-     - rtl/calib/ks_cal_track.sv:368
+     - rtl/calib/ks_cal_track.sv:377
      - ``if (update[r]) begin``
      - ``if (!(update[r])) begin``
      - tb_calib_track
      - killed
    * - M071
      - calib
-     - rtl/calib/ks_cal_track.sv:251
+     - rtl/calib/ks_cal_track.sv:252
      - ``for (genvar r = 0; r < REPLICAS; r++) begin : g_eligible``
      - ``for (genvar r = 0; r <= REPLICAS; r++) begin : g_eligible``
      - tb_calib_track
      - equivalent
    * - M072
      - calib
-     - rtl/calib/ks_cal_track.sv:444
+     - rtl/calib/ks_cal_track.sv:453
      - ``else if (move_cancel) move_cancelled_r <= 1'b1;``
      - ``else if (move_cancel) move_cancelled_r <= 1'b0;``
      - tb_calib_track
      - killed
    * - M073
      - calib
-     - rtl/calib/ks_cal_track.sv:452
+     - rtl/calib/ks_cal_track.sv:461
      - ``assign limited = scaled > SCALED_W'(move_step_max_r) ? move_step_max_r : scaled[TRACK_STEP_W-1:0];``
      - ``assign limited = scaled >= SCALED_W'(move_step_max_r) ? move_step_max_r : scaled[TRACK_STEP_W-1:0];``
      - tb_calib_track
