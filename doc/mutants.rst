@@ -21,7 +21,7 @@ The soft buffer's single read port changed the files of rows M015, M036 to M039,
 
 The fold of pointers past the end in ``ks_fifo`` and the return of the syndrome accumulator's hard and packet queues to six entries moved the line of M028 in ks_fifo from 67 to 79, and those of M014 and M021 in ks_ingest_syndrome from 320 and 398 to 318 and 396, and left their text unchanged. ``dv/scripts/mutants.py run --ids M005 M014 M020 M021 M028 M064 M065 --jobs 1``, the rows of the two changed files and every row of tb_sense_path, with the simulator commands of the make include in tools/, then gave ``2 equivalent, 4 killed, 1 waived`` with the same verdict for every row as before. M020 and M021 are counted by their committed proofs. The proof of M021 has not been run to its end on the six-entry queues (``dv/mutants/equiv/M021/README.rst``).
 
-Rows M066 to M073 were first run alone with ``dv/scripts/mutants.py run --ids M066 M067 M068 M069 M070 M071 M072 M073 --jobs 2``, with the simulator commands of the make include in tools/. tb_calib_track killed five of them. M068 (the reset mask of calibration's change pulse dropped) survived, and tb_calib_track now resets calibration at each cycle of a TRACK_OFFSET write's access and fails on a change pulse in reset, which kills it. M071 (the generate loop of the tracking eligibility widened past the replicas) and M073 (the step limit compared with ``>=`` instead of ``>``) change nothing and are proved equivalent (below). Read-threshold tracking and the registered count selection moved the lines of M001, M009, M010 and M027 in ks_seq_engine, M003 in ks_seq_regs, M015 in ks_mapper and M038 and M039 in ks_calib, and left their text unchanged. ``dv/scripts/mutants.py run --ids M001 M003 M009 M010 M015 M027 M038 M039 --jobs 2`` then gave ``8 killed``. After the tracking sums were registered, which moved the lines of M068 to M070, M072 and M073, the proofs of M071 and M073 were run again (``dv/mutants/equiv/prove.py M071 M073``) and passed, and the eight tracking rows run alone gave ``2 equivalent, 6 killed``.
+Rows M066 to M073 were first run alone with ``dv/scripts/mutants.py run --ids M066 M067 M068 M069 M070 M071 M072 M073 --jobs 2``, with the simulator commands of the make include in tools/. tb_calib_track killed five of them. M068 (the reset mask of calibration's change pulse dropped) survived, and tb_calib_track now resets calibration at each cycle of a TRACK_OFFSET write's access and fails on a change pulse in reset, which kills it. M071 (the generate loop of the tracking eligibility widened past the replicas) and M073 (the step limit compared with ``>=`` instead of ``>``) change nothing and are proved equivalent (below). Read-threshold tracking and the registered count selection moved the lines of M001, M009, M010 and M027 in ks_seq_engine, M003 in ks_seq_regs, M015 in ks_mapper and M038 and M039 in ks_calib, and left their text unchanged. ``dv/scripts/mutants.py run --ids M001 M003 M009 M010 M015 M027 M038 M039 --jobs 2`` then gave ``8 killed``. After the counts of the claimed classes were selected a cycle ahead, which moved the lines of M068 to M070, M072 and M073, the proofs of M071 and M073 were run again (``dv/mutants/equiv/prove.py M071 M073``) and passed, and the eight tracking rows run alone gave ``2 equivalent, 6 killed``. Registering the tracking sums then moved the lines of M067 to M073 once more, with their text unchanged, and a run of ``.ci/run`` on that RTL counted them as ``line gone`` before the table followed. With the table moved, ``dv/mutants/equiv/prove.py --jobs 2 M071 M073`` passed again and ``dv/scripts/mutants.py run --ids M066 M067 M068 M069 M070 M071 M072 M073 --jobs 3`` gave ``2 equivalent, 6 killed``. That run of ``.ci/run`` gave every other row its verdict of the table (``5 equivalent, 41 killed, 1 waived`` over the 47 rows before tracking).
 
 The registered scoreboard lookup of the decoder core moved the lines of M043, M045, M046 and M049 in ks_dec_spine from 252, 347, 303 and 184 to 258, 353, 309 and 186, and left their text unchanged. ``dv/scripts/mutants.py run --ids M016 M040 M041 M042 M043 M044 M045 M046 M047 M048 M049 --jobs 2``, every row of tb_dec_core, with the simulator commands of the make include in tools/, then gave ``1 equivalent, 10 killed`` with the same verdict for every row as before. M047 is counted by its committed proof, as its module did not change.
 

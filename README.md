@@ -133,9 +133,9 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 17 ps (68,197 cells) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
 | setup slack of ks_soft_buffer built of 16 slot slices with one read port and one read tree, synthesis estimate (slice) | 39 ps (501 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` before its layout size was set (and `UNIT=ks_soft_slot`, outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, job completed in 19,933 cycles, control outputs known on all 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
-| mutants killed or proved equivalent | 45 of 46 (5 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants` |
+| mutants killed or proved equivalent | 53 of 54 (7 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants`, the tracking rows by `dv/scripts/mutants.py run --ids M066 ... M073` (document "Mutants") |
 
-The figures of `make load` were measured under the simulator alone on the current RTL (`make load SIMULATORS=sim JOBS=3`, 12 runs passed in 37 minutes on three cores). The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Its tracking figures have no target. They come from the same channel with the TLC drift, and `make fer` fails them only when the class does not settle or a figure is not measured (design document, section "Tracking on the TLC channel" of the reference model). They add about 3 minutes on 2 processes. Line and branch coverage, measured in CI by `make coverage`, is 99.8% of the RTL's lines and 99.2% of its branches, against a target of 90%.
+The figures of `make load` were measured under the simulator alone on the current RTL (`make load SIMULATORS=sim JOBS=3`, 12 runs passed in 37 minutes on three cores). The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Its tracking figures have no target. They come from the same channel with the TLC drift, and `make fer` fails them only when the class does not settle or a figure is not measured (design document, section "Tracking on the TLC channel" of the reference model). They add about 3 minutes on 2 processes. Line and branch coverage, measured in CI by `make coverage`, is 99.7% of the RTL's lines and 99.1% of its branches with read-threshold tracking (calibration 99.6% and 98.9%), against a target of 90%, and every cover point of the test plan is reached.
 
 `make pnr` lays out the block unit by unit, every unit of PNR_UNITS at its full size, and `make equiv` checks the equivalence of each routed netlist with its RTL. ks_dec_core and ks_soft_buffer are laid out after their leaf blocks (a lane slice and a slot slice). The design document's section on implementation gives the layout figures of each unit (section "Sign-off run" under "Layout"): setup and hold slack at WC and at BC, router violations and clock arrival. The block's clock insertion delay is given in the interface specification, section "Timing".
 
