@@ -78,16 +78,18 @@ Timing
 
 The block is timed as a hard block with one clock, i_clk, at 600 MHz (a period of 1,666.7 ps). Its port delays count from the clock at its registers, not from the edge at i_clk, so the integrator drives i_clk early by the block's insertion delay, and the logic around the block launches and captures on the clock that the block's registers see. Every port but i_clk has the budgets below, counted from that clock.
 
-=============================== ============ ==================================================
-item                            figure       meaning
-=============================== ============ ==================================================
-input, latest                   500.0 ps     an input settles at most this long after the clock edge
-input, earliest                 83.3 ps      an input changes no sooner than this after the clock edge
-output, latest                  500.0 ps     an output settles at least this long before the next clock edge
-output, earliest                83.3 ps      an output holds for at least this long after the clock edge
-insertion delay at WC           806.8 ps     from i_clk to the latest register of a unit
-insertion delay at BC           527.1 ps     from i_clk to the latest register of a unit
-=============================== ============ ==================================================
+=============================== ================= ===============================================================
+item                            figure            meaning
+=============================== ================= ===============================================================
+input, latest                   500.0 ps          an input settles at most this long after the clock edge
+input, earliest                 83.3 ps           an input changes no sooner than this after the clock edge
+output, latest                  500.0 ps          an output settles at least this long before the next clock edge
+output, earliest                83.3 ps           an output holds for at least this long after the clock edge
+input drive                     BUFx2_ASAP7_75t_R every input is driven as by this cell (RVT), at both corners
+output load                     10 fF             every output drives this load, at both corners
+insertion delay at WC           806.8 ps          from i_clk to the latest register of a unit
+insertion delay at BC           527.1 ps          from i_clk to the latest register of a unit
+=============================== ================= ===============================================================
 
 The insertion delay is that of the largest clock tree of a unit in the layouts of ``make pnr`` (implementation document, section "Sign-off run"), the tree of ks_soft_buffer, which reaches its registers 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC. The top balances its tree to the registers of every unit, so the block's insertion delay is that of its largest unit at each corner. The units that face the block's ports have smaller trees of their own, ks_seq the largest of them (325.0 to 350.5 ps at WC, 186.7 to 206.8 ps at BC). The registers inside the leaf blocks of ks_soft_buffer and ks_dec_core lie behind the blocks' own trees, and their parents time them through the blocks' models, so they have no part in the port budgets.
 

@@ -31,6 +31,13 @@ set_input_delay -clock i_clk -reference_pin $reference_pin -min $input_min [all_
 set_output_delay -clock i_clk -reference_pin $reference_pin -max $output_max [all_outputs]
 set_output_delay -clock i_clk -reference_pin $reference_pin -min $output_min [all_outputs]
 
+# Every input is driven by an x2 buffer of the library, and every output drives 10 fF, about a
+# 50 um wire to the neighbouring unit and its input gate.
+set input_driver BUFx2_ASAP7_75t_R
+set output_load 10.0
+set_driving_cell -lib_cell $input_driver -pin Y [all_inputs -no_clocks]
+set_load $output_load [all_outputs]
+
 # The reset is synchronous. i_rst_n ends at one register, which resets the units, and at the gates
 # of the port handshakes, so it is timed with the other inputs, before placement as well. No
 # register has a reset pin, so there is no recovery check to leave out while the reset net is

@@ -17,6 +17,9 @@ input delay, maximum            500.0 ps              30% of the period outside 
 input delay, minimum            83.3 ps               inputs change no earlier than 5% of the period
 output delay, maximum           500.0 ps              30% of the period outside the block
 output delay, minimum           -83.3 ps              outputs must hold for 5% of the period
+input drive                     BUFx2_ASAP7_75t_R     the neighbour's driver, output pin Y
+output load                     10 fF                 a wire of about 50 um and the neighbour's
+                                                      input gate
 port delays counted from        clock at one          the neighbours are clocked as late as the
                                 flip-flop of the unit unit's registers (section "Port clock")
 =============================== ===================== ==========================================
