@@ -326,6 +326,25 @@ ks_soft_slot    12,746   6      44,301    438.3    19.4     603.7    63.2     0(
 ks_soft_buffer  181,437  16     1,317,080 73.9     21.7     406.2    20.9     14(376.0) 0(312.2)  0, 0
 =============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
 
+Run with port drive and load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The constraints of every unit and leaf block drive each input from the output of BUFx2_ASAP7_75t_R and load each output with 10 fF (section "Constraints"), and every unit is laid out again with them. The arithmetic below was written before the run. No macro, die, floorplan, pin edge, density or flow setting changes, so the macro pins, the tracks of every channel and the areas of section "Run with read-threshold tracking" stand, and only the timing and the repairs at the ports move.
+
+=================================== ============================= ===================================================
+figure at WC                        value                         derivation
+=================================== ============================= ===================================================
+input edge at a port                about 30 to 40 ps late,       BUFx2 at SS into one or two gate inputs and the
+                                    25 to 45 ps of transition     port's own wire (2 to 6 fF), from the Liberty table
+output into 10 fF                   about 60 ps, 80 ps of         BUFx2 at SS at an input transition of 20 to 40 ps,
+                                    transition                    the flow's port buffer as it is sized now
+input paths, setup                  30 to 40 ps less slack        the input edge above
+output paths, setup                 up to about 60 ps less slack  where the port buffer is not sized up
+hold at BC                          no path loses slack           both the drive and the load delay the port paths
+=================================== ============================= ===================================================
+
+The least setup slacks of the earlier run at WC are those of ks_dec_core (30.8 ps), ks_dec_slice (68.4 ps), ks_soft_buffer (73.9 ps) and ks_llr_tables (90.2 ps). Where such a path starts or ends at a port, the repairs of the flow must buffer or size it to keep the slack, and the others keep their margins. ks_front_end and ks_seq are laid out in a second run once their RTL is final, and every other unit in the first, with ``make -k -j3 pnr PNR_CORES=2`` restricted by PNR_UNITS.
+
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~
 
