@@ -17,10 +17,7 @@ set_input_delay -clock i_clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock i_clk -max $output_max [all_outputs]
 set_output_delay -clock i_clk -min $output_min [all_outputs]
 
-# The drive and load of the units' ports hold for the ports of a leaf block as well.
-set input_driver BUFx2_ASAP7_75t_R
-set output_load 10.0
-set_driving_cell -lib_cell $input_driver -pin Y [all_inputs -no_clocks]
-set_load $output_load [all_outputs]
+# No drive or load is set at the ports. The parent times them with its own drivers and wires
+# through the block's models.
 
 # The reset is synchronous and reaches only data pins, so it is timed as an input.

@@ -17,9 +17,10 @@ input delay, maximum            500.0 ps              30% of the period outside 
 input delay, minimum            83.3 ps               inputs change no earlier than 5% of the period
 output delay, maximum           500.0 ps              30% of the period outside the block
 output delay, minimum           -83.3 ps              outputs must hold for 5% of the period
-input drive                     BUFx2_ASAP7_75t_R     the neighbour's driver, output pin Y
+input drive                     BUFx2_ASAP7_75t_R     the neighbour's driver, output pin Y, in
+                                                      every unit
 output load                     10 fF                 a wire of about 50 um and the neighbour's
-                                                      input gate
+                                                      input gate, in every unit
 port delays counted from        clock at one          the neighbours are clocked as late as the
                                 flip-flop of the unit unit's registers (section "Port clock")
 =============================== ===================== ==========================================
@@ -35,7 +36,7 @@ The top balances its clock tree to the registers of every unit, so the neighbour
 
 Until the clock tree is built, the clock is ideal, and the arrival at the reference pin is the edge at i_clk, so the floorplan, placement and their repairs see the budgets from the ideal edge at both ends. Once the tree is built the flow propagates the clock, and at each corner the arrival at the reference pin is the unit's tree at that corner. Setup and hold at each corner are then counted from that corner's tree, as on a path between two registers of the unit, and the flow needs neither a latency for each corner nor a step of its own after the tree. The written constraints of every stage keep the reference pin, so the sign-off check reads the same rule. The timer removes the common part of the two clock paths, as it does between registers. Synthesis takes clocks as ideal, and reads the reference pin as the edge at i_clk.
 
-A leaf block counts its port delays from its clock pin instead, because its parent balances its tree to the blocks' clock pins and times each block through its per-corner models (section "Leaf blocks"). The lane slice has its own constraints in ``syn/ks_dec_slice.sdc`` and the slot slice in ``syn/ks_soft_slot.sdc``, with the shares of ``syn/ks.sdc``.
+A leaf block counts its port delays from its clock pin instead, because its parent balances its tree to the blocks' clock pins and times each block through its per-corner models (section "Leaf blocks"). The lane slice has its own constraints in ``syn/ks_dec_slice.sdc`` and the slot slice in ``syn/ks_soft_slot.sdc``, with the shares of ``syn/ks.sdc``. They set no drive or load at the ports, since the parent times the nets to and from each block with its own drivers and wires.
 
 ``make pnr-check`` reports, at WC and at BC, the late clock arrival at every flip-flop of the unit (earliest, median and latest) and at the reference pin, and fails a unit whose port clock lies outside the arrivals at its flip-flops at either corner. The run of ks_front_end below shows the port clock against its tree (``make pnr-unit UNIT=ks_front_end``, 4,693 flip-flops, the reference pin on the flip-flop of ``check.bind_code_r[0]``).
 
@@ -329,7 +330,7 @@ ks_soft_buffer  181,437  16     1,317,080 73.9     21.7     406.2    20.9     14
 Run with port drive and load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The constraints of every unit and leaf block drive each input from the output of BUFx2_ASAP7_75t_R and load each output with 10 fF (section "Constraints"), and every unit is laid out again with them. The arithmetic below was written before the run. No macro, die, floorplan, pin edge, density or flow setting changes, so the macro pins, the tracks of every channel and the areas of section "Run with read-threshold tracking" stand, and only the timing and the repairs at the ports move.
+The constraints of every unit drive each input from the output of BUFx2_ASAP7_75t_R and load each output with 10 fF (section "Constraints"), and every unit is laid out again with them. The leaf blocks set neither, because their parents time the nets to and from them with the real drivers and wires, through the blocks' models. The arithmetic below was written before the run. No macro, die, floorplan, pin edge, density or flow setting changes, so the macro pins, the tracks of every channel and the areas of section "Run with read-threshold tracking" stand, and only the timing and the repairs at the ports move.
 
 =================================== ============================= ===================================================
 figure at WC                        value                         derivation
