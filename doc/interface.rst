@@ -153,7 +153,7 @@ offset bytes  field        meaning
 0x04   1      cause        reject cause, 0 unless rejected
 0x05   1      passes       passes started, 1 to 8 (0 when rejected)
 0x06   1      iterations   iterations used by the last decode, 0 if none
-0x07   1      excluded     replicas with weight 0 in the last pass: bit 0 A, bit 1 B (0 for an erased job)
+0x07   1      excluded     replicas with weight 0 in the last pass: bit 0 A, bit 1 B (0 for an erased or rejected job)
 0x08   2      sweight_a    syndrome weight of A in the last pass, 0 if not delivered
 0x0A   2      sweight_b    syndrome weight of B in the last pass
 0x0C   2      flags        events seen in any pass of the job, see below
@@ -170,7 +170,7 @@ status name                     meaning
 2      ERASED                   both replicas erased in one pass, no data written
 3      UNCORRECTABLE            every pass failed, no data written
 4      REJECTED                 descriptor refused, cause given
-5      HOST_ERROR               a data write returned an error response
+5      HOST_ERROR               a data write returned an error response, other fields as for the corrected pass
 ====== ======================== ==============================================
 
 ==== ================ ===================================================
@@ -256,7 +256,7 @@ offset name              access reset  fields
 ====== ================= ====== ====== =============================================================
 0x1000 CODE_SELECT       RW     0      1:0 code id, 4 version
 0x1004 CODE_ADDR         RW     0      11:0 image word address
-0x1008 CODE_DATA         RW     0      a write stores the word at CODE_ADDR of the selected version and increments CODE_ADDR; a read returns that word
+0x1008 CODE_DATA         RW     0      a write stores the word at CODE_ADDR of the selected version and increments CODE_ADDR; a read returns the fields of that word that the image table defines, other bits zero
 0x100C CODE_COMMIT       WO     0      writing 1 checks the selected version and makes it current
 0x1010 CODE_STATUS       RO     0      0 BUSY, 7:4 result of the last commit, 15:8 valid bits (bit 8 + 2 x code + version), 19:16 current version of codes 0 to 3
 0x1020 CODE_REFS0..7     RO     0      at 0x1020 + 4 x (2 x code + version): 7:0 jobs bound
@@ -264,7 +264,7 @@ offset name              access reset  fields
 
 A version can be written only while it is not current and no job is bound to it. A write to CODE_DATA or CODE_COMMIT for any other version gets SLVERR and changes nothing. The first write to a valid version clears its valid bit. While a commit runs (BUSY, at most 1,400 cycles), every access to region 0x1 except a read of CODE_STATUS gets SLVERR. A commit that passes its checks sets the version valid and current for its code, and descriptors checked from the next cycle on bind to it, while jobs already bound keep theirs. CODE_COMMIT raises the CODE_COMMIT interrupt when it ends.
 
-Commit results: 0 OK, 1 reserved (the Z field has one bit, so it cannot be out of range), 2 Mb outside 2 to 16, 3 Nb not above Mb or above 160, 4 circulant count 0 or above 640, 5 a column with no entry or more than 16, or a column count other than Nb, 6 a layer with fewer than 2 or more than 64 entries, or a layer count other than Mb, or a row used by two layers, 7 a shift of Z or more, 8 a row of Mb or more or a column of Nb or more. A schedule entry whose row differs from the first row of its layer fails with result 6. When several checks fail, the lowest result number is reported. The commit does not check the order of rows within a column or that the two views agree.
+Commit results: 0 OK, 1 reserved (the Z field has one bit, so it cannot be out of range), 2 Mb outside 2 to 16, 3 Nb not above Mb or above 160, 4 circulant count 0 or above 640, 5 a column with no entry or more than 16, or a column count other than Nb, or a final entry without its last bit, 6 a layer with fewer than 2 or more than 64 entries, or a layer count other than Mb, or a final entry without its last bit, or a row used by two layers, 7 a shift of Z or more, 8 a row of Mb or more or a column of Nb or more. A schedule entry whose row differs from the first row of its layer fails with result 6. When several checks fail, the lowest result number is reported. The commit does not check the order of rows within a column or that the two views agree.
 
 Code image
 ~~~~~~~~~~
@@ -318,7 +318,7 @@ Region 0x3, sequencer and flash
 offset name              access reset  fields
 ====== ================= ====== ====== =============================================================
 0x3000 RECIPE_VALID      RW     0x1    15:0 recipes that descriptors may name
-0x3004 RECIPE_SELECT     RW     0      3:0 recipe, 6:4 pass (1 to 7)
+0x3004 RECIPE_SELECT     RW     0      3:0 recipe, 6:4 pass (1 to 7, pass 0 selects an entry that no sense uses)
 0x3008 RECIPE_DATA       RW     0      offsets of the selected entry: 23:16 hard, 15:8 strobe 1, 7:0 strobe 2 (signed), 24 RELATIVE (the offsets are added to the tracked offset)
 0x3010 DIE_UNBLOCK       WO     0      6:0 die (channel x 8 + die); ends the block of that die within a few cycles
 0x3014 FLASH_CREDITS     RO     build  credits held
@@ -484,7 +484,7 @@ Counters are 32 bits and wrap.
 Flash request port
 ------------------
 
-Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 sense, 1 transfer), bit 14 the replica (0 A, 1 B) and bits 13:0 a sequence count that the block keeps per tag and increments on every request of that tag, across jobs. A request is issued only while the block holds a credit. It takes one credit, and each i_fcredit pulse returns one. The block never has two requests outstanding to one die.
+Every request carries a request id. Bits 23:16 hold the tag, bit 15 the kind (0 sense, 1 transfer), bit 14 the replica (0 A, 1 B) and bits 13:0 a sequence count that the block keeps per tag and increments on every request of that tag, across jobs. A request is issued only while the block holds a credit. It takes one credit, and each i_fcredit pulse returns one. The block holds o_freq_valid and every request field unchanged until i_freq_ready is high. The block never has two requests outstanding to one die.
 
 A sense carries the locator and the threshold offsets (bits 23:16 hard, 15:8 strobe 1, 7:0 strobe 2, each signed). The offsets are those of the recipe entry and the tracked offset as section "Region 0x3, sequencer and flash" combines them, and their unit is that of the channel controller. The controller answers it with one response, OK once the page is sensed and held in the die, or FAIL. A transfer carries the locator and the transfer id. The controller answers it with one packet carrying that transfer id on any stream port, or with a FAIL response, never both. A sensed page stays in its die until it has been transferred or its transfer has failed.
 
@@ -541,7 +541,7 @@ transfer already received, or being received on another port                    
 transfer closed by a timeout while its packet is arriving                                               the rest is drained and DROPPED_PACKETS counted, unless every word was written before the close took effect (section "Timeouts")
 ======================================================================================================= ===================================================================================================================================================
 
-Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, or while its syndrome accumulator is behind. A port keeps one beat a cycle for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. With heavier columns it can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
+Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, while its syndrome accumulator is behind, while the report queue is full and three more packets end on the port, and for one cycle behind a packet of one beat that follows a packet end or a completed column. The port learns whether such a packet is received or drained only after its first beat, so the packet waits a cycle for the write register, and tready is low under the beat that follows it. A port therefore takes one-beat packets at one every two cycles. A port keeps one beat a cycle on a stream of whole packets for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. After a packet whose TLAST falls inside a column and that follows a whole packet, tready can be low for up to N cycles on the port's next packet. N is c + 8 where the next packet's code has Z of 128 and c - 4 where it has Z of 256, c being the circulant count of the last column of the whole packet, so N is at most 20 within these limits. Short packets in a row can hold tready low for longer while the accumulator is behind. With heavier columns a port can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 
 Soft-buffer reads
 -----------------
@@ -599,6 +599,6 @@ a late response and a new request of the tag    the sequence count differs, so t
 Reset
 -----
 
-i_rst_n resets the whole block, which has one clock domain. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, tracking is disabled with every tracked offset at 0, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, o_m_rready and o_m_bready are high from that cycle on, and so is o_fresp_ready, except for the single cycles of section "Flash request port" in which a packet end goes first. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
+i_rst_n resets the whole block, which has one clock domain. A reset of one cycle resets the whole block. While it is low, no port accepts a transfer: every ready and valid output is low, o_irq is low, and the block ignores every input. Jobs in flight are dropped without completions. After reset every register holds its reset value, both rings are disabled, every code version is invalid (RAM contents are not kept), both LLR table copies hold the default table, tracking is disabled with every tracked offset at 0, the credit count is FLASH_CREDITS, every die is free and every slot is on the free list. The block accepts a transfer on any port from the second cycle after i_rst_n rises, o_m_rready and o_m_bready are high from that cycle on, and so is o_fresp_ready, except for the single cycles of section "Flash request port" in which a packet end goes first. A cycle is the clock period that ends at the rising edge of i_clk that samples the inputs. The first cycle after reset is the first whose closing edge samples i_rst_n high. In the first cycle after i_rst_n rises every ready and valid output and o_irq are still low, because the block registers i_rst_n once before it reaches the logic, which gives the reset a whole cycle to reach its registers. A transfer offered in that cycle waits for the next, and a pulse on i_fcredit in that cycle is ignored, as it is during reset.
 
 The flash channel controllers must be reset with the block, so that no response or packet from before a reset arrives after it. The same holds for the host side: the interconnect in front of the AXI4 master must reset with i_rst_n, dropping open bursts and every response to a request issued before the reset, because the block issues no write data or response handshake for transactions from before the reset. The AXI4-Lite slave must likewise be reset together with its master or see no transaction open across the reset.
