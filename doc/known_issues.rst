@@ -8,7 +8,7 @@ Weaknesses
 
 - A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out, and up to 204 cycles with responses offered near its end. Responses and packet ends take the lookup in turn, so a packet end waits at most one cycle there (tb_seq measured exactly one cycle as the longest wait with a response offered in every cycle, make test-one TB=tb_seq), but the ends queued ahead of it in the sense path's report queue each wait as well. tb_top_expiry_flood and tb_top_large_expiry_flood offer a response in every cycle while the last beats of every port meet in one cycle, and the lookup took the four ends of the large build 20, 22, 24 and 26 cycles after their last beats (make test-one TB=tb_top_large_expiry_flood SIMULATORS=sim). The bound of r (4 x NUM_SLOTS + 2 x NUM_PORTS) is taken from the depth of the report queue and the number of ports, and because those tests queue at most NUM_PORTS ends, no test fills the queue behind a flood of responses. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bounds for a port with packets queued (q of 5d + 14e), for responses behind a full report queue (r) and for a busy sequencer (s) are derived from the design and not measured.
 - The bounds of section "Timeouts" of the interface specification take the latest expiry as 1.25 TIMEOUT + 4 cycles for every TIMEOUT, while its first paragraph puts the expiry no later than 1.25 TIMEOUT where TIMEOUT is a multiple of 4. tb_top_expiry_window and tb_top_large_expiry_window hold the block to the bounds as stated, so with a TIMEOUT of 256 a packet delivered up to 4 cycles after the point where it must already have timed out, or not counted in DROPPED_PACKETS up to 4 cycles after the point where it must already count, would pass. The delivery bound is likewise one cycle below the one that the expiry after 1 TIMEOUT gives.
-- An ingest port keeps the context of two packets for their packet-end reports. A report queue that is full while three more packets end on one port would hold that port's tready low, a case that the specification's section "Sense streams" does not list. It takes more packet-end reports in flight than there are open transfers, so it is taken to be unreachable. That verdict comes from reading the flash request port and the ingest, and no test or proof checks it.
+- An ingest port keeps the context of two packets for their packet-end reports. A report queue that is full while three more packets end on one port would hold that port's tready low (interface specification, section "Sense streams"). It takes more packet-end reports in flight than there are open transfers, so it is taken to be unreachable. That verdict comes from reading the flash request port and the ingest, and no test or proof checks it.
 - The expiry-window tests reach only a packet alone on its port, with no response offered near its end and a close delay of 0, and the flood tests (tb_top_expiry_flood and its large form) only packets alone on their ports with a response offered in every cycle. The terms of the timeout rule for a packet behind another and for other expiries around this one (q, w and s of the specification) are used by the flash back end but never tested near their bounds, and the specification derives them from the design rather than from measurements. The flood tests hold a packet end to the delivery bound for r = R, so an end held back under responses by up to about 70 cycles more than the block now takes passes on the large build, and by up to about 20 on the small build (test plan, section "Packet ends under a flood of responses"). The expiry falls anywhere in its tick, so the earliest timeout seen lies 11 to 20 cycles above the delivery bound, and a copy of the model with that bound raised by 12 cycles still passes tb_top_large_expiry_window (test plan, section "Packet end against the expiry").
 - For a packet right after another on its port with 16 circulants in every column, the table of section "Timeouts" gives an end delay of up to 132 cycles on the large build, 14 more than its formula gives where the packet has more than five columns (no packet end among the five columns before the last). The model follows the formula, so the flash back end's clearance for such codes is 14 cycles short of the table. Only the backpressure tests use such codes, and they keep the default TIMEOUT, so no packet of theirs ends near its expiry.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
@@ -23,9 +23,6 @@ Weaknesses
 - A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
 - The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 - Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
-- Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
-- A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
-- The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 
 Verification gaps
 -----------------
@@ -58,7 +55,6 @@ Verification gaps
 - ``make test`` runs every top-level test under Verilator alone except tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init (``dv/tests_verilator_only.list``), so CI runs the other top-level tests in two states only. ``make test-full`` runs them under both simulators (test plan, section "Regression run time").
 - CI misses the half hour held to two cores, and the 60 minutes of processor time, that it aims at. ``.ci/run`` on a clean clone of the current lists, with an empty HOME and held to two cores by ``taskset -c 6,7``, passed in 80.8 minutes of wall time and 156.3 minutes of processor time, while the machine's other cores ran other work at a load average of 3.3 to 13.7. Its test target took 72.5 minutes and 141.8 minutes of processor time (2,217 s in 28 Verilator builds, 6,080 s in Verilator runs and 212 s under the simulator) with both job slots busy for 98% of it, so only less processor time can close the gap, not a better order. The large build takes 62% of the test target (733.5 s to build, 4,543 s in its runs), and six of its calibration edge tests take 2,725 s, tb_top_large_cal_take_edge alone 834.8 s. These tests sweep each event over every cycle of a window and read all 512 counts at each point, and they are not shortened. The run above was made before wait_quiet in ``dv/tb/ks_tests_order.svh`` stopped waiting 1,500 cycles before its first read of CAL_STATUS. It now reads from the start until two reads in a row show neither BUSY nor CLAIMED, and still waits 400 cycles after that. Under the simulator the threshold, derivation start and derivation end edge tests then passed over the same sweep windows in 12%, 10% and 19% fewer cycles on both builds (on the large build 541,456 to 478,547, 421,689 to 379,223 and 333,031 to 268,555 cycles, ``make test-one TB="tb_top_large_cal_threshold_edge tb_top_large_cal_derive_start_edge tb_top_large_cal_derive_end_edge" SIMULATORS=sim``, and the same on the small build). Their Verilator runs have not been timed with it. The top-level builds still compile at -Os, because no other level was measured on them, and tb_ingest_channel gained nothing at -O0 (82.0 + 184.5 s against 253.5 + 19.8 s at the default level, test plan, section "Compiler level of the Verilator builds"). The tracking tests now being added will lengthen the test target further. With the tracking tests (a calibration unit test and 14 top-level tests) the test target of a run of ``.ci/run`` on 3 job slots of a loaded machine took 2,430 s of processor time in Verilator builds, 6,822 s in Verilator runs and 328 s under the simulator, about 160 processor-minutes, so CI is further from its aim on two cores and was not timed there again.
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
-- In tb_seq, a change pulse meets a starting pass only in the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. The random runs change the mirror only while the sequencer is idle, so no unit test changes T while a later pass with relative entries starts or while the arbiter holds back a die grant. The assertion a_sense_rule holds every sense to the mirror value taken in its prepare stage in every run.
 - tb_calib_track (make test-one TB=tb_calib_track) saturates L but not H, and does not test a move and a derivation that ask for the tables in the same cycle, which its ports cannot place. Its enable sweep uses reads that count the same under both pattern rules, so which enable the pattern counts of a frame took is not checked. The phase in which a move holds the tables and has not yet written them is reached at one point of its lock sweep.
 - A move's change that waits a cycle behind a firmware change cannot be told at calibration's ports from one that falls a cycle later by itself. tb_calib_track checks only that the two pulses fall in different cycles and that its copy of T built from the pulses equals TRACK_OFFSET of every class, and in its default runs a move's pulse came one cycle after a firmware pulse twice.
 - The sense checker of the top-level tests learns of a move only from the registers, so from the first sense of the frame that decided the move until the read that shows it done it accepts both the old and the new tracked offset. Within that window the order of a move's change against a sense is not checked at the ports. Outside moves and writes the check is exact (test plan, section "Read-threshold tracking").
@@ -74,7 +70,6 @@ Implementation
 - The synthesis estimates of both builds leave small margins that a change in another unit can take. On the RTL with read-threshold tracking ``make synth`` gives ks_large 55 ps to spare (1,532,881 cells) and ``make synth-unit UNIT=ks_small`` 24 ps (653,892 cells). On the way there ks_small missed the clock by 41 ps after the syndrome accumulator's queues returned to six entries, a change in the sense path that moved the flat synthesis of an unchanged decoder path (the same RTL with that change alone missed by 48 ps), and ks_large missed by 341 ps when a select written as a loop of compares was built as a chain in the large build only (design document, section "Results" under "Synthesis" of the implementation). ``make load`` has not been run on this RTL, whose decoder cycles are unchanged by the registered scoreboard lookup (``make test-one TB=tb_dec_core``).
 - ks_soft_buffer is laid out at its full size without the flow's design repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``), because at the full size that repair buffered 42,724 nets running into or over the slices and left global routing over capacity. The layout of the release therefore kept 917 pins above the library's largest transition of 320 ps in the flow's final report, the worst at 490.5 ps, at read-word outputs of the slices and at inputs of buffers that the repairs added. ``make pnr-check`` now fails a unit on any pin above its transition or capacitance limit at WC or at BC, so the soft buffer's settings repair slews and loads after global routing on the nets within 20% of a limit alone (design document, section "Slews and loads" of the implementation). The one attempt with that repair so far (``make pnr-layout UNIT=ks_soft_buffer``, resumed from the clock tree by the flow's own make call after the first run was ended for want of memory) routed without a violation and met setup and hold at both corners (93.5, 20.1, 406.8 and 14.9 ps), but kept 11 pins above 320 ps at WC, the worst at 367.8 ps, and 1 at BC at 321.0 ps, each the input of a buffer that a repair added. ``make pnr-check`` fails it. The second attempt, within ``make -j3 pnr PNR_CORES=2`` on the current RTL, took the nets within 30% of a limit in its last repair and kept 14 pins above 320 ps at WC, the worst at 376.0 ps, and none at BC, with setup and hold met at both corners (design document, section "Run on the current RTL" of the implementation). Both attempts miss, so ``make pnr`` fails ks_soft_buffer, and the best figure is the first attempt's 12 pins. Each is the input of a buffer that a repair added, where the extracted wires of the final layout give a slower edge than the global routes on which the repair kept its margin. A repair on the extracted wires of the routed layout, or stronger drivers placed by the floorplan, is the next step before tape-out.
 - The timer sets no transition limit on the input pins of the fakeram7 macros, although their Liberty files give a default of 227 ps, so ``make pnr-check`` does not count these pins and no repair of the flow works on them. A probe that put a limit of 320 ps on every pin found 27 macro address and write-data pins above it in the routed ks_soft_slot at WC, the worst at 615.7 ps, and 12 at BC, and none in ks_code_table, ks_slot_alloc or ks_front_end. The other units with macros (ks_seq, ks_calib, ks_dec_slice, ks_dec_core) were not probed. The macros' timing at these pins is read past the range of their tables. A limit there would take ``set_max_transition`` in the constraints, so that every repair of the flow sees it, and a new layout of every unit with macros.
-- Of the units of PNR_UNITS, ks_seq and ks_dec_core, with the lane slice, have not been laid out under the limits on transitions, capacitance and fanout. The flow's final reports of the release listed no pin above the libraries' limits in them.
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps).
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized at its full size within ``make pnr``, the soft buffer meets the clock with 39 ps to spare by the estimate, and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.
