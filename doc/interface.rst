@@ -543,7 +543,7 @@ transfer already received, or being received on another port                    
 transfer closed by a timeout while its packet is arriving                                               the rest is drained and DROPPED_PACKETS counted, unless every word was written before the close took effect (section "Timeouts")
 ======================================================================================================= ===================================================================================================================================================
 
-Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, while its syndrome accumulator is behind, while the report queue is full and three more packets end on the port, and for one cycle behind a packet of one beat that follows a packet end or a completed column. The port learns whether such a packet is received or drained only after its first beat, so the packet waits a cycle for the write register, and tready is low under the beat that follows it. A port therefore takes one-beat packets at one every two cycles. A port keeps one beat a cycle on a stream of whole packets for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. After a packet whose TLAST falls inside a column and that follows a whole packet, tready can be low for up to N cycles on the port's next packet. N is c + 8 where the next packet's code has Z of 128 and c - 4 where it has Z of 256, c being the circulant count of the last column of the whole packet, so N is at most 20 within these limits. Short packets in a row can hold tready low for longer while the accumulator is behind. With heavier columns a port can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
+Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, while its syndrome accumulator is behind, while the report queue is full and three more packets end on the port, and for one cycle behind a packet of one beat that follows a packet end or a completed column. The port learns whether such a packet is received or drained only after its first beat, so the packet waits a cycle for the write register, and tready is low under the beat that follows it. A port therefore takes one-beat packets at one every two cycles. A port keeps one beat a cycle on a stream of whole packets for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. After a packet whose TLAST falls inside a column and that follows a whole packet, tready can be low for up to N cycles on the port's next packet. N is c + 8 where the next packet's code has Z of 128 and c - 4 (none for c of 4 or less) where it has Z of 256, c being the circulant count of the last column of the whole packet, so N is at most 20 within these limits. Short packets in a row can hold tready low for longer while the accumulator is behind. With heavier columns a port can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 
 Soft-buffer reads
 -----------------
