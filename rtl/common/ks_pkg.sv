@@ -373,8 +373,6 @@ package ks_pkg;
 
   // configuration registers held by the front end
   typedef struct packed {
-    iter_t       iter_default;
-    iter_t       iter_max;
     logic [31:0] timeout;
     zcount_t     erased_threshold;
     sweight_t    garbage_threshold;

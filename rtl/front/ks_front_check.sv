@@ -50,22 +50,23 @@ module ks_front_check
     logic dest_align;
   } fault_t;
 
-  logic        held_r;
-  descriptor_t desc_r;
-  fault_t      fault_r;
-  fault_t      fault;
-  code_id_t    code;
-  logic        code_ok;
-  logic        recipe_ok;
-  cause_t      cause;
-  logic        accept;
-  logic        reject;
-  logic        job_in_ready;
-  iter_t       budget;
-  job_t        job;
-  logic        bind_valid_r;
-  code_id_t    bind_code_r;
-  version_t    bind_version_r;
+  logic              held_r;
+  descriptor_t       desc_r;
+  fault_t            fault_r;
+  fault_t            fault;
+  code_id_t          code;
+  logic              code_ok;
+  logic              recipe_ok;
+  cause_t            cause;
+  logic              accept;
+  logic              reject;
+  logic              job_in_ready;
+  logic        [7:0] requested;
+  iter_t             budget;
+  job_t              job;
+  logic              bind_valid_r;
+  code_id_t          bind_code_r;
+  version_t          bind_version_r;
 
   function automatic logic locator_bad(input logic [7:0] channel, input logic [7:0] die);
     return channel > CHANNEL_MAX || die > DIE_MAX;
@@ -119,11 +120,8 @@ module ks_front_check
   end
 
   // accepted job
-  always_comb begin
-    if (desc_r.iterations == 8'd0) budget = i_iter_default;
-    else if (desc_r.iterations > 8'(i_iter_max)) budget = i_iter_max;
-    else budget = iter_t'(desc_r.iterations);
-  end
+  assign requested = desc_r.iterations == 8'd0 ? 8'(i_iter_default) : desc_r.iterations;
+  assign budget = requested > 8'(i_iter_max) ? i_iter_max : iter_t'(requested);
 
   assign job = '{
           tag: tag_t'(desc_r.tag),
@@ -195,6 +193,9 @@ module ks_front_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && reject));
   a_bind_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bind_valid |-> $past(accept));
+  a_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> budget != '0 && budget <= i_iter_max);
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_job_valid && !o_reject_valid && !o_bind_valid);
 `endif

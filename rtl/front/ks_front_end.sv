@@ -313,8 +313,6 @@ module ks_front_end
   assign o_irq = (irq_status_r & irq_enable_r) != '0 && i_rst_n;
 
   assign o_config = '{
-          iter_default: iter_default_r,
-          iter_max: iter_max_r,
           timeout: timeout_r,
           erased_threshold: erased_threshold_r,
           garbage_threshold: garbage_threshold_r,

@@ -74,7 +74,6 @@ module ks_seq_engine
     logic          first_pass;
     logic          track_enable;
     offset_t [1:0] tracked;
-    iter_t         budget;
     weight_t [1:0] weight;
     logic [1:0]    erased;
     logic [1:0]    garbage;
@@ -440,10 +439,6 @@ module ks_seq_engine
         || ctx.replica[0].state == REPLICA_FAILED) && (ctx.replica[1].state == REPLICA_DELIVERED
         || ctx.replica[1].state == REPLICA_FAILED);
 
-    if (ctx.budget == '0) prep.budget = i_config.iter_default;
-    else if (ctx.budget > i_config.iter_max) prep.budget = i_config.iter_max;
-    else prep.budget = ctx.budget;
-
     // the request that settles must still be pending in the context
     prep.settles_pending = s2_event_r.flash.kind == KIND_SENSE
         ? s2_ctx_r.replica[event_replica].state == REPLICA_SENSING
@@ -634,7 +629,7 @@ module ks_seq_engine
     actions.dispatch.class_b   = s3_r.class_b;
     actions.dispatch.record_a  = next.record[0];
     actions.dispatch.record_b  = next.record[1];
-    actions.dispatch.budget    = s3_r.budget;
+    actions.dispatch.budget    = next.budget;
     actions.dispatch.dest      = next.dest;
   end
 

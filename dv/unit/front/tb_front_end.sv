@@ -796,8 +796,9 @@ module tb_front_end #(
   endfunction
 
   function automatic int budget_of(input int iterations);
-    if (iterations == 0) return iter_default_model;
-    return (iterations > iter_max_model) ? iter_max_model : iterations;
+    int requested;
+    requested = (iterations == 0) ? iter_default_model : iterations;
+    return (requested > iter_max_model) ? iter_max_model : requested;
   endfunction
 
   function automatic descriptor_s good_descriptor(input int tag);
@@ -1063,7 +1064,7 @@ module tb_front_end #(
     read_expect(JOBS_ACCEPTED, 0);
     read_expect(JOBS_REJECTED, 0);
     read_expect(JOBS_COMPLETED, 0);
-    if (config_regs !== config_t'{6'd8, 6'd32, 32'd600000, 16'd368, 13'd1900, 13'd160, 13'd256, 13'd320})
+    if (config_regs !== config_t'{32'd600000, 16'd368, 13'd1900, 13'd160, 13'd256, 13'd320})
       fail("settings output differs from the reset values");
   endtask
 
@@ -1113,8 +1114,7 @@ module tb_front_end #(
     write_expect(WEIGHT_THRESHOLD3, 32'h0000_1001, OKAY);
     read_expect(WEIGHT_THRESHOLD3, 32'h1001);
     @(negedge clk);
-    if (config_regs !== config_t'{6'd1, 6'd63, 32'hDEAD_BEEF, 16'h1234, 13'h1FFF, 13'd1, 13'hABC,
-                          13'h1001})
+    if (config_regs !== config_t'{32'hDEAD_BEEF, 16'h1234, 13'h1FFF, 13'd1, 13'hABC, 13'h1001})
       fail("settings output does not follow the registers");
 
     // read-only registers ignore writes
@@ -1271,6 +1271,32 @@ module tb_front_end #(
     release_hold(held_tag);
     wait_until_drained("causes");
     if (causes_seen.size() != 8) fail("not every cause was produced");
+  endtask
+
+  // ITER_DEFAULT above ITER_MAX, then a field below ITER_MAX
+  task automatic budget_rule();
+    descriptor_s d;
+    int          fields[2] = '{0, 40};
+    int          maximums[2] = '{20, 63};
+    int          budgets[2] = '{20, 40};
+
+    write_expect(ITER_DEFAULT, 40, OKAY);
+    iter_default_model = 40;
+    for (int i = 0; i < 2; i++) begin
+      write_expect(ITER_MAX, 32'(maximums[i]), OKAY);
+      iter_max_model = maximums[i];
+      if (budget_of(fields[i]) != budgets[i]) fail("budget model does not follow the rule");
+      d = good_descriptor(free_tags[$urandom_range(free_tags.size() - 1)]);
+      d.iterations = 8'(fields[i]);
+      submit(d);
+      while (expected_jobs.size() != 0) @(negedge clk);
+    end
+
+    write_expect(ITER_DEFAULT, 8, OKAY);
+    write_expect(ITER_MAX, 32, OKAY);
+    iter_default_model = 8;
+    iter_max_model = 32;
+    wait_until_drained("budget rule");
   endtask
 
   task automatic random_traffic(input int count, input string name);
@@ -1612,6 +1638,7 @@ module tb_front_end #(
     configure_rings();
 
     every_cause();
+    budget_rule();
     random_traffic(150, "random traffic");
     fetch_error();
     ring_reset();

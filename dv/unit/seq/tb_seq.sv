@@ -355,12 +355,6 @@ module tb_seq;
     return replica == 0 ? plan[tag].desc.locator_a : plan[tag].desc.locator_b;
   endfunction
 
-  function automatic iter_t budget_of(input iter_t requested);
-    if (requested == '0) return cfg.iter_default;
-    if (requested > cfg.iter_max) return cfg.iter_max;
-    return requested;
-  endfunction
-
   function automatic bit sensed_ok(input beh_e beh);
     return beh == BEH_OK || beh == BEH_SHORT || beh == BEH_LONG || beh == BEH_XFER_FAIL
         || beh == BEH_XFER_TIMEOUT;
@@ -467,7 +461,7 @@ module tb_seq;
             expect_now.weight_b = weight_t'(weight[1]);
             expect_now.class_a = mirror_class[die_of(job_plan.desc.locator_a)];
             expect_now.class_b = mirror_class[die_of(job_plan.desc.locator_b)];
-            expect_now.budget = budget_of(job_plan.desc.budget);
+            expect_now.budget = job_plan.desc.budget;
             iterations = int'(job_plan.pass[p].iterations);
             case (job_plan.pass[p].decode)
               DEC_CORRECT: begin
@@ -1231,7 +1225,7 @@ module tb_seq;
     job_plan.desc.locator_b = make_locator(die_b / 8, die_b % 8);
     job_plan.desc.recipe = 4'(pick(0, 15));
     job_plan.desc.passes = 4'd1;
-    job_plan.desc.budget = iter_t'(pick(0, 63));
+    job_plan.desc.budget = iter_t'(pick(1, 63));
     job_plan.desc.dest = {32'(rnd()), 27'(rnd()), 5'd0};
     for (int p = 0; p < 8; p++) begin
       job_plan.pass[p].replica[0] = good_replica(pick(100, 400));
@@ -1303,8 +1297,6 @@ module tb_seq;
   // test sequence
   initial begin
     cfg = '0;
-    cfg.iter_default = 6'd8;
-    cfg.iter_max = 6'd32;
     cfg.timeout = 32'(TIMEOUT);
     cfg.erased_threshold = 16'd368;
     cfg.garbage_threshold = 13'd1900;
@@ -1323,6 +1315,7 @@ module tb_seq;
 
     run_registers();
     run_single_job();
+    run_job_budget();
     run_mirror_lag();
     run_issue_window(1'b0);
     run_issue_window(1'b1);
@@ -1445,6 +1438,20 @@ module tb_seq;
     submit(job_plan);
     wait_idle(20000);
     if (jobs_completed != 1) fail("single job did not complete");
+  endtask
+
+  // budgets above the reset ITER_MAX, kept on both passes
+  task automatic run_job_budget();
+    job_plan_t job_plan;
+    int        budgets  [3] = '{1, 40, 63};
+    for (int i = 0; i < 3; i++) begin
+      job_plan = base_plan(24 + i, 8 * i + 3, 8 * (12 + i) + 3);
+      job_plan.desc.budget = iter_t'(budgets[i]);
+      job_plan.desc.passes = 4'd2;
+      job_plan.pass[0].decode = DEC_NOCONV;
+      submit(job_plan);
+    end
+    wait_idle(40000);
   endtask
 
   // classification cases, each on dies of its own
