@@ -380,6 +380,11 @@ static void test_status(void) {
   CHECK(ks_budget(0) == ks_reg_get(KS_REG_ITER_DEFAULT) && ks_budget(63) == ks_reg_get(KS_REG_ITER_MAX) &&
             ks_budget(5) == 5,
         "iteration budget");
+  ks_reg_set(KS_REG_ITER_DEFAULT, 40);
+  ks_reg_set(KS_REG_ITER_MAX, 20);
+  CHECK(ks_budget(0) == 20 && ks_budget(40) == 20 && ks_budget(7) == 7, "default above ITER_MAX");
+  ks_reg_set(KS_REG_ITER_DEFAULT, 8);
+  ks_reg_set(KS_REG_ITER_MAX, 32);
 }
 
 /* calibration */
