@@ -25,6 +25,8 @@ Rows M066 to M073 were first run alone with ``dv/scripts/mutants.py run --ids M0
 
 The registered scoreboard lookup of the decoder core moved the lines of M043, M045, M046 and M049 in ks_dec_spine from 252, 347, 303 and 184 to 258, 353, 309 and 186, and left their text unchanged. ``dv/scripts/mutants.py run --ids M016 M040 M041 M042 M043 M044 M045 M046 M047 M048 M049 --jobs 2``, every row of tb_dec_core, with the simulator commands of the make include in tools/, then gave ``1 equivalent, 10 killed`` with the same verdict for every row as before. M047 is counted by its committed proof, as its module did not change.
 
+Forming the iteration budget once at the accept moved the lines of M001, M009, M010 and M027 in ks_seq_engine from 450, 646, 529 and 389 to 445, 641, 524 and 388, and that of M002 in ks_front_check from 91 to 92, and left their text unchanged. ``dv/scripts/mutants.py run --ids M001 M002 M009 M010 M027 --jobs 2``, with the simulator commands of the make include in tools/, then gave ``5 killed``.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 6 18 28 28 8 6
@@ -38,14 +40,14 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - result
    * - M001
      - seq
-     - rtl/seq/ks_seq_engine.sv:450
+     - rtl/seq/ks_seq_engine.sv:445
      - ``: s2_ctx_r.replica[event_replica].state == REPLICA_TRANSFERRING;``
      - ``: s2_ctx_r.replica[event_replica].state != REPLICA_TRANSFERRING;``
      - tb_seq
      - killed
    * - M002
      - front
-     - rtl/front/ks_front_check.sv:91
+     - rtl/front/ks_front_check.sv:92
      - ``assign recipe_ok = !fault_r.recipe_range && i_recipe_valid[desc_r.recipe[RECIPE_W-1:0]];``
      - ``assign recipe_ok = !fault_r.recipe_range || i_recipe_valid[desc_r.recipe[RECIPE_W-1:0]];``
      - tb_front_end
@@ -94,14 +96,14 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M009
      - seq
-     - rtl/seq/ks_seq_engine.sv:646
+     - rtl/seq/ks_seq_engine.sv:641
      - ``s3_valid_r <= 1'b0;``
      - ``s3_valid_r <= 1'b1;``
      - tb_seq
      - killed
    * - M010
      - seq
-     - rtl/seq/ks_seq_engine.sv:529
+     - rtl/seq/ks_seq_engine.sv:524
      - ``actions.close_valid = s3_r.event_data.kind == EVENT_TIMEOUT``
      - ``actions.close_valid = s3_r.event_data.kind != EVENT_TIMEOUT``
      - tb_seq
@@ -192,7 +194,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M027
      - seq
-     - rtl/seq/ks_seq_engine.sv:389
+     - rtl/seq/ks_seq_engine.sv:388
      - ``ctx.flags[FLAG_TIMEOUT_A+int'(event_replica)] = 1'b1;``
      - ``ctx.flags[FLAG_TIMEOUT_A+int'(event_replica)] = 1'b0;``
      - tb_seq
