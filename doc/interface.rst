@@ -112,7 +112,7 @@ offset bytes  field        meaning
 0x02   1      code         code id, 0 to 3
 0x03   1      recipe       recovery recipe, 0 to 15
 0x04   1      passes       maximum passes, 1 to 8
-0x05   1      iterations   iteration budget, 0 takes ITER_DEFAULT
+0x05   1      iterations   iteration budget (0 takes ITER_DEFAULT), clamped to ITER_MAX
 0x06   2      reserved     ignored
 0x08   1      a_channel    replica A channel, 0 to 15
 0x09   1      a_die        replica A die, 0 to 7
@@ -234,7 +234,7 @@ offset name              access reset       fields
 0x050  CQ_TAIL           RO     0           11:0 next entry to write
 0x054  CQ_PHASE          RO     1           0 phase of the next entry
 0x060  ITER_DEFAULT      RW     8           5:0 budget for a descriptor value of 0, writes of 0 store 1
-0x064  ITER_MAX          RW     32          5:0 largest budget, writes of 0 store 1
+0x064  ITER_MAX          RW     32          5:0 largest budget (the default included), writes of 0 store 1
 0x068  TIMEOUT           RW     600000      31:0 flash timeout in cycles, writes below 64 store 64
 0x070  ERASED_THRESHOLD  RW     368         15:0 zero count at or below which a replica is erased
 0x074  GARBAGE_THRESHOLD RW     1900        12:0 syndrome weight above which a lone replica is excluded

@@ -98,7 +98,7 @@ A stop on a clean run implies a zero syndrome, because the hard decisions did no
 Iteration budget
 ----------------
 
-The budget of a decode is the descriptor's iteration field, clamped to the maximum register, or the default register where the field is 0. Both registers hold 1 to 63, and they are read when the descriptor is accepted, so one budget holds for every pass of a job.
+The budget is the descriptor's iteration field, or ITER_DEFAULT where the field is 0, clamped to ITER_MAX. Both registers hold 1 to 63, and they are read when the descriptor is accepted, so one budget holds for every pass of a job.
 
 Replica classification
 ----------------------

@@ -35,7 +35,7 @@ Descriptor checks
 
 The check stage takes one descriptor a cycle. Checks that depend only on the descriptor are computed as it enters the stage. The tag busy bit, the code state and the recipe bit are read in the cycle the descriptor leaves the stage, which is the check cycle of the specification. A descriptor that waits for the job output or for the rejection slot is therefore checked again in every cycle it waits.
 
-An accepted descriptor sets its tag busy, records its code and version in the tag table and enters a skid buffer towards the sequencer. The bind pulse follows one cycle later. The budget is formed at accept: the descriptor value, clamped to ITER_MAX, or ITER_DEFAULT when the value is 0. A rejected descriptor goes to the rejection slot of the completion side.
+An accepted descriptor sets its tag busy, records its code and version in the tag table and enters a skid buffer towards the sequencer. The bind pulse follows one cycle later. The budget is formed at accept and follows the section "Iteration budget" of the design document. The sequencer passes it unchanged to every pass. A rejected descriptor goes to the rejection slot of the completion side.
 
 Completion side
 ---------------
@@ -87,7 +87,7 @@ Verification
 ============================ ===============================================================================
 testbench                    contents
 ============================ ===============================================================================
-tb_front_end                 large build: register reset values and access types, W1C, undefined addresses, forwarding to every region, every reject cause with a second failing check behind it, budgets, jobs and binds against the testbench model, completions in random order across ring wraps with phase and index checks, ring full, fetch error with reads held behind it, ring reconfiguration with reads outstanding, completion write error and retry, interrupts and an event in the cycle of its clear, code commits while descriptors are checked, reset in traffic and an access in the first cycle after reset
+tb_front_end                 large build: register reset values and access types, W1C, undefined addresses, forwarding to every region, every reject cause with a second failing check behind it, budgets (ITER_DEFAULT above ITER_MAX among them), jobs and binds against the testbench model, completions in random order across ring wraps with phase and index checks, ring full, fetch error with reads held behind it, ring reconfiguration with reads outstanding, completion write error and retry, interrupts and an event in the cycle of its clear, code commits while descriptors are checked, reset in traffic and an access in the first cycle after reset
 tb_front_end_small           the same with the small build (32 tags)
 tb_host_master               random bursts of three clients against a slave with random delays, a slave that takes an address only with its data, one that takes data only after its address, long response stalls up to the outstanding limit, reset in traffic and requests in the first cycle after reset
 ============================ ===============================================================================

@@ -39,7 +39,7 @@ stage   work
 ======= ==================================================================================
 select  arbitration, pop, context RAM read by tag
 read    context from the RAM or forwarded from the two latest writes, and the recipe table read
-prepare the event applied to the replica states and flags, classification arithmetic, die classes, budget clamp
+prepare the event applied to the replica states and flags, classification arithmetic, die classes
 decide  next job state, the actions of the event
 write   context RAM write, pushes to the output queues, slot close and miscorrection pulses
 ======= ==================================================================================
@@ -190,13 +190,14 @@ The status rules of the sections "Replica classification" and "Pass result and s
 Verification
 ------------
 
-tb_seq drives ks_seq with NUM_TAGS 32, NUM_SLOTS 4, FLASH_CREDITS 32 and a TIMEOUT of 2,000 cycles. It contains a flash controller model with random response delays and order, a slot allocator, a dispatcher and writeback stub and a register driver. Each job has a plan that gives, pass by pass, the outcome of each replica and of the decode. A model written from the sections "Replica classification", "Pass result and status" and "Iteration budget" turns the plan into the expected slot requests, dispatches, slot closes and frees and the completion, and every one of them is checked. The flash model also checks the locator, offsets and transfer id of every request, that the sequence count of a tag rises by one per request across jobs, that no request is issued without a credit, that no die carries a request while another pass holds it, and that no die is sensed within five timeouts of an expired request unless DIE_UNBLOCK was written.
+tb_seq drives ks_seq with NUM_TAGS 32, NUM_SLOTS 4, FLASH_CREDITS 32 and a TIMEOUT of 2,000 cycles. It contains a flash controller model with random response delays and order, a slot allocator, a dispatcher and writeback stub and a register driver. Each job has a plan that gives, pass by pass, the outcome of each replica and of the decode. A model written from the sections "Replica classification" and "Pass result and status" turns the plan into the expected slot requests, dispatches, slot closes and frees and the completion, and every one of them is checked. The flash model also checks the locator, offsets and transfer id of every request, that the sequence count of a tag rises by one per request across jobs, that no request is issued without a credit, that no die carries a request while another pass holds it, and that no die is sensed within five timeouts of an expired request unless DIE_UNBLOCK was written.
 
 ============================ ==========================================================================================
 test                         content
 ============================ ==========================================================================================
 registers                    reset values, recipe table with its RELATIVE bit and die-class map through RECIPE_SELECT and RECIPE_DATA, read-only and undefined addresses
 single job                   one job through pass 0, every request and handshake checked
+job budget                   budgets of 1, 40 and 63 over two passes, each dispatched unchanged on both
 classification               both erased, one erased, erased threshold and garbage threshold at their limits, garbage lone replica, misdirected second replica, each weight step, short and long packets, failed transfers, host error, miscorrection, erased plus sense or transfer timeout
 pass bound                   jobs of 1 to 8 passes that fail every pass, with each pass's recipe offsets, and one corrected in its last pass
 timeouts                     sense expiry and block for five timeouts, a pass on the blocked die, the end of the block, transfer expiry with slot close, DIE_UNBLOCK, a TIMEOUT write in mid-period with one sense outstanding across it and one issued after it
