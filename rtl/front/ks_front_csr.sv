@@ -24,7 +24,7 @@ module ks_front_csr
     input  csr_rsp_t                    i_csr_rsp,
     output logic                        o_local_valid,
     output logic                        o_local_write,
-    output logic     [            11:0] o_local_addr,
+    output logic     [             9:0] o_local_addr,
     output logic     [  CSR_DATA_W-1:0] o_local_wdata,
     input  logic     [  CSR_DATA_W-1:0] i_local_rdata,
     input  logic                        i_local_error
@@ -99,7 +99,7 @@ module ks_front_csr
   );
 
   assign o_local_write = write_r;
-  assign o_local_addr = req_addr_r[11:0];
+  assign o_local_addr = req_addr_r[11:2];
   assign o_local_wdata = w_data_r;
 
   assign o_csr_req.valid = req_valid_r && !request_local && i_rst_n;

@@ -71,7 +71,7 @@ module ks_front_end
   // register slave
   logic                  local_valid;
   logic                  local_write;
-  logic [          11:0] local_addr;
+  logic [           9:0] local_addr;
   logic [CSR_DATA_W-1:0] local_wdata;
   logic [CSR_DATA_W-1:0] local_rdata;
   logic                  local_error;

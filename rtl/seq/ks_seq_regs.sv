@@ -31,15 +31,15 @@ module ks_seq_regs
 
   localparam int RECIPE_ENTRIES = RECIPES * 8;
 
-  localparam logic [11:0] ADDR_RECIPE_VALID = 12'h000;
-  localparam logic [11:0] ADDR_RECIPE_SELECT = 12'h004;
-  localparam logic [11:0] ADDR_RECIPE_DATA = 12'h008;
-  localparam logic [11:0] ADDR_DIE_UNBLOCK = 12'h010;
-  localparam logic [11:0] ADDR_FLASH_CREDITS = 12'h014;
-  localparam logic [11:0] ADDR_LATE_RESPONSES = 12'h018;
-  localparam logic [11:0] ADDR_TIMEOUTS = 12'h01C;
-  localparam logic [11:0] ADDR_MISCORRECTIONS = 12'h020;
-  localparam logic [11:0] ADDR_BLOCKED_DIES = 12'h024;
+  localparam logic [9:0] ADDR_RECIPE_VALID = 10'h000;
+  localparam logic [9:0] ADDR_RECIPE_SELECT = 10'h001;
+  localparam logic [9:0] ADDR_RECIPE_DATA = 10'h002;
+  localparam logic [9:0] ADDR_DIE_UNBLOCK = 10'h004;
+  localparam logic [9:0] ADDR_FLASH_CREDITS = 10'h005;
+  localparam logic [9:0] ADDR_LATE_RESPONSES = 10'h006;
+  localparam logic [9:0] ADDR_TIMEOUTS = 10'h007;
+  localparam logic [9:0] ADDR_MISCORRECTIONS = 10'h008;
+  localparam logic [9:0] ADDR_BLOCKED_DIES = 10'h009;
 
   typedef enum logic [1:0] {
     ACCESS_IDLE        = 2'd0,
@@ -69,7 +69,7 @@ module ks_seq_regs
   logic          [           DIE_W:0] blocked_count;
   logic          [           DIE_W:0] blocked_count_r;
 
-  logic          [              11:0] offset;
+  logic          [               9:0] offset;
   logic                               selected;
   logic                               accept;
   logic                               write;
@@ -82,11 +82,11 @@ module ks_seq_regs
   logic          [ RECIPE_ADDR_W-1:0] read_addr_r;
   recipe_entry_t                      ram_rdata;
 
-  assign offset = i_csr_req.addr[11:0];
+  assign offset = i_csr_req.addr[11:2];
   assign write = i_csr_req.write;
   assign selected = i_csr_req.addr[CSR_ADDR_W-1-:4] == REGION_SEQ;
-  assign die_class_hit = offset[11:9] == 3'b001;
-  assign die_class_index = die_t'(offset[8:2]);
+  assign die_class_hit = offset[9:7] == 3'b001;
+  assign die_class_index = die_t'(offset[6:0]);
   assign select_addr = {select_recipe_r, select_pass_r};
   assign recipe_write = accept && write && offset == ADDR_RECIPE_DATA;
 

@@ -1185,6 +1185,27 @@ module tb_front_end #(
     if (bus_seen.size() != 0) fail("front end register access appeared on the register bus");
   endtask
 
+  // region 0x0 ignores address bits 1:0 like every other region
+  task automatic unaligned_access();
+    logic [31:0] timeout_value;
+    write_expect(IRQ_ENABLE + 16'd1, 32'h9, OKAY);
+    read_expect(IRQ_ENABLE + 16'd1, 32'h9);
+    read_expect(IRQ_ENABLE, 32'h9);
+    read_expect(IRQ_ENABLE + 16'd3, 32'h9);
+    write_expect(IRQ_ENABLE + 16'd2, 0, OKAY);
+    read_expect(IRQ_ENABLE, 0);
+    read_value(TIMEOUT, timeout_value);
+    write_expect(TIMEOUT + 16'd1, 32'h0001_2345, OKAY);
+    read_expect(TIMEOUT + 16'd3, 32'h0001_2345);
+    read_expect(TIMEOUT, 32'h0001_2345);
+    write_expect(TIMEOUT + 16'd2, timeout_value, OKAY);
+    read_expect(TIMEOUT + 16'd1, timeout_value);
+    read_expect(ID + 16'd2, 32'h4B53_0100);
+    read_expect(STATUS + 16'd3, 32'h4);
+    write_expect(16'h0035, 1, SLVERR);
+    read_expect(16'h0037, 0, SLVERR);
+  endtask
+
   task automatic configure_rings();
     write_expect(SQ_BASE_LO, SQ_BASE[31:0], OKAY);
     write_expect(SQ_BASE_HI, SQ_BASE[63:32], OKAY);
@@ -1468,7 +1489,7 @@ module tb_front_end #(
     fork
       write_expect(IRQ_STATUS, 32'h08, OKAY);
       begin
-        while (!(dut.local_valid && dut.local_write && dut.local_addr == IRQ_STATUS[11:0]))
+        while (!(dut.local_valid && dut.local_write && dut.csr.req_addr_r == IRQ_STATUS))
           @(negedge clk);
         event_irq = 4'b0001;
         @(negedge clk);
@@ -1608,6 +1629,7 @@ module tb_front_end #(
 
     check_reset_values();
     check_register_access();
+    unaligned_access();
     commit_codes();
     configure_rings();
 

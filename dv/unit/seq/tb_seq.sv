@@ -1422,6 +1422,28 @@ module tb_seq;
     csr_expect(DIE_CLASS0 + 16'(4 * 77), 32'(mirror_class[77]), "DIE_CLASS77");
     csr_expect(DIE_CLASS0 + 16'(4 * 127), 32'(mirror_class[127]), "DIE_CLASS127");
 
+    // address bits 1:0 are ignored
+    csr_write(RECIPE_VALID + 16'd1, 32'h0000_00F3);
+    csr_expect(RECIPE_VALID + 16'd1, 32'hF3, "RECIPE_VALID at 0x3001");
+    csr_expect(RECIPE_VALID + 16'd3, 32'hF3, "RECIPE_VALID at 0x3003");
+    csr_expect(RECIPE_VALID, 32'hF3, "RECIPE_VALID after a write to 0x3001");
+    csr_write(RECIPE_VALID + 16'd2, 32'hFFFF_FFFF);
+    csr_expect(RECIPE_VALID, 32'hFFFF, "RECIPE_VALID after a write to 0x3002");
+    csr_write(RECIPE_SELECT + 16'd3, 32'(4 << 4 | 14));
+    csr_expect(RECIPE_SELECT + 16'd2, 32'(4 << 4 | 14), "RECIPE_SELECT at 0x3006");
+    value = 32'h0155_A5C3;
+    csr_write(RECIPE_DATA + 16'd2, value);
+    mirror_recipe[14][4] = value[24:0];
+    csr_expect(RECIPE_DATA + 16'd1, value, "RECIPE_DATA 14/4 at 0x3009");
+    csr_expect(RECIPE_DATA, value, "RECIPE_DATA 14/4");
+    mirror_class[77] = class_t'(mirror_class[77] + 1);
+    csr_write(DIE_CLASS0 + 16'(4 * 77 + 3), 32'(mirror_class[77]));
+    csr_expect(DIE_CLASS0 + 16'(4 * 77 + 1), 32'(mirror_class[77]), "DIE_CLASS77 at bit 0 set");
+    csr_expect(FLASH_CREDITS_REG + 16'd2, 32'(FLASH_CREDITS), "FLASH_CREDITS at 0x3016");
+    csr_expect(BLOCKED_DIES + 16'd3, 0, "BLOCKED_DIES at 0x3027");
+    csr_access(1'b0, 16'h3029, '0, data, error);
+    if (!error || data != 0) fail("read of an undefined address with bit 0 set");
+
     // read-only and write-only registers
     csr_write(FLASH_CREDITS_REG, 32'd5);
     csr_expect(FLASH_CREDITS_REG, 32'(FLASH_CREDITS), "FLASH_CREDITS after a write");
