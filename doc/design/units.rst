@@ -6,7 +6,7 @@ Every unit below is a module of its own, instantiated once by ks_top (the sense 
 Register bus
 ------------
 
-The front end owns the AXI4-Lite slave. It forwards each access outside its own region as a ``csr_req_t`` (valid, write, addr, wdata), held until the unit selected by addr[15:12] raises ``ack`` for one cycle in its ``csr_rsp_t`` (with ``error`` and, for a read, ``rdata``). A unit answers only requests of its own region and keeps its response at zero otherwise, so the top merges responses with an OR (in ks_top_glue). A region with no unit answers with a slave error.
+The front end owns the AXI4-Lite slave. It forwards each access outside its own region as a ``csr_req_t`` (valid, write, addr, wdata), held until the unit selected by addr[15:12] raises ``ack`` for one cycle in its ``csr_rsp_t`` (with ``error`` and, for a read, ``rdata``). The wdata of a read carries no meaning and can change while the read waits, because the AXI4-Lite slave loads a write data beat into it. A unit answers only requests of its own region and keeps its response at zero otherwise, so the top merges responses with an OR (in ks_top_glue). A region with no unit answers with a slave error.
 
 Every region answers through one register slave, ks_csr_slave, the front end's own included. It starts an access when a request of its region is valid, the region is ready and no acknowledge is in progress. The region answers in the cycle of the access or later, and the slave registers the answer into ``ack``, ``error`` and ``rdata`` for one cycle. Read data is zero on a write and on an error. The slave checks that every answer belongs to exactly one access, that a request is held until it is answered and that the response is zero without an acknowledge. The front end's own slave sits inside ks_front_csr and sees the same request as the bus, which is driven out of the unit only for the other regions. A region 0x0 access therefore takes as long as an access to a unit that answers at once. Its register is read or written in the cycle after ks_front_csr starts the access, and the AXI4-Lite response is valid two cycles after that.
 

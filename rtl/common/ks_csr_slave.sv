@@ -53,11 +53,15 @@ module ks_csr_slave
   a_respond_to_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_respond |-> i_csr_req.valid && i_selected && !ack_r);
+  // the write data of a read may change
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_csr_req.valid && i_selected && !ack_r && !i_respond |=> i_csr_req.valid && $stable(
-      i_csr_req
-  ));
+      i_csr_req.valid && i_selected && !ack_r && !i_respond |=> i_csr_req.valid
+      && $stable(
+      {i_csr_req.write, i_csr_req.addr}
+  ) && (!i_csr_req.write || $stable(
+      i_csr_req.wdata
+  )));
   a_one_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |=> !ack_r);
   a_response_quiet :

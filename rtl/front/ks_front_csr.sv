@@ -167,11 +167,16 @@ module ks_front_csr
 `ifndef SYNTHESIS
   a_ack_only_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_csr_rsp.ack |-> state_r == FORWARD);
+  // A read carries no data, and the write data register takes a beat while a read waits, so the
+  // data is held only for a write.
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_csr_req.valid && !i_csr_rsp.ack |=> o_csr_req.valid && $stable(
-      o_csr_req
-  ));
+      o_csr_req.valid && !i_csr_rsp.ack |=> o_csr_req.valid
+      && $stable(
+      {o_csr_req.write, o_csr_req.addr}
+  ) && (!o_csr_req.write || $stable(
+      o_csr_req.wdata
+  )));
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(

@@ -132,6 +132,9 @@ module tb_ks_csr_slave;
       end else begin
         check(rsp.error === 1'b0 && rsp.rdata === '0, "response not quiet without acknowledge");
         waited++;
+        // A read carries no data, and the front end loads a write beat into the request's data
+        // while a read waits.
+        if (!req.write && $urandom_range(1)) req.wdata = CSR_DATA_W'($urandom);
         if (!in_region && waited == UNANSWERED_CYCLES) answered = 1'b1;
       end
     end

@@ -369,6 +369,7 @@ module tb_front_end #(
 
   bus_access_s bus_seen[$];
   int          bus_delay = 0;
+  int          bus_delay_fixed = 0;
   bit          bus_acked = 1'b0;
   csr_req_t    bus_req_held;
   bit          bus_waiting = 1'b0;
@@ -379,7 +380,9 @@ module tb_front_end #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (bus_waiting && (!bus_req.valid || bus_req !== bus_req_held))
+      if (bus_waiting && (!bus_req.valid || bus_req.write !== bus_req_held.write ||
+                          bus_req.addr !== bus_req_held.addr ||
+                          (bus_req.write && bus_req.wdata !== bus_req_held.wdata)))
         fail("register bus request dropped or changed before its ack");
       if (bus_acked && bus_req.valid) fail("register bus request held after its ack");
       bus_waiting <= bus_req.valid && !bus_rsp.ack;
@@ -396,7 +399,7 @@ module tb_front_end #(
   always @(negedge clk) begin
     bus_rsp = '0;
     if (rst_n && bus_req.valid && !bus_acked) begin
-      if (bus_delay == 0) bus_delay = $urandom_range(1, 5);
+      if (bus_delay == 0) bus_delay = bus_delay_fixed > 0 ? bus_delay_fixed : $urandom_range(1, 5);
       bus_delay--;
       if (bus_delay == 0) begin
         bus_rsp.ack = 1'b1;
@@ -1206,6 +1209,55 @@ module tb_front_end #(
     read_expect(16'h0037, 0, SLVERR);
   endtask
 
+  // A read that waits for its unit leaves the slave's write channels ready, so a write's address
+  // and data are taken before the read is answered. The write then follows the read.
+  task automatic read_waits_for_write();
+    logic [15:0] read_addr;
+    bit          aw_taken;
+    bit          w_taken;
+    read_addr = 16'h1010;
+    csr_acquire();
+    bus_delay_fixed = 5;
+    @(negedge clk);
+    csr_arvalid = 1'b1;
+    csr_araddr = read_addr;
+    @(posedge clk);
+    if (!csr_arready) fail("read address not taken while idle");
+    @(negedge clk);
+    csr_arvalid = 1'b0;
+    csr_awvalid = 1'b1;
+    csr_awaddr = IRQ_ENABLE;
+    @(posedge clk);
+    aw_taken = csr_awready;
+    @(negedge clk);
+    csr_awvalid = !aw_taken;
+    csr_wvalid = 1'b1;
+    csr_wdata = 32'h0000_0015;
+    @(posedge clk);
+    w_taken = csr_wready;
+    @(negedge clk);
+    csr_awvalid = 1'b0;
+    csr_wvalid = 1'b0;
+    if (!aw_taken || !w_taken) fail("write not taken while a read waits for its unit");
+    if (!bus_req.valid || bus_req.write || bus_req.addr !== read_addr)
+      fail("read of region 1 not waiting on the register bus");
+    csr_rready = 1'b1;
+    csr_bready = 1'b1;
+    while (!csr_rvalid) @(negedge clk);
+    if (csr_rdata !== bus_read_data(read_addr) || csr_rresp !== OKAY)
+      fail("read answered wrong while a write waited");
+    @(negedge clk);
+    csr_rready = 1'b0;
+    while (!csr_bvalid) @(negedge clk);
+    if (csr_bresp !== OKAY) fail("write behind a waiting read not answered OKAY");
+    @(negedge clk);
+    csr_bready = 1'b0;
+    bus_delay_fixed = 0;
+    csr_release();
+    read_expect(IRQ_ENABLE, 32'h15);
+    write_expect(IRQ_ENABLE, 0, OKAY);
+  endtask
+
   task automatic configure_rings();
     write_expect(SQ_BASE_LO, SQ_BASE[31:0], OKAY);
     write_expect(SQ_BASE_HI, SQ_BASE[63:32], OKAY);
@@ -1630,6 +1682,7 @@ module tb_front_end #(
     check_reset_values();
     check_register_access();
     unaligned_access();
+    read_waits_for_write();
     commit_codes();
     configure_rings();
 
