@@ -24,7 +24,7 @@ module ks_front_csr
     input  csr_rsp_t                    i_csr_rsp,
     output logic                        o_local_valid,
     output logic                        o_local_write,
-    output logic     [            11:0] o_local_addr,
+    output logic     [             9:0] o_local_addr,
     output logic     [  CSR_DATA_W-1:0] o_local_wdata,
     input  logic     [  CSR_DATA_W-1:0] i_local_rdata,
     input  logic                        i_local_error
@@ -99,7 +99,7 @@ module ks_front_csr
   );
 
   assign o_local_write = write_r;
-  assign o_local_addr = req_addr_r[11:0];
+  assign o_local_addr = req_addr_r[11:2];
   assign o_local_wdata = w_data_r;
 
   assign o_csr_req.valid = req_valid_r && !request_local && i_rst_n;
@@ -167,11 +167,16 @@ module ks_front_csr
 `ifndef SYNTHESIS
   a_ack_only_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_csr_rsp.ack |-> state_r == FORWARD);
+  // A read carries no data, and the write data register takes a beat while a read waits, so the
+  // data is held only for a write.
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_csr_req.valid && !i_csr_rsp.ack |=> o_csr_req.valid && $stable(
-      o_csr_req
-  ));
+      o_csr_req.valid && !i_csr_rsp.ack |=> o_csr_req.valid
+      && $stable(
+      {o_csr_req.write, o_csr_req.addr}
+  ) && (!o_csr_req.write || $stable(
+      o_csr_req.wdata
+  )));
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
