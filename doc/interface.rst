@@ -243,7 +243,7 @@ offset name              access reset       fields
 0x080  WEIGHT_THRESHOLD3 RW     320         12:0 weight code 1 at or below, above it code 0
 0x090  JOBS_ACCEPTED     RO     0           count, wraps
 0x094  JOBS_REJECTED     RO     0           count, wraps
-0x098  JOBS_COMPLETED    RO     0           completion entries written with an OKAY response, rejections included, wraps
+0x098  JOBS_COMPLETED    RO     0           completion entries written with an OKAY or EXOKAY response, rejections included, wraps
 ====== ================= ====== =========== =====================================================
 
 A descriptor read that returns an error response halts the fetch. SQ_HALTED is set, FETCH_ERROR is raised, the ring index is logged, SQ_HEAD stays at the failed entry and no descriptor after it is read until HALT_CLEAR bit 0 is written. A completion write that returns an error response halts posting the same way (CQ_HALTED, COMPLETION_ERROR). HALT_CLEAR bit 1 writes every failed entry again, in order, with its original index and phase, at the ring base current at that time. o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.

@@ -87,7 +87,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M008
      - front
-     - rtl/front/ks_front_post.sv:293
+     - rtl/front/ks_front_post.sv:295
      - ``assign o_code_release_valid = code_release_valid_r && i_rst_n;``
      - ``assign o_code_release_valid = code_release_valid_r;``
      - tb_front_end
@@ -150,7 +150,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M018
      - front
-     - rtl/front/ks_front_post.sv:269
+     - rtl/front/ks_front_post.sv:271
      - ``if (!i_rst_n) base_high_next_r <= '0;``
      - ``if (!i_rst_n) base_high_next_r <= '1;``
      - tb_front_end

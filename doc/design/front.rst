@@ -87,7 +87,7 @@ Verification
 ============================ ===============================================================================
 testbench                    contents
 ============================ ===============================================================================
-tb_front_end                 large build: register reset values and access types, W1C, undefined addresses, forwarding to every region, every reject cause with a second failing check behind it, budgets, jobs and binds against the testbench model, completions in random order across ring wraps with phase and index checks, ring full, fetch error with reads held behind it, ring reconfiguration with reads outstanding, completion write error and retry, interrupts and an event in the cycle of its clear, code commits while descriptors are checked, reset in traffic and an access in the first cycle after reset
+tb_front_end                 large build: register reset values and access types, W1C, undefined addresses, forwarding to every region, every reject cause with a second failing check behind it, budgets, jobs and binds against the testbench model, completions in random order across ring wraps with phase and index checks, ring full, fetch error with reads held behind it, ring reconfiguration with reads outstanding, completion write error and retry, descriptor reads and completion writes answered EXOKAY, interrupts and an event in the cycle of its clear, code commits while descriptors are checked, reset in traffic and an access in the first cycle after reset
 tb_front_end_small           the same with the small build (32 tags)
 tb_host_master               random bursts of three clients against a slave with random delays, a slave that takes an address only with its data, one that takes data only after its address, long response stalls up to the outstanding limit, reset in traffic and requests in the first cycle after reset
 ============================ ===============================================================================

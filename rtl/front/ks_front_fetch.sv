@@ -79,7 +79,7 @@ module ks_front_fetch
   // dropped burst is counted off at its last beat.
   assign beat_last = i_rd_data_valid && i_rd_data.last;
   assign beat_first = i_rd_data_valid && !i_rd_data.last;
-  assign beat_error = i_rd_data.resp != 2'b00;
+  assign beat_error = i_rd_data.resp inside {2'b10, 2'b11};
   assign complete = beat_last && !drop_r && !i_ring_reset;
   assign failed = complete && (beat_error || first_error_r);
   assign push = complete && !failed && !halted_r;

@@ -94,6 +94,7 @@ module ks_front_post
   posted_t                        sent_head;
   logic                           sent_push_ready_unused;
   logic                           sent_empty;
+  logic                           write_failed;
   logic        [HELD_COUNT_W-1:0] sent_count;
   logic                           retry_valid;
   logic                           retry_pop;
@@ -209,7 +210,8 @@ module ks_front_post
   // responses come back in issue order, since every completion write has one id
   assign o_wr_resp_ready = i_rst_n;
   assign sent_pop = i_wr_resp_valid && o_wr_resp_ready;
-  assign retry_push = sent_pop && i_wr_resp != 2'b00;
+  assign write_failed = i_wr_resp inside {2'b10, 2'b11};
+  assign retry_push = sent_pop && write_failed;
 
   ks_fifo #(
       .WIDTH  ($bits(posted_t)),
@@ -229,7 +231,7 @@ module ks_front_post
       .o_empty     (retry_empty)
   );
 
-  assign o_written = sent_pop && i_wr_resp == 2'b00;
+  assign o_written = sent_pop && !write_failed;
   assign o_error   = retry_push;
 
   always_ff @(posedge i_clk) begin

@@ -47,6 +47,7 @@ module tb_front_end #(
   localparam logic [15:0] JOBS_COMPLETED = 16'h098;
 
   localparam logic [1:0] OKAY = 2'd0;
+  localparam logic [1:0] EXOKAY = 2'd1;
   localparam logic [1:0] SLVERR = 2'd2;
 
   // interrupt bits
@@ -413,6 +414,7 @@ module tb_front_end #(
   logic [255:0] memory[longint unsigned];
   longint unsigned read_fail_once[$];
   bit write_fail_next = 1'b0;
+  logic [1:0] read_exokay_beats = 2'b00;
   int read_percent = 70;
   bit read_hold = 1'b0;
   int read_allow = -1;
@@ -488,8 +490,9 @@ module tb_front_end #(
         addr = read_requests[0].addr + 32 * read_beat;
         rd_data_valid = 1'b1;
         rd_data.data = memory.exists(addr) ? memory[addr] : '0;
-        rd_data.resp = (read_requests[0].fail && ($urandom_range(1) == 0 || read_beat == 1)) ?
-            SLVERR : OKAY;
+        if (read_requests[0].fail && ($urandom_range(1) == 0 || read_beat == 1))
+          rd_data.resp = SLVERR;
+        else rd_data.resp = read_exokay_beats[read_beat] ? EXOKAY : OKAY;
         rd_data.last = read_beat == 1;
       end
     end
@@ -509,6 +512,7 @@ module tb_front_end #(
   int              writes_issued = 0;
   int              writes_answered = 0;
   int              write_percent = 70;
+  bit              write_exokay = 1'b0;
   bit              occupied[int];
   longint unsigned failed_addr;
   logic [255:0]    failed_data;
@@ -565,7 +569,7 @@ module tb_front_end #(
         request = write_responses.pop_front();
         index = int'((request.addr - CQ_BASE) / 32);
         writes_answered++;
-        if (wr_resp == OKAY) begin
+        if (!wr_resp[1]) begin
           if (occupied.exists(index) && occupied[index])
             fail($sformatf("completion at index %0d overwrote an unread entry", index));
           occupied[index] = 1'b1;
@@ -602,7 +606,8 @@ module tb_front_end #(
       if (write_responses.size() != 0 && write_responses[0].due <= cycle &&
           $urandom_range(99) < 70) begin
         wr_resp_valid = 1'b1;
-        wr_resp = write_responses[0].fail ? SLVERR : OKAY;
+        if (write_responses[0].fail) wr_resp = SLVERR;
+        else wr_resp = write_exokay ? EXOKAY : OKAY;
       end
     end
   end
@@ -1366,6 +1371,79 @@ module tb_front_end #(
     if (value[1] !== 1'b0) fail("posting still halted after HALT_CLEAR");
   endtask
 
+  // Descriptor reads answered EXOKAY on the first beat, the second beat and both.
+  task automatic fetch_exokay();
+    logic [31:0] accepted_before;
+    logic [31:0] value;
+
+    read_value(JOBS_ACCEPTED, accepted_before);
+    for (int beats = 1; beats <= 3; beats++) begin
+      descriptor_s d;
+      int          waited;
+      read_exokay_beats = 2'(beats);
+      d = good_descriptor(free_tags[$urandom_range(free_tags.size() - 1)]);
+      submit(d);
+      waited = 0;
+      while (expected_jobs.size() != 0 && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      read_exokay_beats = 2'b00;
+      read_value(STATUS, value);
+      if (value[0] !== 1'b0) begin
+        fail($sformatf("fetch halted by a read answered EXOKAY on beats %b", 2'(beats)));
+        write_expect(HALT_CLEAR, 1, OKAY);
+      end
+      read_value(IRQ_STATUS, value);
+      if (value[IRQ_FETCH_ERROR] !== 1'b0) begin
+        fail($sformatf("FETCH_ERROR raised by a read answered EXOKAY on beats %b", 2'(beats)));
+        write_expect(IRQ_STATUS, 32'(1 << IRQ_FETCH_ERROR), OKAY);
+      end
+    end
+    wait_until_drained("fetch EXOKAY");
+    read_value(JOBS_ACCEPTED, value);
+    if (value - accepted_before != 3)
+      fail($sformatf("%0d jobs accepted from reads answered EXOKAY, expected 3",
+                     value - accepted_before));
+  endtask
+
+  // Completion writes answered EXOKAY count as written and leave posting running.
+  task automatic completion_exokay();
+    logic [31:0] completed_before;
+    logic [31:0] value;
+    int          waited;
+
+    read_value(JOBS_COMPLETED, completed_before);
+    write_exokay = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      descriptor_s d;
+      d = good_descriptor(free_tags[$urandom_range(free_tags.size() - 1)]);
+      submit(d);
+    end
+    waited = 0;
+    while ((expected_jobs.size() != 0 || in_flight.size() != 0 ||
+            expected_completions.size() != 0) && waited < 3000) begin
+      @(negedge clk);
+      waited++;
+    end
+    write_exokay = 1'b0;
+    read_value(STATUS, value);
+    if (value[1] !== 1'b0) begin
+      fail("posting halted by a completion write answered EXOKAY");
+      write_expect(HALT_CLEAR, 2, OKAY);
+    end
+    read_value(IRQ_STATUS, value);
+    if (value[IRQ_COMPLETION_ERROR] !== 1'b0) begin
+      fail("COMPLETION_ERROR raised by a completion write answered EXOKAY");
+      write_expect(IRQ_STATUS, 32'(1 << IRQ_COMPLETION_ERROR), OKAY);
+    end
+    wait_until_drained("completion EXOKAY");
+    read_value(JOBS_COMPLETED, value);
+    if (value - completed_before != 3)
+      fail($sformatf("JOBS_COMPLETED rose by %0d for 3 writes answered EXOKAY",
+                     value - completed_before));
+  endtask
+
   // Reads still out when the ring is set up again are dropped, and the new ring starts at 0.
   task automatic ring_reset();
     descriptor_s d;
@@ -1616,6 +1694,8 @@ module tb_front_end #(
     fetch_error();
     ring_reset();
     completion_error();
+    fetch_exokay();
+    completion_exokay();
     interrupts();
     ring_full();
 
