@@ -221,7 +221,7 @@ offset name              access reset       fields
 0x010  IRQ_STATUS        W1C    0           0 COMPLETION, 1 FETCH_ERROR, 2 COMPLETION_ERROR, 3 CODE_COMMIT, 4 CALIBRATION
 0x014  IRQ_ENABLE        RW     0           same bits
 0x018  FETCH_ERR_INDEX   RO     0           11:0 ring index of the failed descriptor read
-0x01C  HALT_CLEAR        WO     0           0 resume the fetch at SQ_HEAD, 1 resume posting with the failed entry
+0x01C  HALT_CLEAR        WO     0           0 resume the fetch at SQ_HEAD, 1 resume posting with the failed entries
 0x020  SQ_BASE_LO        RW     0           31:6 base address bits 31:6
 0x024  SQ_BASE_HI        RW     0           base address bits 63:32
 0x028  SQ_SIZE           RW     6           3:0 log2 of entries, 1 to 12
@@ -246,7 +246,7 @@ offset name              access reset       fields
 0x098  JOBS_COMPLETED    RO     0           completion entries written with an OKAY or EXOKAY response, rejections included, wraps
 ====== ================= ====== =========== =====================================================
 
-A descriptor read that returns an error response halts the fetch. SQ_HALTED is set, FETCH_ERROR is raised, the ring index is logged, SQ_HEAD stays at the failed entry and no descriptor after it is read until HALT_CLEAR bit 0 is written. A completion write that returns an error response halts posting the same way (CQ_HALTED, COMPLETION_ERROR). HALT_CLEAR bit 1 writes every failed entry again, in order, with its original index and phase, at the ring base current at that time. o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+A descriptor read that returns an error response halts the fetch. SQ_HALTED is set, FETCH_ERROR is raised, the ring index is logged, SQ_HEAD stays at the failed entry and no descriptor after it is read until HALT_CLEAR bit 0 is written. A completion write that returns an error response halts posting the same way (CQ_HALTED, COMPLETION_ERROR). HALT_CLEAR bit 1 writes every failed entry again, in order. Without a write of CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE since the entry's failed write was issued, it is written with its original index and phase. After such a write, it is written as the next entry of the new ring, at CQ_TAIL with the phase in CQ_PHASE, advancing CQ_TAIL and waiting for room as any completion does. o_irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
 
 Region 0x1, code table
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -87,7 +87,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M008
      - front
-     - rtl/front/ks_front_post.sv:295
+     - rtl/front/ks_front_post.sv:331
      - ``assign o_code_release_valid = code_release_valid_r && i_rst_n;``
      - ``assign o_code_release_valid = code_release_valid_r;``
      - tb_front_end
@@ -150,7 +150,7 @@ The registered scoreboard lookup of the decoder core moved the lines of M043, M0
      - killed
    * - M018
      - front
-     - rtl/front/ks_front_post.sv:271
+     - rtl/front/ks_front_post.sv:307
      - ``if (!i_rst_n) base_high_next_r <= '0;``
      - ``if (!i_rst_n) base_high_next_r <= '1;``
      - tb_front_end
@@ -446,7 +446,7 @@ M018, M020, M021, M047 and M060 cannot be seen at the ports of the modules that 
      - proof
    * - M018
      - The reset value of ``base_high_next_r`` in ks_front_post reaches the ring addresses only in the first two cycles after a reset, and no completion write can be issued before CQ_ENABLE is set in the fourth.
-     - On ks_front_end, with both sides starting from their state after one reset cycle. abc pdr proves 1,801 partitions in 20 minutes on 2 jobs.
+     - On ks_front_end, with both sides starting from their state after one reset cycle. abc pdr proves 1,803 partitions in 16 minutes on 2 jobs.
    * - M020
      - The extra loop iteration in ks_slot_alloc writes only to elements outside its arrays.
      - The sat strategy proves 2,597 partitions in 17 minutes on 2 jobs.
@@ -468,7 +468,7 @@ M047's proof compares ks_dec_slice with its mutated copy, with ports, registers 
 
 ``make mutant-proofs JOBS=2`` was rerun on the RTL before the register slave, with two jobs on a machine shared with other work, and proved all three again with every partition. It took 2 hours 13 minutes in all.
 
-The register slave left the modules that these proofs read unchanged, and only added its file to the common file list, which none of them instantiates, so the proofs were not run again. While the slave first answered the front end's own region, the proof of M018 was run once on ks_front_end in that state (``dv/mutants/equiv/prove.py --jobs 2 M018``) and failed on two of 1,802 partitions, those of the AW register slice in the completion posting. Region 0x0 now answers through the slave again, and the proof keeps the slave's request register (``csr.req_valid_r``) unmatched as well, so that its reset value stays inside the partitions with those of the other registers that delay the first write of CQ_ENABLE. With that, eqy proved all 1,801 partitions on the current RTL (``dv/mutants/equiv/prove.py --jobs 2 M018``, about 70 minutes).
+The register slave left the modules that these proofs read unchanged, and only added its file to the common file list, which none of them instantiates, so the proofs were not run again. While the slave first answered the front end's own region, the proof of M018 was run once on ks_front_end in that state (``dv/mutants/equiv/prove.py --jobs 2 M018``) and failed on two of 1,802 partitions, those of the AW register slice in the completion posting. Region 0x0 now answers through the slave again, and the proof keeps the slave's request register (``csr.req_valid_r``) unmatched as well, so that its reset value stays inside the partitions with those of the other registers that delay the first write of CQ_ENABLE. With that, eqy proves all 1,803 partitions on the current RTL, in which posting counts the entries held across a move of the completion ring (``dv/mutants/equiv/prove.py --jobs 2 M018``, 16 minutes of wall time and 25 minutes in the proof processes).
 
 .. list-table::
    :header-rows: 1

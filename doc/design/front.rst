@@ -53,7 +53,9 @@ Each busy tag has at most one completion in the queue, because a tag is released
 
 An entry is posted when CQ_ENABLE is set, posting is not halted, no retry is waiting, the ring has room and fewer than four writes are unanswered. Posting writes one beat with all strobes set (ID 1), advances CQ_TAIL, toggles the phase when CQ_TAIL wraps to 0, releases the tag and pulses the code-version release in the next cycle. A successful response counts in JOBS_COMPLETED and raises COMPLETION.
 
-An error response halts posting and moves the entry to the retry queue. Responses of later writes still arrive and are handled the same way. HALT_CLEAR bit 1 resumes posting, and the retry queue is written first, each entry with its original ring index and phase. A retry is written to the ring base current at the time of the retry. The ring addresses of the next post and of the head retry are summed a cycle ahead, so two retries back to back have one idle cycle between them.
+An error response halts posting and moves the entry to the retry queue. Responses of later writes still arrive and are handled the same way. HALT_CLEAR bit 1 resumes posting, and the retry queue is written first, each entry with its original ring index and phase, at the ring base current at the time of the retry. The ring addresses of the next post and of the head retry are summed a cycle ahead, so two retries back to back have one idle cycle between them.
+
+A write of CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE marks every entry then held in the sent and retry queues as moved, because its index and phase belong to the old ring. Entries enter both queues in issue order, so the moved ones are always the oldest, and two counters of moved entries at the heads of the queues are all the state this needs. A moved entry in the retry queue is written as a post instead: at CQ_TAIL with the current phase, once the ring has room, and CQ_TAIL advances. Without that, a retry could land outside a smaller new ring or on an entry at the same index that firmware has not yet read.
 
 Registers
 ---------
@@ -87,12 +89,12 @@ Verification
 ============================ ===============================================================================
 testbench                    contents
 ============================ ===============================================================================
-tb_front_end                 large build: register reset values and access types, W1C, undefined addresses, forwarding to every region, every reject cause with a second failing check behind it, budgets, jobs and binds against the testbench model, completions in random order across ring wraps with phase and index checks, ring full, fetch error with reads held behind it, ring reconfiguration with reads outstanding, completion write error and retry, descriptor reads and completion writes answered EXOKAY, interrupts and an event in the cycle of its clear, code commits while descriptors are checked, reset in traffic and an access in the first cycle after reset
+tb_front_end                 large build: register reset values and access types, W1C, undefined addresses, forwarding to every region, every reject cause with a second failing check behind it, budgets, jobs and binds against the testbench model, completions in random order across ring wraps with phase and index checks, ring full, fetch error with reads held behind it, ring reconfiguration with reads outstanding, completion write error and retry, the completion ring moved while failed entries wait (the failed indices inside and outside the new ring), descriptor reads and completion writes answered EXOKAY, interrupts and an event in the cycle of its clear, code commits while descriptors are checked, reset in traffic and an access in the first cycle after reset
 tb_front_end_small           the same with the small build (32 tags)
 tb_host_master               random bursts of three clients against a slave with random delays, a slave that takes an address only with its data, one that takes data only after its address, long response stalls up to the outstanding limit, reset in traffic and requests in the first cycle after reset
 ============================ ===============================================================================
 
-Expected values come from the testbench models. The completion model checks every entry by ring index and phase, and checks that a rejection never passes a completion that was sent before the rejected descriptor was read.
+Expected values come from the testbench models. The completion model checks every entry by ring index and phase, and checks that a rejection never passes a completion that was sent before the rejected descriptor was read. It expects a failed entry again at its own index, or as the next entry of the new ring when the ring was moved after the entry's write was issued.
 
 ===================== ========== ===========
 test                  simulator  Verilator

@@ -161,7 +161,7 @@ The whole-block timing of ks_large counts long wires in full, and synthesis does
 =============================================== ============================================================
 path                                            measure
 =============================================== ============================================================
-reset to the completion address skid register   The completion ring addresses of the next post and of the head of the retry queue are summed a cycle ahead from registers, and the issue only picks one by the retry queue level. A retry waits a cycle after the one before it, so that the address of the new head is ready.
+reset to the completion address skid register   The completion ring addresses of the next post and of the head of the retry queue are summed a cycle ahead from registers, and the issue only picks one by the retry queue level and the registered count of moved retries. A retry waits a cycle after the one before it, so that the address of the new head is ready.
 load slot to the soft-buffer macro addresses    Calibration and load reads are registered at the port of the soft buffer (the loads in a two-entry queue, so the load ready comes from a register) and again in a read stage. A granted word is registered in its port's port register, and the channel arbitrates among the port registers against the registered reads, so no port input reaches the 768-bit select or the channel register in one cycle. The channel register and the read stage are copied once for each group of four slices beside the group, and the slices register their macro controls and write word from their group's copy and take their reset from a register of the group. The read word returns through one tree of three registered levels, the group of four slices, the side of the channel and the output register, and the read latency is SOFT_READ_LATENCY (design document, section "Soft buffer" of the sense path).
 reset to the done valid of a decoder core       Every ks_fifo registers its pop valid, so reset reaches an output through one gate beside one flop. The internal push and pop leave reset out, as reset clears the count and pointers they move.
 next page of the writeback DMA                  The page after the current one is summed in two 26-bit halves over two cycles. The first burst of a task waits two cycles for it, and later page crossings are at least eight bursts apart.

@@ -105,6 +105,14 @@ module ks_front_post
   logic                           retry_empty;
   logic        [HELD_COUNT_W-1:0] retry_count;
 
+  // Entries issued before the last ring move lead both queues. A failed one is written again as
+  // the next entry of the new ring, because its old index and phase belong to the old ring.
+  logic        [HELD_COUNT_W-1:0] moved_sent_r;
+  logic        [HELD_COUNT_W-1:0] moved_sent_nxt;
+  logic        [HELD_COUNT_W-1:0] moved_retries_r;
+  logic        [HELD_COUNT_W-1:0] moved_retries_nxt;
+  logic                           relocate;
+
   // posting
   ring_index_t                    mask;
   ring_index_t                    tail_r;
@@ -118,6 +126,7 @@ module ks_front_post
   logic                           post;
   logic                           retry;
   logic                           issue;
+  logic                           advance;
   record_t                        queue_entry;
   posted_t                        issued;
   logic        [            63:5] post_addr_r;
@@ -132,10 +141,13 @@ module ks_front_post
   assign room = tail_next != (i_head & mask);
   assign out_ready = aw_ready && w_ready && !sent_full;
 
-  assign retry = retry_valid && !retry_wait_r && i_enable && !halted_r && out_ready;
+  assign relocate = moved_retries_r != '0;
+  assign retry = retry_valid && !retry_wait_r && i_enable && !halted_r && out_ready
+      && (!relocate || (room && !i_ring_reset));
   assign post = (take_reject || take_queue) && i_enable && !halted_r && !i_ring_reset && room
       && retry_empty && out_ready;
   assign issue = post || retry;
+  assign advance = post || (retry && relocate);
   assign retry_pop = retry;
   assign queue_pop = post && take_queue;
 
@@ -154,13 +166,15 @@ module ks_front_post
       };
 
   always_comb begin
-    if (!retry_empty) issued = retry_head;
-    else issued = '{entry: take_reject ? reject_r : queue_entry, index: tail_r, phase: phase_r};
+    if (retry_empty)
+      issued = '{entry: take_reject ? reject_r : queue_entry, index: tail_r, phase: phase_r};
+    else if (relocate) issued = '{entry: retry_head.entry, index: tail_r, phase: phase_r};
+    else issued = retry_head;
   end
 
   // Both addresses are summed a cycle ahead, so the issue only picks a register. A retry waits a
   // cycle after the one before it, until the address of the new head has been summed.
-  assign aw_in = '{addr: {retry_empty ? post_addr_r : retry_addr_r, 5'b0}, len: 8'd0};
+  assign aw_in = '{addr: {retry_empty || relocate ? post_addr_r : retry_addr_r, 5'b0}, len: 8'd0};
   assign w_in  = '{data: entry_beat(issued.entry, issued.phase), strb: '1, last: 1'b1};
 
   ks_skid #(
@@ -245,7 +259,7 @@ module ks_front_post
       if (i_ring_reset) begin
         tail_r  <= '0;
         phase_r <= 1'b1;
-      end else if (post) begin
+      end else if (advance) begin
         tail_r <= tail_next;
         if (tail_next == '0) phase_r <= !phase_r;
       end
@@ -265,6 +279,28 @@ module ks_front_post
 
   always_ff @(posedge i_clk) begin
     if (i_reject_valid && o_reject_ready) reject_r <= i_reject;
+  end
+
+  // a ring move marks every held entry
+  always_comb begin
+    if (i_ring_reset) begin
+      moved_sent_nxt = sent_count + HELD_COUNT_W'(issue) - HELD_COUNT_W'(sent_pop);
+      moved_retries_nxt = retry_count + HELD_COUNT_W'(retry_push) - HELD_COUNT_W'(retry_pop);
+    end else begin
+      moved_sent_nxt = moved_sent_r - HELD_COUNT_W'(sent_pop && moved_sent_r != '0);
+      moved_retries_nxt = moved_retries_r + HELD_COUNT_W'(retry_push && moved_sent_r != '0)
+          - HELD_COUNT_W'(retry_pop && relocate);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_sent_r    <= '0;
+      moved_retries_r <= '0;
+    end else begin
+      moved_sent_r    <= moved_sent_nxt;
+      moved_retries_r <= moved_retries_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -311,7 +347,7 @@ module ks_front_post
   // The addresses are a cycle old when used. Base and size change only while the ring is
   // disabled, some cycles before it can post again.
   always_ff @(posedge i_clk) begin
-    post_addr_r  <= post ? ring_address(tail_next) : ring_address(tail_r);
+    post_addr_r  <= advance ? ring_address(tail_next) : ring_address(tail_r);
     retry_addr_r <= ring_address(retry_head.index);
   end
 
@@ -334,10 +370,17 @@ module ks_front_post
       reject_valid_r |-> ahead_r <= queue_count);
   a_post_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      post |-> {post_addr_r, 5'b0} == {i_base[63:5], 5'b0} + 64'({tail_r, 5'b0}));
+      advance |-> {post_addr_r, 5'b0} == {i_base[63:5], 5'b0} + 64'({tail_r, 5'b0}));
   a_retry_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retry |-> {retry_addr_r, 5'b0} == {i_base[63:5], 5'b0} + 64'({retry_head.index, 5'b0}));
+      retry && !relocate |-> {retry_addr_r, 5'b0} == {i_base[63:5], 5'b0}
+      + 64'({retry_head.index, 5'b0}));
+  a_retry_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retry && !relocate |-> (retry_head.index & ~mask) == '0);
+  a_moved_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      moved_sent_r <= sent_count && moved_retries_r <= retry_count);
   a_reject_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reject_valid |-> o_reject_ready);
   a_quiet_in_reset :

@@ -504,7 +504,15 @@ module tb_front_end #(
     logic [255:0]    data;
     int              due;
     bit              fail;
+    int              ring;
   } write_request_s;
+
+  // a failed entry issued before the last ring move is written as the next entry of the new ring
+  typedef struct {
+    longint unsigned addr;
+    logic [255:0]    data;
+    bit              moved;
+  } failed_write_s;
 
   longint unsigned write_addresses[$];
   logic [255:0]    write_beats[$];
@@ -514,9 +522,13 @@ module tb_front_end #(
   int              write_percent = 70;
   bit              write_exokay = 1'b0;
   bit              occupied[int];
-  longint unsigned failed_addr;
-  logic [255:0]    failed_data;
-  bit              retry_expected = 1'b0;
+  bit              write_response_hold = 1'b0;
+  failed_write_s   failed_writes[$];
+  bit              retry_open = 1'b0;
+  int              relocated_writes = 0;
+  bit              relocated_tag[int];
+  longint unsigned cq_base = CQ_BASE;
+  int              cq_ring = 0;
   int              cq_next_index = 0;
   bit              cq_write_phase = 1'b1;
   int              cq_size = 1 << CQ_LOG2;
@@ -527,8 +539,8 @@ module tb_front_end #(
     if (rst_n) begin
       if (!wr_resp_ready) fail("completion write response not accepted");
       if (wr_addr_valid && wr_addr_ready) begin
-        if (wr_addr.len != 8'd0 || wr_addr.addr[4:0] != 0 || wr_addr.addr < CQ_BASE ||
-            wr_addr.addr >= CQ_BASE + 32 * cq_size)
+        if (wr_addr.len != 8'd0 || wr_addr.addr[4:0] != 0 || wr_addr.addr < cq_base ||
+            wr_addr.addr >= cq_base + 32 * cq_size)
           fail($sformatf("completion write of %0d beats at %h", wr_addr.len + 1,
                          wr_addr.addr));
         write_addresses.push_back(wr_addr.addr);
@@ -545,20 +557,36 @@ module tb_front_end #(
         request.data = write_beats.pop_front();
         request.due = cycle + $urandom_range(1, 30);
         request.fail = write_fail_next;
+        request.ring = cq_ring;
         write_fail_next = 1'b0;
-        index = int'((request.addr - CQ_BASE) / 32);
-        if (retry_expected && request.addr == failed_addr) begin
-          if (request.data !== failed_data) fail("retried completion differs from the failed one");
-          retry_expected = 1'b0;
+        index = int'((request.addr - cq_base) / 32);
+        // writes issued before the halt can still be taken after the failed response
+        if (failed_writes.size() != 0 && retry_open && !failed_writes[0].moved) begin
+          if (request.addr != failed_writes[0].addr)
+            fail($sformatf("completion written at index %0d before the failed one", index));
+          else if (request.data !== failed_writes[0].data)
+            fail("retried completion differs from the failed one");
+          void'(failed_writes.pop_front());
+          if (failed_writes.size() == 0) retry_open = 1'b0;
         end else begin
-          if (retry_expected) fail("a new completion was written before the failed one");
           if (index != cq_next_index)
             fail($sformatf("completion written at index %0d, expected %0d", index,
                            cq_next_index));
           if (request.data[24] !== cq_write_phase)
             fail($sformatf("completion at index %0d carries phase %b", index, request.data[24]));
           if (request.data[31:25] !== '0) fail("phase byte bits 7:1 not zero");
-          cq_next_index = (index + 1) % cq_size;
+          if (failed_writes.size() != 0 && retry_open) begin
+            logic [255:0] expected;
+            expected = failed_writes[0].data;
+            expected[24] = cq_write_phase;
+            if (request.data !== expected)
+              fail($sformatf("completion at index %0d is not the failed one of the old ring",
+                             index));
+            relocated_writes++;
+            void'(failed_writes.pop_front());
+            if (failed_writes.size() == 0) retry_open = 1'b0;
+          end
+          cq_next_index = (cq_next_index + 1) % cq_size;
           if (cq_next_index == 0) cq_write_phase = !cq_write_phase;
         end
         write_responses.push_back(request);
@@ -567,18 +595,20 @@ module tb_front_end #(
         write_request_s request;
         int index;
         request = write_responses.pop_front();
-        index = int'((request.addr - CQ_BASE) / 32);
+        index = int'((request.addr - cq_base) / 32);
         writes_answered++;
         if (!wr_resp[1]) begin
-          if (occupied.exists(index) && occupied[index])
-            fail($sformatf("completion at index %0d overwrote an unread entry", index));
-          occupied[index] = 1'b1;
+          if (request.ring == cq_ring) begin
+            if (occupied.exists(index) && occupied[index])
+              fail($sformatf("completion at index %0d overwrote an unread entry", index));
+            occupied[index] = 1'b1;
+            if (occupancy() > cq_size - 1)
+              fail("completion ring holds more than size - 1 entries");
+          end
           memory[request.addr] = request.data;
-          if (occupancy() > cq_size - 1) fail("completion ring holds more than size - 1 entries");
         end else begin
-          failed_addr = request.addr;
-          failed_data = request.data;
-          retry_expected = 1'b1;
+          failed_writes.push_back('{request.addr, request.data, request.ring != cq_ring});
+          if (request.ring != cq_ring) relocated_tag[int'(request.data[15:0])] = 1'b1;
         end
       end
     end
@@ -604,7 +634,7 @@ module tb_front_end #(
       wr_data_ready = $urandom_range(99) < write_percent;
       wr_resp_valid = 1'b0;
       if (write_responses.size() != 0 && write_responses[0].due <= cycle &&
-          $urandom_range(99) < 70) begin
+          !write_response_hold && $urandom_range(99) < 70) begin
         wr_resp_valid = 1'b1;
         if (write_responses[0].fail) wr_resp = SLVERR;
         else wr_resp = write_exokay ? EXOKAY : OKAY;
@@ -904,11 +934,11 @@ module tb_front_end #(
   always @(negedge clk) begin
     if (rst_n && consumer_on) begin
       longint unsigned addr;
-      addr = CQ_BASE + 32 * cq_head;
+      addr = cq_base + 32 * cq_head;
       if (consumer_pause > 0) begin
         consumer_pause--;
       end else if (memory.exists(addr) && memory[addr][24] == cq_phase) begin
-        consume(memory[addr]);
+        consume(memory[addr], cq_phase);
         occupied[cq_head] = 1'b0;
         cq_head = (cq_head + 1) % cq_size;
         if (cq_head == 0) cq_phase = !cq_phase;
@@ -929,7 +959,7 @@ module tb_front_end #(
     end
   end
 
-  task automatic consume(input logic [255:0] beat);
+  task automatic consume(input logic [255:0] beat, input bit phase);
     consumed++;
     if (beat[23:16] == 8'(STATUS_REJECTED)) begin
       descriptor_s d;
@@ -943,26 +973,46 @@ module tb_front_end #(
       expected = '0;
       expected[15:0] = d.tag;
       expected[23:16] = 8'(STATUS_REJECTED);
-      expected[24] = cq_phase;
+      expected[24] = phase;
       expected[39:32] = 8'(d.cause);
       if (beat !== expected)
         fail($sformatf("rejection of descriptor %0d: %h, expected %h", d.index, beat[63:0],
                        expected[63:0]));
       // completions sent before the descriptor arrived finished first
       foreach (expected_completions[i]) begin
-        if (arrival_of.exists(d.serial) && expected_completions[i].sent < arrival_of[d.serial])
+        if (arrival_of.exists(d.serial) && expected_completions[i].sent < arrival_of[d.serial] &&
+            !relocated_tag.exists(expected_completions[i].tag))
           fail($sformatf("rejection of descriptor %0d passed an earlier completion", d.index));
       end
     end else begin
       expected_entry_s e;
       logic [255:0] expected;
-      if (expected_completions.size() == 0) begin
+      int position;
+      position = -1;
+      foreach (expected_completions[i]) begin
+        if (expected_completions[i].tag == int'(beat[15:0])) begin
+          position = i;
+          break;
+        end
+      end
+      if (position < 0) begin
         fail($sformatf("unexpected completion of tag %0d", beat[15:0]));
         return;
       end
-      e = expected_completions.pop_front();
+
+      // only an entry moved to a new ring falls behind the ones finished after it
+      for (int i = 0; i < position; i++) begin
+        if (!relocated_tag.exists(expected_completions[i].tag)) begin
+          fail($sformatf("completion of tag %0d read before the one of tag %0d", beat[15:0],
+                         expected_completions[i].tag));
+          break;
+        end
+      end
+      e = expected_completions[position];
+      expected_completions.delete(position);
+      if (relocated_tag.exists(e.tag)) relocated_tag.delete(e.tag);
       expected = e.beat;
-      expected[24] = cq_phase;
+      expected[24] = phase;
       if (beat !== expected)
         fail($sformatf("completion of tag %0d: %h, expected %h", e.tag, beat[143:0],
                        expected[143:0]));
@@ -1014,7 +1064,12 @@ module tb_front_end #(
     arrival_of.delete();
     occupied.delete();
     write_fail_next = 1'b0;
-    retry_expected = 1'b0;
+    write_response_hold = 1'b0;
+    failed_writes.delete();
+    retry_open = 1'b0;
+    relocated_tag.delete();
+    cq_base = CQ_BASE;
+    cq_size = 1 << CQ_LOG2;
     cq_next_index = 0;
     cq_write_phase = 1'b1;
     head_written = 0;
@@ -1032,7 +1087,7 @@ module tb_front_end #(
       tag_free[t] = 1'b1;
       free_tags.push_back(t);
     end
-    for (int i = 0; i < cq_size; i++) memory[CQ_BASE+32*i] = '0;
+    for (int i = 0; i < cq_size; i++) memory[cq_base+32*i] = '0;
   endtask
 
   task automatic check_reset_values();
@@ -1351,7 +1406,7 @@ module tb_front_end #(
     if (value[1] !== 1'b1) fail("posting not halted after a write error");
     read_value(IRQ_STATUS, value);
     if (value[IRQ_COMPLETION_ERROR] !== 1'b1) fail("COMPLETION_ERROR not raised");
-    if (!retry_expected) fail("write error not seen");
+    if (failed_writes.size() == 0) fail("write error not seen");
 
     // more completions wait behind the halt
     for (int i = 0; i < 2; i++) begin
@@ -1364,9 +1419,10 @@ module tb_front_end #(
     if (writes_issued != writes_before) fail("completions written while posting is halted");
 
     write_expect(IRQ_STATUS, 32'(1 << IRQ_COMPLETION_ERROR), OKAY);
+    retry_open = 1'b1;
     write_expect(HALT_CLEAR, 2, OKAY);
     wait_until_drained("completion error");
-    if (retry_expected) fail("failed completion not written again");
+    if (failed_writes.size() != 0) fail("failed completion not written again");
     read_value(STATUS, value);
     if (value[1] !== 1'b0) fail("posting still halted after HALT_CLEAR");
   endtask
@@ -1442,6 +1498,157 @@ module tb_front_end #(
     if (value - completed_before != 3)
       fail($sformatf("JOBS_COMPLETED rose by %0d for 3 writes answered EXOKAY",
                      value - completed_before));
+  endtask
+
+  // The caller has disabled the completion ring and stopped the consumer.
+  task automatic move_completion_ring(input logic [63:0] base, input int log2);
+    write_expect(CQ_BASE_LO, base[31:0], OKAY);
+    write_expect(CQ_BASE_HI, base[63:32], OKAY);
+    write_expect(CQ_SIZE, 32'(log2), OKAY);
+    write_expect(CQ_HEAD, 0, OKAY);
+    cq_base = base;
+    cq_size = 1 << log2;
+    cq_ring++;
+    cq_next_index = 0;
+    cq_write_phase = 1'b1;
+    cq_head = 0;
+    cq_phase = 1'b1;
+    head_written = 0;
+    occupied.delete();
+    foreach (failed_writes[i]) begin
+      failed_writes[i].moved = 1'b1;
+      relocated_tag[int'(failed_writes[i].data[15:0])] = 1'b1;
+    end
+    for (int i = 0; i < cq_size; i++) memory[cq_base+32*i] = '0;
+    read_expect(CQ_TAIL, 0);
+    read_expect(CQ_PHASE, 1);
+  endtask
+
+  // firmware reads the entries written behind a failed one, found by their phase
+  task automatic consume_written();
+    int index;
+    bit phase;
+    index = cq_head;
+    phase = cq_phase;
+    for (int k = 0; k < cq_size - 1; k++) begin
+      if (occupied.exists(index) && occupied[index]) begin
+        consume(memory[cq_base+32*index], phase);
+        occupied[index] = 1'b0;
+      end
+      index = (index + 1) % cq_size;
+      if (index == 0) phase = !phase;
+    end
+  endtask
+
+  task automatic wait_writes_answered(input string name);
+    int waited;
+    waited = 0;
+    while ((write_responses.size() != 0 || write_addresses.size() != 0 ||
+            write_beats.size() != 0 || wr_addr_valid || wr_data_valid) && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= WAIT_LIMIT) fail($sformatf("%s: completion writes not answered", name));
+  endtask
+
+  // Moves the ring while the failed entries wait, then resumes posting on the new ring.
+  task automatic resume_on_new_ring(input string name, input logic [63:0] base, input int log2);
+    logic [31:0] value;
+    int          failed;
+    int          relocated_before;
+    failed = failed_writes.size();
+    relocated_before = relocated_writes;
+    read_value(STATUS, value);
+    if (value[1] !== 1'b1) fail($sformatf("%s: posting not halted after a write error", name));
+    foreach (failed_writes[i]) relocated_tag[int'(failed_writes[i].data[15:0])] = 1'b1;
+    consume_written();
+    write_expect(CTRL, 32'h1, OKAY);
+    move_completion_ring(base, log2);
+    write_expect(IRQ_STATUS, 32'(1 << IRQ_COMPLETION_ERROR), OKAY);
+    retry_open = 1'b1;
+    write_expect(HALT_CLEAR, 2, OKAY);
+    write_expect(CTRL, 32'h3, OKAY);
+    consumer_on = 1'b1;
+    wait_until_drained(name);
+    if (failed_writes.size() != 0)
+      fail($sformatf("%s: %0d failed entries not written again", name, failed_writes.size()));
+    if (relocated_writes - relocated_before != failed)
+      fail($sformatf("%s: %0d of %0d failed entries written on the new ring", name,
+                     relocated_writes - relocated_before, failed));
+    $display("%s: %s, failed entries written on the new ring: %0d", NAME, name, failed);
+    read_value(STATUS, value);
+    if (value[1] !== 1'b0) fail($sformatf("%s: posting still halted", name));
+  endtask
+
+  // The first completion write of an 8-entry ring fails. Firmware waits for every response,
+  // reads what was written, and moves the ring to a new base before HALT_CLEAR.
+  task automatic ring_move();
+    int waited;
+
+    consumer_on = 1'b0;
+    write_expect(CTRL, 32'h1, OKAY);
+    move_completion_ring(CQ_BASE, 3);
+    write_expect(CTRL, 32'h3, OKAY);
+    consumer_on = 1'b1;
+
+    write_fail_next = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      descriptor_s d;
+      d = good_descriptor(free_tags[$urandom_range(free_tags.size() - 1)]);
+      submit(d);
+    end
+    waited = 0;
+    while (failed_writes.size() == 0 && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    consumer_on = 1'b0;
+    repeat (300) @(negedge clk);
+    wait_writes_answered("ring move");
+    resume_on_new_ring("ring move", 64'h0000_0077_FFFF_FF80, 3);
+  endtask
+
+  // Two failed entries at index 4 or above of an 8-entry ring are moved to a ring of 4 entries.
+  task automatic ring_move_past_size();
+    int waited;
+
+    while (cq_next_index < 4 || cq_next_index > 6) begin
+      descriptor_s d;
+      d = good_descriptor(free_tags[$urandom_range(free_tags.size() - 1)]);
+      submit(d);
+      wait_until_drained("ring move past the size, lead-in");
+    end
+
+    write_response_hold = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      descriptor_s d;
+      d = good_descriptor(free_tags[$urandom_range(free_tags.size() - 1)]);
+      submit(d);
+    end
+    waited = 0;
+    while (write_responses.size() < 4 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (write_responses.size() < 2) begin
+      fail("ring move past the size: fewer than two completion writes issued");
+    end else begin
+      write_responses[0].fail = 1'b1;
+      write_responses[1].fail = 1'b1;
+    end
+    consumer_on = 1'b0;
+    write_response_hold = 1'b0;
+    wait_writes_answered("ring move past the size");
+    foreach (failed_writes[i])
+      if ((failed_writes[i].addr - cq_base) / 32 < 4)
+        fail("ring move past the size: a failed entry lies below index 4");
+    resume_on_new_ring("ring move past the size", 64'h0000_0123_4567_8900, 2);
+
+    consumer_on = 1'b0;
+    write_expect(CTRL, 32'h1, OKAY);
+    move_completion_ring(CQ_BASE, CQ_LOG2);
+    write_expect(CTRL, 32'h3, OKAY);
+    consumer_on = 1'b1;
   endtask
 
   // Reads still out when the ring is set up again are dropped, and the new ring starts at 0.
@@ -1696,6 +1903,8 @@ module tb_front_end #(
     completion_error();
     fetch_exokay();
     completion_exokay();
+    ring_move();
+    ring_move_past_size();
     interrupts();
     ring_full();
 
