@@ -728,7 +728,7 @@ To show that the burst tests can fail, a copy of the testbench outside the repos
 Decoder core tests
 ------------------
 
-Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer, and one that decodes the largest code that the specification allows. All three share the top module tb_dec_findings and are chosen by +test=NAME (the largest code by +test=core_largest). They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
+Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer, one that decodes the largest code that the specification allows, and one that resets the core in mid-decode. All four share the top module tb_dec_findings and are chosen by +test=NAME (the largest code by +test=core_largest). They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
 
 These tests and tb_dec_core also count the posterior writes that commit in each decode, at the spine's commit (the rotation state) and at the commit input of each of the eight slices, from the start of the buffer's decode until the writeback releases it. Each count must equal the writes of the layers that the model processed up to its stop, the sum of their degrees in schedule order. A converged frame's decisions no longer change, so a write of the next layer that commits at the stop leaves the decoded bits as they were and shows only in this count.
 
@@ -748,6 +748,9 @@ These tests and tb_dec_core also count the posterior writes that commit in each 
    * - tb_dec_core_largest
      - The largest code of the model (Z of 256, Mb of 16, Nb of 160 and 640 circulants, row degree 40, information columns of degree 4 and 5 and the dual-diagonal parity of the test codes), the same code with the adverse order of the other test codes, and its form at Z of 128. The testbench checks that each code has exactly these sizes. Each code runs four AWGN frames back to back in both buffers: one at 1 dB that runs its whole budget of 6 iterations without converging, two at 2 dB and one at 1.5 dB that converge in mid-iteration within a budget of 20. Every load has 160 columns and every schedule 640 entries.
      - largest code at z 256, largest code ran the whole budget, stop in mid-iteration on the largest code, next codeword started before the stop
+   * - tb_dec_reset_in_flight
+     - A frame of random LLRs with a budget of 30 iterations on the adverse-order code of overlapping layers (Z of 128, Mb of 4, Nb of 20), reset for one or two cycles while a read forwarded from W2 is in flight, starting 1, 2 or 3 cycles after its issue, so that the reset falls between the forward and its commit. Two more resets catch a read forwarded from W3 on the small test code, which the overlap code never forwards from W3. After each reset the dropped frame and a new one of random data run their whole budget in both buffers and are compared with the model. Its Verilator run stops at the first failed assertion, because the runner passes a run with fewer failures than the error limit.
+     - one-cycle reset with a w2 forward in flight, two-cycle reset with a w2 forward in flight, one-cycle reset with a w3 forward in flight
 
 Requests through the core's input registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -447,6 +447,90 @@ module tb_dec_findings;
     end
   endtask
 
+  // reset under traffic
+
+  // Random data never converges, so the decode runs its whole budget.
+  function automatic frame_t random_frame(int slot, int seed, int budget);
+    int handle;
+    handle = ks_frame_new_data(slot, seed);
+    for (int n = 0; n < ks_code_param(slot, KS_P_NB) * ks_code_param(slot, KS_P_Z); n++) begin
+      void'(ks_frame_set_llr(handle, n, $urandom_range(126) - 63));
+    end
+    return decode_frame(slot, handle, budget);
+  endfunction
+
+  // The reset starts `delay` cycles after the issue of a read forwarded from the chosen write stage
+  // and lasts `length` cycles. The frame that it drops is then decoded again, ahead of a new one.
+  task automatic reset_case(input ks_dec_pkg::forward_e forward, input int offset, input int delay,
+                            input int length, input int seed);
+    string  point;
+    string  label;
+    frame_t frame;
+    frame_t other;
+    point = $sformatf("%s reset with a w%0d forward in flight",
+                      length == 1 ? "one-cycle" : "two-cycle", int'(forward));
+    label = $sformatf("%s, reset from cycle %0d after the issue", point, delay);
+    frame = random_frame(SLOT_TEST, seed, 30);
+    other = random_frame(SLOT_TEST, seed + 1, 30);
+    check(frame.converged == 0 && frame.iterations == 30, {label, ": the model converged"});
+
+    // decode in flight
+    watchdog_limit = cycle + 20000;
+    buffer_busy[0] = 1'b1;
+    buffer_frame[0] = frame;
+    fill_buffer(1'b0, frame);
+    start_buffer(1'b0, frame);
+    repeat (offset) @(posedge i_clk);
+    do @(posedge i_clk); while (!(dut.issue_valid && dut.issue_forward == forward));
+    repeat (delay - 1) @(posedge i_clk);
+    check(!done_valid, {label, ": the decode ended before the reset"});
+
+    i_rst_n <= 1'b0;
+    repeat (length) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+    watchdog_limit = 0;
+    buffer_busy[0] = 1'b0;
+    reach(point);
+
+    // dropped frame again, and a new one
+    jobs.push_back(frame);
+    jobs.push_back(other);
+    run_case(label, 40000);
+  endtask
+
+  task automatic test_reset_in_flight();
+    string required[$];
+    required = {
+      "one-cycle reset with a w2 forward in flight",
+      "two-cycle reset with a w2 forward in flight",
+      "one-cycle reset with a w3 forward in flight"
+    };
+    check(ks_code_make_test(SLOT_TEST, KS_TEST_OVERLAP | KS_TEST_ADVERSE, 81) == 0,
+          "model refused the overlap code");
+    check(ks_code_param(SLOT_TEST, KS_P_Z) == 128 && ks_code_param(SLOT_TEST, KS_P_MB) == 4
+          && ks_code_param(SLOT_TEST, KS_P_NB) == 20, $sformatf(
+          "the code has Z %0d, Mb %0d and Nb %0d", ks_code_param(SLOT_TEST, KS_P_Z),
+          ks_code_param(SLOT_TEST, KS_P_MB), ks_code_param(SLOT_TEST, KS_P_NB)));
+
+    // A W2 forward reaches its commit two cycles after it enters the read pipeline, a W3 forward
+    // one cycle after, so the delays put the reset on each cycle between forward and commit.
+    reset_case(ks_dec_pkg::FORWARD_W2, 100, 1, 1, 8100);
+    reset_case(ks_dec_pkg::FORWARD_W2, 300, 1, 2, 8102);
+    reset_case(ks_dec_pkg::FORWARD_W2, 700, 2, 1, 8104);
+    reset_case(ks_dec_pkg::FORWARD_W2, 1100, 2, 2, 8106);
+    reset_case(ks_dec_pkg::FORWARD_W2, 1500, 3, 1, 8108);
+    reset_case(ks_dec_pkg::FORWARD_W2, 1900, 3, 2, 8110);
+
+    // the overlap code forwards nothing from W3, the small code does now and then
+    check(ks_code_make_test(SLOT_TEST, KS_TEST_SMALL, 81) == 0, "model refused the small code");
+    reset_case(ks_dec_pkg::FORWARD_W3, 200, 1, 1, 8112);
+    reset_case(ks_dec_pkg::FORWARD_W3, 900, 2, 1, 8114);
+    foreach (required[i]) begin
+      check(covers.exists(required[i]), {"cover point not reached: ", required[i]});
+    end
+  endtask
+
   initial begin
     string test;
 
@@ -480,6 +564,7 @@ module tb_dec_findings;
       "parity_slices": test_parity_slices();
       "stop_in_flight": test_stop_in_flight();
       "core_largest": test_core_largest();
+      "reset_in_flight": test_reset_in_flight();
       default: check(0, {"unknown test ", test});
     endcase
 
