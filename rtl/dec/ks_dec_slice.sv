@@ -443,6 +443,10 @@ module ks_dec_slice
 
   a_forward_w2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && $past(
       forwarded && forward2_r == FORWARD_W2 && !i_flush, 2
   ) && !$past(
       i_flush
@@ -452,6 +456,8 @@ module ks_dec_slice
 
   a_forward_w3 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       forwarded && forward2_r == FORWARD_W3 && !i_flush
   ) && !i_flush |-> i_commit_valid && p6_r == $past(
       source

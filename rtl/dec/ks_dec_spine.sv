@@ -567,6 +567,10 @@ module ks_dec_spine
 
   a_forward_w2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && $past(
       forwarded && forwarded_from == FORWARD_W2 && !flush_r, 2
   ) && !$past(
       flush_r
@@ -578,6 +582,8 @@ module ks_dec_spine
 
   a_forward_w3 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       forwarded && forwarded_from == FORWARD_W3 && !flush_r
   ) && !flush_r |-> commit_valid && commit_column == $past(
       forwarded_column
