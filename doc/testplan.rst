@@ -81,6 +81,45 @@ No other assertion was found that holds whatever the design does. Apart from D52
 
 Assertion a_lookup_current of ks_dec_scoreboard came with the registered scoreboard lookup, after this reading. It is disabled by reset alone, its antecedent asks only for a known head column inside the table, and it fails on D61.
 
+Every property that looks back with ``$past``, ``$rose``, ``$fell``, ``$stable`` or ``$changed`` was also read for a look-back that crosses a reset of one or two cycles. In the first cycle of a reset the registers still hold their values from before it, so a sampled-value function evaluated in the first cycles after a short reset can see traffic that the reset has since dropped. The simulator also evaluates disable iff on current values, so the attempt at the clock edge that ends a one-cycle reset is not disabled and runs on the values of that reset cycle, and the cycle after it sees the cleared registers. Verilator disables that attempt. A property that looks back N cycles must therefore require i_rst_n in each sampled cycle, with ``$past(i_rst_n)`` up to ``$past(i_rst_n, N)`` in its antecedent, and a ``|=>`` property whose antecedent can hold on registers in that reset cycle must require i_rst_n in its antecedent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - finding
+     - assertions
+     - outcome
+   * - the look-back reached a forward from before the reset, whose commit the reset had cleared
+     - a_forward_w2 and a_forward_w3 of ks_dec_slice and ks_dec_spine
+     - require i_rst_n in each sampled cycle, fail on the RTL before on tb_dec_reset_in_flight
+   * - the antecedent holds on registers that are not ANDed with i_rst_n, so an attempt can start in the last cycle of a one-cycle reset and its consequent sees the cleared register
+     - a_write_hold of ks_ingest, a_channel_matches_take and a_load_head_held of ks_soft_buffer, a_walk_bound of ks_code_check (a walk that starts in the cycle before the reset)
+     - require i_rst_n in the antecedent, not run across a reset
+   * - the same, in the sequencer and the register slave
+     - a_mirror_offset, a_mirror_enable and a_mirror_enable_held of ks_seq_regs (the change arrives through an ungated register of ks_seq, and a_mirror_enable_held holds whenever no change arrives, so it fails after a one-cycle reset with tracking enabled), a_sense_leaves of ks_seq_engine, a_request_held of ks_csr_slave (the local slave of ks_front_csr gets the request register's valid without the reset term)
+     - open, each needs i_rst_n in its antecedent
+   * - a held request or response whose valid is ANDed with i_rst_n, in its own module or at the source of the input, so the antecedent is false in every sampled reset cycle
+     - the hold assertions of ks_fifo, ks_skid, ks_flash_port, ks_sense_path, ks_dispatcher, ks_mapper, ks_wb_dma, ks_writeback, ks_front_fetch, ks_front_csr and ks_seq_engine, a_report_hold of ks_ingest, the three of ks_host_master and a_start_held of ks_dec_core
+     - kept
+   * - the antecedent is an output register that the reset clears and that is ANDed with i_rst_n, or a pipeline valid cleared by the reset, so it is false until new traffic has passed the look-back
+     - a_bind_after_accept of ks_front_check, a_change_pulse_source of ks_cal_track, a_unload_requested of ks_dec_core, a_old_state_fresh and a_no_read_during_load of ks_dec_slice
+     - kept
+   * - a forward needs a decode started after the reset, which takes longer than the look-back
+     - a_forward_w4 to a_forward_w6 of ks_dec_slice and ks_dec_spine
+     - kept
+   * - the look-back already carries the reset
+     - a_load_registered and a_unload_registered of ks_dec_core, a_data_after_access of ks_soft_slot
+     - kept
+   * - disabled until the slot groups' delayed resets have settled, and the sampled cycle in between shows the groups' registers and their sources from before the reset, which agree
+     - a_group_from_channel, a_written_from_group and a_read_stage_to_group of ks_soft_buffer
+     - kept
+   * - the write data register is not reset and loads by the same logic in the reset cycle as in operation
+     - a_write_data_after_grant of ks_ingest
+     - kept
+
+Only the decoder's look-backs were run across such a reset (tb_dec_reset_in_flight). Properties without a sampled-value function were not read for an attempt that starts in the last cycle of a reset.
+
 Completion checkers
 ~~~~~~~~~~~~~~~~~~~
 

@@ -211,7 +211,7 @@ module ks_code_check
 
 `ifndef SYNTHESIS
   a_walk_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $rose(
       o_busy
   ) |-> ##[1:2*CIRC_MAX+8] o_done);
   a_no_start_while_busy :

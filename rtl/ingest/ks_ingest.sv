@@ -517,7 +517,7 @@ module ks_ingest
 
   a_write_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_valid_r && !w_done |=> w_valid_r && $stable(
+      i_rst_n && w_valid_r && !w_done |=> w_valid_r && $stable(
       w_req_r
   ) && $stable(
       w_flat

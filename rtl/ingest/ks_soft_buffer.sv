@@ -486,7 +486,7 @@ module ks_soft_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(channel_write_r));
   a_channel_matches_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_valid |=> channel_valid_r && channel_port_r == $past(
+      i_rst_n && take_valid |=> channel_valid_r && channel_port_r == $past(
       take_index
   ));
   a_take_not_read :
@@ -589,7 +589,7 @@ module ks_soft_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_skid_valid_r |-> load_valid_r);
   a_load_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_valid_r && !load_take |=> load_valid_r && $stable(
+      i_rst_n && load_valid_r && !load_take |=> load_valid_r && $stable(
       load_req_r
   ));
   a_cal_slot_range :
