@@ -81,6 +81,45 @@ No other assertion was found that holds whatever the design does. Apart from D52
 
 Assertion a_lookup_current of ks_dec_scoreboard came with the registered scoreboard lookup, after this reading. It is disabled by reset alone, its antecedent asks only for a known head column inside the table, and it fails on D61.
 
+Every property that looks back with ``$past``, ``$rose``, ``$fell``, ``$stable`` or ``$changed`` was also read for a look-back that crosses a reset of one or two cycles. In the first cycle of a reset the registers still hold their values from before it, so a sampled-value function evaluated in the first cycles after a short reset can see traffic that the reset has since dropped. The simulator also evaluates disable iff on current values, so the attempt at the clock edge that ends a one-cycle reset is not disabled and runs on the values of that reset cycle, and the cycle after it sees the cleared registers. Verilator disables that attempt. A property that looks back N cycles must therefore require i_rst_n in each sampled cycle, with ``$past(i_rst_n)`` up to ``$past(i_rst_n, N)`` in its antecedent, and a ``|=>`` property whose antecedent can hold on registers in that reset cycle must require i_rst_n in its antecedent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - finding
+     - assertions
+     - outcome
+   * - the look-back reached a forward from before the reset, whose commit the reset had cleared
+     - a_forward_w2 and a_forward_w3 of ks_dec_slice and ks_dec_spine
+     - require i_rst_n in each sampled cycle, fail on the RTL before on tb_dec_reset_in_flight
+   * - the antecedent holds on registers that are not ANDed with i_rst_n, so an attempt can start in the last cycle of a one-cycle reset and its consequent sees the cleared register
+     - a_write_hold of ks_ingest, a_channel_matches_take and a_load_head_held of ks_soft_buffer, a_walk_bound of ks_code_check (a walk that starts in the cycle before the reset)
+     - require i_rst_n in the antecedent, not run across a reset
+   * - the same, in the sequencer and the register slave
+     - a_mirror_offset, a_mirror_enable and a_mirror_enable_held of ks_seq_regs (the change arrives through an ungated register of ks_seq, and a_mirror_enable_held holds whenever no change arrives, so it fails after a one-cycle reset with tracking enabled), a_sense_leaves of ks_seq_engine, a_request_held of ks_csr_slave (the local slave of ks_front_csr gets the request register's valid without the reset term)
+     - open, each needs i_rst_n in its antecedent
+   * - a held request or response whose valid is ANDed with i_rst_n, in its own module or at the source of the input, so the antecedent is false in every sampled reset cycle
+     - the hold assertions of ks_fifo, ks_skid, ks_flash_port, ks_sense_path, ks_dispatcher, ks_mapper, ks_wb_dma, ks_writeback, ks_front_fetch, ks_front_csr and ks_seq_engine, a_report_hold of ks_ingest, the three of ks_host_master and a_start_held of ks_dec_core
+     - kept
+   * - the antecedent is an output register that the reset clears and that is ANDed with i_rst_n, or a pipeline valid cleared by the reset, so it is false until new traffic has passed the look-back
+     - a_bind_after_accept of ks_front_check, a_change_pulse_source of ks_cal_track, a_unload_requested of ks_dec_core, a_old_state_fresh and a_no_read_during_load of ks_dec_slice
+     - kept
+   * - a forward needs a decode started after the reset, which takes longer than the look-back
+     - a_forward_w4 to a_forward_w6 of ks_dec_slice and ks_dec_spine
+     - kept
+   * - the look-back already carries the reset
+     - a_load_registered and a_unload_registered of ks_dec_core, a_data_after_access of ks_soft_slot
+     - kept
+   * - disabled until the slot groups' delayed resets have settled, and the sampled cycle in between shows the groups' registers and their sources from before the reset, which agree
+     - a_group_from_channel, a_written_from_group and a_read_stage_to_group of ks_soft_buffer
+     - kept
+   * - the write data register is not reset and loads by the same logic in the reset cycle as in operation
+     - a_write_data_after_grant of ks_ingest
+     - kept
+
+Only the decoder's look-backs were run across such a reset (tb_dec_reset_in_flight). Properties without a sampled-value function were not read for an attempt that starts in the last cycle of a reset.
+
 Completion checkers
 ~~~~~~~~~~~~~~~~~~~
 
@@ -728,7 +767,7 @@ To show that the burst tests can fail, a copy of the testbench outside the repos
 Decoder core tests
 ------------------
 
-Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer, and one that decodes the largest code that the specification allows. All three share the top module tb_dec_findings and are chosen by +test=NAME (the largest code by +test=core_largest). They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
+Besides its own testbench (tb_dec_core), the decoder core has two tests that cover the stop verdict and the stop of a core whose lanes are split into slices of 16 or 32 contiguous lanes, each of which reports one parity-failure bit and one flip bit of a layer, one that decodes the largest code that the specification allows, and one that resets the core in mid-decode. All four share the top module tb_dec_findings and are chosen by +test=NAME (the largest code by +test=core_largest). They drive ks_dec_core only through its ports, start the core from a random two-state state, and compare every decoded bit, the convergence flag and the iteration count of every frame with the reference model.
 
 These tests and tb_dec_core also count the posterior writes that commit in each decode, at the spine's commit (the rotation state) and at the commit input of each of the eight slices, from the start of the buffer's decode until the writeback releases it. Each count must equal the writes of the layers that the model processed up to its stop, the sum of their degrees in schedule order. A converged frame's decisions no longer change, so a write of the next layer that commits at the stop leaves the decoded bits as they were and shows only in this count.
 
@@ -748,6 +787,9 @@ These tests and tb_dec_core also count the posterior writes that commit in each 
    * - tb_dec_core_largest
      - The largest code of the model (Z of 256, Mb of 16, Nb of 160 and 640 circulants, row degree 40, information columns of degree 4 and 5 and the dual-diagonal parity of the test codes), the same code with the adverse order of the other test codes, and its form at Z of 128. The testbench checks that each code has exactly these sizes. Each code runs four AWGN frames back to back in both buffers: one at 1 dB that runs its whole budget of 6 iterations without converging, two at 2 dB and one at 1.5 dB that converge in mid-iteration within a budget of 20. Every load has 160 columns and every schedule 640 entries.
      - largest code at z 256, largest code ran the whole budget, stop in mid-iteration on the largest code, next codeword started before the stop
+   * - tb_dec_reset_in_flight
+     - A frame of random LLRs with a budget of 30 iterations on the adverse-order code of overlapping layers (Z of 128, Mb of 4, Nb of 20), reset for one or two cycles while a read forwarded from W2 is in flight, starting 1, 2 or 3 cycles after its issue, so that the reset falls between the forward and its commit. Two more resets catch a read forwarded from W3 on the small test code, which the overlap code never forwards from W3. After each reset the dropped frame and a new one of random data run their whole budget in both buffers and are compared with the model. Its Verilator run stops at the first failed assertion, because the runner passes a run with fewer failures than the error limit.
+     - one-cycle reset with a w2 forward in flight, two-cycle reset with a w2 forward in flight, one-cycle reset with a w3 forward in flight
 
 Requests through the core's input registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
