@@ -56,7 +56,7 @@ module ks_csr_slave
   // the write data of a read may change
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_csr_req.valid && i_selected && !ack_r && !i_respond |=> i_csr_req.valid
+      i_rst_n && i_csr_req.valid && i_selected && !ack_r && !i_respond |=> i_csr_req.valid
       && $stable(
       {i_csr_req.write, i_csr_req.addr}
   ) && (!i_csr_req.write || $stable(

@@ -867,7 +867,7 @@ module ks_seq_engine
         |-> sense[r] == (s3_r.first_pass ? offsets_t'('0) : s3_r.entry.offsets));
     a_sense_leaves :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        issue && !s3_r.event_data.blocked[r]
+        i_rst_n && issue && !s3_r.event_data.blocked[r]
         |=> o_cmd_valid[r] && o_cmd[r].kind == KIND_SENSE && o_cmd[r].offsets == $past(sense[r])
         && w_ctx_r.record[r] == sense_record(o_cmd[r].offsets));
     a_record_level :

@@ -258,14 +258,14 @@ module ks_seq_regs
 `ifndef SYNTHESIS
   a_mirror_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_track_valid && !i_track_change.enable
+      i_rst_n && i_track_valid && !i_track_change.enable
       |=> tracked_r[$past(i_track_change.class_id)] == $past(i_track_change.value));
   a_mirror_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_track_valid && i_track_change.enable |=> track_enable_r == unsigned'($past(i_track_change.value[0])));
+      i_rst_n && i_track_valid && i_track_change.enable |=> track_enable_r == unsigned'($past(i_track_change.value[0])));
   a_mirror_enable_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_track_valid && i_track_change.enable) |=> $stable(track_enable_r));
+      i_rst_n && !(i_track_valid && i_track_change.enable) |=> $stable(track_enable_r));
 `endif
 
 endmodule
