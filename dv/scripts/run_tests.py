@@ -236,6 +236,10 @@ def verdict_of(log, test):
     lines = log.read_text(errors="replace").splitlines()
     if any(line.startswith("FAIL") for line in lines):
         return "reported FAIL"
+    # Verilator keeps running below its error limit and exits 0, so a failed assertion or $error
+    # shows only in the log
+    if any("%Error" in line for line in lines):
+        return "reported an error"
     if f"PASS {test['name'] if test['plus'] else test['top']}" not in (
             line.strip() for line in lines):
         return "no PASS line"
