@@ -36,9 +36,8 @@ int ks_reg_get(int which) {
 
 int ks_budget(int descriptor_iterations) {
   registers_init();
-  if (descriptor_iterations == 0) return registers[KS_REG_ITER_DEFAULT];
-  if (descriptor_iterations > registers[KS_REG_ITER_MAX]) return registers[KS_REG_ITER_MAX];
-  return descriptor_iterations;
+  int budget = descriptor_iterations == 0 ? registers[KS_REG_ITER_DEFAULT] : descriptor_iterations;
+  return budget > registers[KS_REG_ITER_MAX] ? registers[KS_REG_ITER_MAX] : budget;
 }
 
 /* replica classification */
