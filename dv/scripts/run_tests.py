@@ -236,6 +236,10 @@ def verdict_of(log, test):
     lines = log.read_text(errors="replace").splitlines()
     if any(line.startswith("FAIL") for line in lines):
         return "reported FAIL"
+    # Verilator goes on past a failed assertion of the RTL below the error limit, so its message
+    # alone fails the run.
+    if any("%Error" in line for line in lines):
+        return "error reported"
     if f"PASS {test['name'] if test['plus'] else test['top']}" not in (
             line.strip() for line in lines):
         return "no PASS line"
