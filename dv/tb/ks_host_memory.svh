@@ -20,6 +20,11 @@ class ks_host_memory;
   bit read_error[longint unsigned];
   bit write_error[longint unsigned];
 
+  // EXOKAY in place of OKAY, by kind of transfer
+  bit exokay_descriptor;
+  bit exokay_completion;
+  bit exokay_data;
+
   typedef struct {
     int id;
     longint unsigned addr;
@@ -224,6 +229,7 @@ class ks_host_memory;
       bursts_written++;
       response.id = burst.id;
       response.resp = failed ? RESP_SLVERR : RESP_OKAY;
+      if (!failed && (burst.id == AXI_COMPLETION ? exokay_completion : exokay_data)) response.resp = RESP_EXOKAY;
       response.addr = burst.addr;
       response.len = burst.len;
       response.bytes = 0;
@@ -270,7 +276,8 @@ class ks_host_memory;
       vif.m_rvalid <= 1;
       vif.m_rid <= 4'(r_pending[0].id);
       vif.m_rdata <= read_line(addr);
-      vif.m_rresp <= read_error.exists(addr >> 5) ? 2'(RESP_SLVERR) : 2'(RESP_OKAY);
+      vif.m_rresp <= read_error.exists(addr >> 5) ? 2'(RESP_SLVERR) :
+                     exokay_descriptor ? 2'(RESP_EXOKAY) : 2'(RESP_OKAY);
       vif.m_rlast <= r_pending[0].beat == r_pending[0].len;
     end else begin
       vif.m_rvalid <= 0;

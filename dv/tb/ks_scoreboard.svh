@@ -22,13 +22,15 @@ class ks_scoreboard;
   bit [255:0] written[int];
 
   // Completion writes wait for their responses in order. An entry whose write failed is written
-  // again, with its own index and data, once the test opens the retry by HALT_CLEAR.
+  // again once the test opens the retry by HALT_CLEAR: with its own index and data where the ring
+  // was not moved since posting halted, or else as the next entry of the new ring.
   int posted_index[$];
   bit [255:0] posted_entry[$];
   int failed_index[$];
   bit [255:0] failed_entry[$];
   longint unsigned halt_cycle;
   bit retry_open;
+  bit ring_moved;
 
   // The specification gives no cycle by which posting halts after an error response, so a write
   // address taken up to this many cycles later is still counted as posted before the halt.
@@ -72,6 +74,7 @@ class ks_scoreboard;
   endfunction
 
   function void ring_config(longint unsigned base, int size);
+    if (halt_cycle != 0) ring_moved = 1;
     cq_base = base;
     cq_size = size;
     cq_tail = 0;
@@ -94,6 +97,7 @@ class ks_scoreboard;
     failed_entry.delete();
     halt_cycle = 0;
     retry_open = 0;
+    ring_moved = 0;
     code_valid = '{default: 0};
     irq_completion_enabled = 0;
     irq_deadline = 0;
@@ -175,6 +179,27 @@ class ks_scoreboard;
     if (id == AXI_COMPLETION) begin
       if (len != 0) tb_error($sformatf("completion write of %0d beats", len + 1));
       if (beats[0].strb != '1) tb_error($sformatf("completion write strobes %h", beats[0].strb));
+      if (retry_open && failed_index.size() > 0 && ring_moved) begin
+        bit [255:0] entry = failed_entry.pop_front();
+        entry[31:24] = 8'(cq_phase);
+        void'(failed_index.pop_front());
+        if (addr != cq_base + 32 * cq_tail)
+          tb_error($sformatf("completion written at %h, expected the failed entry of tag %0d as entry %0d of the moved ring at %h",
+                             addr, entry[15:0], cq_tail, cq_base + 32 * cq_tail));
+        else if (beats[0].data != entry)
+          tb_error($sformatf("failed entry of tag %0d written to the moved ring as %h, expected %h", entry[15:0],
+                             beats[0].data, entry));
+        else hit("failed completion written to a moved ring");
+        if ((cq_tail + 1) % cq_size == cq_head_written)
+          tb_error($sformatf("failed completion written at entry %0d of a full ring (head %0d)", cq_tail,
+                             cq_head_written));
+        posted_index.push_back(cq_tail);
+        posted_entry.push_back(entry);
+        written[cq_tail] = beats[0].data;
+        next_entry();
+        if (failed_index.size() == 0) posting_resumed();
+        return -1;
+      end
       if (retry_open && failed_index.size() > 0) begin
         if (addr != cq_base + 32 * failed_index[0])
           tb_error($sformatf("completion written at %h before failed entry %0d was written again", addr,
@@ -185,6 +210,7 @@ class ks_scoreboard;
         else hit("failed completion written again");
         posted_index.push_back(failed_index.pop_front());
         posted_entry.push_back(failed_entry.pop_front());
+        if (failed_index.size() == 0) posting_resumed();
         return -1;
       end
       if (halt_cycle != 0 && !retry_open && aw_cycle > halt_cycle + HALT_SLACK)
@@ -200,12 +226,7 @@ class ks_scoreboard;
                            cq_head_written));
       written[cq_tail] = beats[0].data;
       check_entry(beats[0].data, aw_cycle);
-      cq_tail++;
-      if (cq_tail == cq_size) begin
-        cq_tail = 0;
-        cq_phase ^= 1;
-        hit("completion ring wrap");
-      end
+      next_entry();
       return -1;
     end
 
@@ -246,13 +267,34 @@ class ks_scoreboard;
     end
   endfunction
 
+  function void next_entry();
+    cq_tail++;
+    if (cq_tail == cq_size) begin
+      cq_tail = 0;
+      cq_phase ^= 1;
+      hit("completion ring wrap");
+    end
+  endfunction
+
+  // every failed entry written again ends the halt
+  function void posting_resumed();
+    halt_cycle = 0;
+    retry_open = 0;
+    ring_moved = 0;
+  endfunction
+
+  // OKAY and EXOKAY count as success
+  function bit response_failed(int resp);
+    return resp == RESP_SLVERR || resp == RESP_DECERR;
+  endfunction
+
   function void on_write_ack(int id, int bytes, int resp, int job_index);
     if (id == AXI_COMPLETION) begin
       if (posted_index.size() == 0) begin
         tb_error("completion write response with no completion write");
         return;
       end
-      if (resp != RESP_OKAY) begin
+      if (response_failed(resp)) begin
         failed_index.push_back(posted_index.pop_front());
         failed_entry.push_back(posted_entry.pop_front());
         if (halt_cycle == 0) halt_cycle = cycle;
@@ -273,7 +315,7 @@ class ks_scoreboard;
       job.outstanding_writes--;
       job.acked_bytes += bytes;
       job.last_ack_cycle = cycle;
-      if (resp != RESP_OKAY && !job.host_error) begin
+      if (response_failed(resp) && !job.host_error) begin
         job.host_error = 1;
         void'(ks_job_host_error(job.model));
         hit("data write error");

@@ -193,7 +193,9 @@ package ks_tb_pkg;
 
   localparam int ID_VALUE = 'h4B530100;
   localparam int RESP_OKAY = 0;
+  localparam int RESP_EXOKAY = 1;
   localparam int RESP_SLVERR = 2;
+  localparam int RESP_DECERR = 3;
   localparam int AXI_DESCRIPTOR = 0;
   localparam int AXI_COMPLETION = 1;
   localparam int AXI_DATA = 2;
