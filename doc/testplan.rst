@@ -406,6 +406,24 @@ The tests of the small build share one top module (tb_top_small) and are chosen 
    * - expiry_flood
      - TIMEOUT of 256 and ten rounds, each of one job for every port on dies drawn without repeats, with one replica's sense failing and the other replica's packet alone on its port. From 64 cycles before the jobs are submitted until every job has completed and every end could have counted, the flash back end offers a response in every cycle: the jobs' own sense answers and, in turn, responses of an unknown tag, of a tag in flight with a wrong sequence count, OK answers to the transfers, and FAIL answers to transfers that have expired. The last beats of all ports of a round are handed over in one cycle, placed at the delivery bound for r = R after the earliest transfer and 1 to 3 cycles below it, 1 to 4 cycles after the bound after which the latest transfer must time out, and in two rounds inside the window. The outcome, TIMEOUTS, DROPPED_PACKETS and BLOCKED_DIES are held to the rule as in expiry_window, LATE_RESPONSES must count every dropped response, and every cycle with o_fresp_ready low must take a packet end of the round (section "Packet ends under a flood of responses"). Both builds.
      - flood response of an unknown tag, flood response of a tag in flight, flood response OK to a transfer, flood response FAIL to an expired transfer, flood packet end before the expiry window, flood packet end after the expiry window, flood o_fresp_ready low for a packet end, outcomes timeout and delivered, outcome sense fail, status 1, status 3
+   * - csr_unaligned
+     - IRQ_ENABLE, TIMEOUT, ITER_DEFAULT, CODE_ADDR, CODE_SELECT, LLR_READ_SELECT, RECIPE_VALID, RECIPE_SELECT, a DIE_CLASS entry, CAL_MIN_COUNT and TRACK_SELECT (regions 0x0 to 0x4) are written at each address of their word with bits 1:0 set, 0x9 at 0x0015 first, and read back at that address, at another unaligned one and at the aligned one. Every access must get OKAY and every read the value written, since bits 1:0 of an address are ignored (interface specification, section "Top-level ports"). ID and SLOTS_FREE (region 0x5) are read at unaligned addresses, and a write of SLOTS_FREE there gets OKAY and changes nothing. One job then runs.
+     - csr access with address bits 1:0 set, status 0
+   * - csr_read_write
+     - Reads of CODE_STATUS, LLR_READ_SELECT, RECIPE_VALID, CAL_SCALE and SLOTS_FREE, each met by a write of CODE_ADDR, a DIE_CLASS entry, TRACK_SELECT, IRQ_ENABLE or LLR_READ_SELECT whose address and data are offered 0 to 2 cycles after the read's address (nine placements each), with the data of every write differing from that of the write before it. No assertion may fire, each read must return the value read just before it and each write must read back. The number of writes whose address and data were both taken within two cycles after the read's address is printed. One job then runs.
+     - status 0
+   * - exokay
+     - Two jobs each with the host answering every descriptor read beat with EXOKAY, then every completion write, then every data write. Each job must complete corrected with nothing halted, no FETCH_ERROR or COMPLETION_ERROR may be raised, and JOBS_COMPLETED must count every completion, since EXOKAY counts as success (interface specification, section "Top-level ports").
+     - descriptor reads answered EXOKAY, completion writes answered EXOKAY, data writes answered EXOKAY, status 0
+   * - budget_hold
+     - ITER_DEFAULT of 30 and ITER_MAX of 63. A job with an iteration field of 40 on random data (misdirected reads of both replicas, one pass), whose senses are answered after 600 cycles, has ITER_MAX written to 10 about 100 cycles after its first sense request. Its completion must report 40 iterations, because the budget is formed when the descriptor is accepted (design document, section "Iteration budget"), and the same round with a field of 0 must report 30. With the registers held, a field of 0 and ITER_MAX of 20 must report 20, as the default is clamped like the field. The model forms each budget when the job is submitted, and the test checks that it gives these figures.
+     - ITER_MAX lowered while a job waits for its senses
+   * - cq_move
+     - Without a write of CQ_BASE or CQ_SIZE since posting halted, HALT_CLEAR bit 1 writes every failed entry again, in order, with its original index and phase. After such a write, it writes the failed entries as the next entries of the new ring, in order, at CQ_TAIL with its phase, advancing CQ_TAIL and waiting for room as any completion does. The ring checker follows both rules. In the first round a ring of 8 entries takes six jobs, whose first completion write (entry 0, phase 1) gets SLVERR. Once every completion write has its response and firmware has consumed what was written, it writes CTRL = 1, a new CQ_BASE, CQ_SIZE = 3 (8 entries) and CQ_HEAD = 0, then HALT_CLEAR = 2 and CTRL = 3, and consumes entries as usual. In the second round a ring of 4 entries takes six completions, so that the first completion of four more jobs fails at entry 2 of the second lap (phase 0), and the ring is moved to 2 entries, which have no index 2. Every tag must get exactly one completion, and no entry may lie outside its ring or be written over one not yet consumed.
+     - completion write failed, failed completion written to a moved ring, completion ring wrap
+   * - reset_decode
+     - Ten rounds, each a job with a budget of 30 on random data (misdirected reads of both replicas) and on the model's test code of Z 128, Mb 4 and Nb 20 whose information columns lie in three consecutive layers, so that the decode runs its whole budget. 100 to 300 cycles after both of its packets have ended, i_rst_n is held low for 2 cycles, or for 1 in every second round, and the block is then brought up again without a further reset (reset values checked, code loaded, rings set). No assertion may fire. Three jobs after the last round must decode as the model does.
+     - job dropped by reset, status 0
 
 
 Every test ends by comparing JOBS_ACCEPTED, JOBS_REJECTED, JOBS_COMPLETED, SHORT_PACKETS, LONG_PACKETS, DROPPED_PACKETS, LATE_RESPONSES, TIMEOUTS, STATUS, CQ_TAIL, SQ_HEAD, SLOTS_FREE and FLASH_CREDITS with the counts of the testbench, and checks that every accepted tag got exactly one completion and every rejection was posted.

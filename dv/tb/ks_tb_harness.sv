@@ -119,7 +119,7 @@ module ks_tb_harness #(
   initial begin
     build_t build;
     ks_env env;
-    ks_largest_tests tests;
+    ks_rule_tests tests;
     static longint unsigned seed = SEED;
     static string test_name = TEST;
     void'($value$plusargs("tb_seed=%d", seed));

@@ -323,5 +323,6 @@ package ks_tb_pkg;
   `include "ks_tests_rings.svh"
   `include "ks_tests_channel.svh"
   `include "ks_tests_largest.svh"
+  `include "ks_tests_rules.svh"
 
 endpackage
