@@ -342,7 +342,7 @@ class ks_rule_tests extends ks_largest_tests;
     join_none
     for (int i = 0; i < earlier; i++) jobs.push_back(env.new_job(i + 1, 1));
     if (earlier > 0) fw.submit(jobs);
-    env.wait_done();
+    env.wait_done(40000);
 
     // first completion write refused, interrupts masked
     fw.stop_reaper();
@@ -399,7 +399,7 @@ class ks_rule_tests extends ks_largest_tests;
     fork
       fw.reaper();
     join_none
-    env.wait_done();
+    env.wait_done(40000);
     while (sb.posted_index.size() != 0) @(posedge env.vif.clk);
     if (sb.failed_index.size() != 0) tb_error($sformatf("%0d failed entries never written again", sb.failed_index.size()));
     fw.read_ok(R_STATUS, value);
