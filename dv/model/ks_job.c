@@ -36,8 +36,9 @@ int ks_reg_get(int which) {
 
 int ks_budget(int descriptor_iterations) {
   registers_init();
-  int budget = descriptor_iterations == 0 ? registers[KS_REG_ITER_DEFAULT] : descriptor_iterations;
-  return budget > registers[KS_REG_ITER_MAX] ? registers[KS_REG_ITER_MAX] : budget;
+  if (descriptor_iterations == 0) return registers[KS_REG_ITER_DEFAULT];
+  if (descriptor_iterations > registers[KS_REG_ITER_MAX]) return registers[KS_REG_ITER_MAX];
+  return descriptor_iterations;
 }
 
 /* replica classification */

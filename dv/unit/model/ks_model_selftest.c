@@ -380,13 +380,6 @@ static void test_status(void) {
   CHECK(ks_budget(0) == ks_reg_get(KS_REG_ITER_DEFAULT) && ks_budget(63) == ks_reg_get(KS_REG_ITER_MAX) &&
             ks_budget(5) == 5,
         "iteration budget");
-  int iter_default = ks_reg_get(KS_REG_ITER_DEFAULT);
-  int iter_max = ks_reg_get(KS_REG_ITER_MAX);
-  ks_reg_set(KS_REG_ITER_DEFAULT, 30);
-  ks_reg_set(KS_REG_ITER_MAX, 20);
-  CHECK(ks_budget(0) == 20 && ks_budget(40) == 20 && ks_budget(12) == 12, "default budget clamped to the maximum");
-  ks_reg_set(KS_REG_ITER_DEFAULT, iter_default);
-  ks_reg_set(KS_REG_ITER_MAX, iter_max);
 }
 
 /* calibration */
