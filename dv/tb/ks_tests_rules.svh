@@ -312,13 +312,14 @@ class ks_rule_tests extends ks_largest_tests;
   endtask
 
   // completions written before the halt, wherever they lie
-  task consume_written();
+  task consume_written(output int count);
     int indices[$];
     foreach (sb.written[index]) if (!(index inside {sb.failed_index})) indices.push_back(index);
     foreach (indices[i]) begin
       sb.on_reap(indices[i], fw.ring_entry(indices[i]));
       fw.reaped++;
     end
+    count = indices.size();
   endtask
 
   // The ring holds 2**ring_log entries and takes earlier completions first, so that the failed
@@ -330,6 +331,7 @@ class ks_rule_tests extends ks_largest_tests;
     longint unsigned start;
     int failed_index;
     int failed_phase;
+    int consumed;
 
     fw.stop_reaper();
     fw.write_ok(R_CTRL, 0);
@@ -371,9 +373,9 @@ class ks_rule_tests extends ks_largest_tests;
     if (!data_acked(jobs)) tb_error("data of the jobs behind the halt not written");
     while (sb.posted_index.size() != 0 || mem.b_pending.size() != 0 || mem.b_driving) @(posedge env.vif.clk);
     repeat (50) @(posedge env.vif.clk);
+    consume_written(consumed);
     $display("[%0d] cq_move: entry %0d of phase %0d failed, %0d entries failed, %0d written before the halt", cycle,
-             failed_index, failed_phase, sb.failed_index.size(), sb.written.num());
-    consume_written();
+             failed_index, failed_phase, sb.failed_index.size(), consumed);
     mem.write_error.delete();
     fw.write_ok(R_IRQ_STATUS, '1);
 
