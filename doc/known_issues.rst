@@ -23,6 +23,9 @@ Weaknesses
 - A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
 - The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 - Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
+- Runs of short packets on one port can hold tready low for longer than the bound N that the specification gives for the packet after a cut one, and the specification gives no bound for them. A probe on a copy of tb_ingest_channel under the simulator, outside the suite and on the test codes at the full-rate limits only, saw 24 cycles for four one-column packets at Z of 128 before a whole packet, 22 and 26 cycles for a whole packet, a one-column packet and a one-beat packet at Z of 128 and 256, and up to 35 cycles in random sequences. N and the rate of one-beat packets (interface specification, section "Sense streams") come from reading the ingest and from that probe, and no test of the suite checks them. The sense-path design document, section "Ingest port", names the one-beat wait only after a packet end, and whether the beats of a drained packet also start it was not checked.
+- A failed completion entry whose write is still waiting for its response when CQ_BASE or CQ_SIZE is written, and fails after that, is written as an entry of the new ring by the rule of region 0x0. ks_front_post handles it with the same counters as a failure before the move, but no test issues the move with a response outstanding, and a successful late response to the old ring still counts in JOBS_COMPLETED, which the specification does not state. tb_front_end moves the ring only after every response has come, and has no case of two failed entries retried back to back at their own indices.
+- The top-level testbench forms a job's iteration budget from the registers when the job is submitted, not when the block accepts it. A write of ITER_DEFAULT or ITER_MAX between the two would be modelled wrongly, and no test makes one. The assertion a_budget of ks_front_check, which holds every accepted budget between 1 and ITER_MAX, is simulation-only, and the tag proof reads the unit with its assertions left out. Behind the front end only the decoder's a_budget checks that a budget is not 0, and tb_seq, which has no ITER registers at its ports since the budget is formed at the accept, cannot test a register write after the accept, so that is tested at the top level alone (tb_top_budget_hold).
 
 Verification gaps
 -----------------
@@ -63,6 +66,10 @@ Verification gaps
 - The tracking tests write TRACK_OFFSET and TRACK_CTRL only with no job in flight, and count frames only while no move is pending or running, because the model serves a move only when the registers show it done. A frame added in the cycle of a write, or while another class's move runs, is not exercised at the top level.
 - tb_top_track_recipe screens its frames with the model before submission and keeps only those that pass 0 at zero offsets does not decode, taking both weight codes as 3. The screen is the test's own choice of stimulus and checks nothing.
 - In tb_seq, the exact cycle at which a change pulse stops reaching a starting pass is checked only by the issue-window test, which sweeps the pulse around pass 0 of a lone job on an idle sequencer. In the last random run, where pulses meet passes under load, the testbench cannot see the prepare stage and allows each sense any mirror contents held between the end of the pass before and 5 cycles before the sense leaves. A sequencer that took the mirror some cycles early or late there would pass it. The assertion a_sense_rule holds every sense to the mirror value registered in its prepare stage in every run.
+- The register, response and budget rules of the front end and the decoder's look-back checks across a short reset are tested at the top level on the small build only (tb_top_csr_unaligned, tb_top_csr_read_write, tb_top_exokay, tb_top_budget_hold, tb_top_cq_move and tb_top_reset_decode), with the large build's front end and decoder core covered by their unit tests. tb_top_csr_read_write counts, but does not require, the writes taken within two cycles of a waiting read (192 in its run), so a block that held o_csr_wready low while a read waits would pass it without the case it was written for. tb_top_reset_decode met the fault before its mend only with the one-cycle resets of two of its rounds on seed 1, and tb_top_budget_hold times its write of ITER_MAX from the first sense request, as the accept is not seen at the ports. A read waiting in a unit other than the front end while a write is taken is tested by tb_ks_csr_slave alone.
+- The assertions that now require i_rst_n in their antecedents in ks_ingest, ks_soft_buffer, ks_code_check, ks_seq_regs, ks_seq_engine and ks_csr_slave were found by reading the look-back properties (test plan, section "Assertions of the RTL"), and no test resets those units for one cycle under traffic. Properties without a look-back were not read for an attempt that starts in the last cycle of a one-cycle reset. The equivalence proof of mutant M060 holds a read request's write data stable until its acknowledge, which the register bus no longer promises. By reading, M060 stays equivalent, because the mutated register matters only on a write.
+- Row D41 of the test plan's deliberate test bugs plants a change of a field that the sequencer no longer has since the budget is formed at the accept, so it cannot be applied as written.
+- tb_front_end run without a random start state fires a_lookup of the tag table's property module 1,171 times at its start (seed 14), on the RTL before the front end's latest changes as well. The suite runs it from a random start state only, where it passes, and the cause was not found.
 
 Implementation
 --------------
