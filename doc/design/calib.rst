@@ -95,7 +95,7 @@ The claim registers also take the sense record of each replica (hard offset and 
 Tracking counts
 ~~~~~~~~~~~~~~~
 
-The weak-band sums of each replica are registered in the commit's first cycle from its frame counts. L_r is the count of pattern 5 with bit 0 plus that of pattern 2 with bit 1, and H_r the count of pattern 4 with bit 1 plus that of pattern 3 with bit 0. Their sum over both replicas is registered as well, so the addition needs one saturating 24-bit adder per replica path.
+The weak-band sums L_r and H_r of each replica are registered from its frame counts in every cycle in which the commit machine is idle, so they hold the counts of the commit's first cycle through the commit. L_r is the count of pattern 5 with bit 0 plus that of pattern 2 with bit 1, and H_r the count of pattern 4 with bit 1 plus that of pattern 3 with bit 0. Their sums over both replicas are registered in the commit's first cycle from the registered L_r and H_r of the cycle before. This gives the same sums, because the frame counts stay unchanged from the end of counting until the claim is freed, and the commit starts a cycle after the end of counting at the earliest. An assertion of ks_cal_track checks this at every commit start. The registered sums keep an add of four counts out of the path from the count registers. The addition thus needs one saturating 24-bit adder per replica path.
 
 The tracking addition takes place in the cycle in which the frame is added (COMMIT_END without a CLEAR, the cycle in which CAL_FRAMES steps), if the enable is set at the start of that cycle. Replica A is taken first. A replica with a nonzero weight code and a level read whose class has no pending move sets A of its class to its hard offset if A is not set, and adds L_r and H_r to the class if its hard offset equals A. Replica B compares with the anchor that A set in the same cycle when both are in one class, and the two additions are then made in one step. A is set in that cycle, while the saturated sums of L and H are registered and written into the class in the next cycle, so the new A can be read from the following cycle and the new L and H from the cycle after. The sums are written a cycle late because the 32-way selection, the saturating add and the write of 32 classes did not meet the clock in one cycle in the large build (``make synth``). For the same reason the counts of the claimed classes are selected into registers a cycle before the addition, with a flag for a class cleared in that cycle, since between two additions a class changes only by a clear. A write of TRACK_OFFSET of the class or CLEAR in the cycle of the addition or the next drops the registered sums.
 

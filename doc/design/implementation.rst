@@ -175,6 +175,7 @@ scoreboard lookup to the scoreboard readers     The scoreboard entry of the head
 calibration class total                         The low and the high halves of the 16 counts of a class are summed by two trees of two-input adders, one level a cycle. The halves are joined in a fifth cycle and compared with the minimum count in a sixth, long before the class is written. No adder is wider than 20 bits.
 reset register to the port handshakes           Each of the front end, the host master, the sequencer, the sense path and the decoder cores has a reset register of its own, so the reset gate of a valid or ready output hangs on a net of one unit.
 calibration count store                         The saturated sums of a class are registered a cycle before the write, in the register that holds the class read for the add, and the write enable of the RAM is a register too, so no adder drives a macro pin. Synthesized alone, ks_calib had 28 ps to spare before the write was registered, on the path from add_r to the write data of a count store macro, and 43 ps after it (48,436 cells). The saturating add into that register then missed the clock by 1 ps in ks_small, so it now takes two cycles. The low 17 bits of each count are summed with the frame count and registered with their carry, and in the next cycle the carry is added into the high 15 bits, which saturate the count. A commit of a class takes a cycle more. With the split, ks_small meets the clock with 2 ps to spare elsewhere (``make synth-unit UNIT=ks_small``), and no register of the count store is among the 500 latest endpoints of its timing with ideal clocks, which end at -4.4 ps.
+frame counts to the sums of both replicas       The weak-band sums of each replica are registered while the commit machine is idle, and their sums over both replicas are added from these registers at the commit start (calibration design, section "Tracking counts"). The add of four frame counts, which followed the count registers across the unit and missed the clock by 28 ps in ks_large, is thus split over two cycles. Synthesized alone with ideal clocks, ks_calib gives the latest of these sums (low_both_r bit 17) 174 ps to spare before the change and 366 ps after it.
 =============================================== ============================================================
 
 Every valid and ready output of a unit keeps its gate on the internal reset, and ks_top_glue adds the gate on i_rst_n at the ports (see Constraints).

@@ -231,18 +231,18 @@ module ks_cal_track
         (!enable_r || (i_record[r].level && i_record[r].hard == offset_r[i_class[r]]));
   end
 
-  // The weak-band sums are taken at the commit start, when the frame counts are final, so the
-  // addition itself needs one adder per replica.
+  // The pair sums follow the frame counts while the commit machine is idle. The counts are final
+  // a cycle before the commit start, so the sum of both replicas is added from the pair sums.
   always_ff @(posedge i_clk) begin
-    if (i_commit_start) begin
+    if (i_commit_quiet || i_commit_start) begin
       for (int r = 0; r < REPLICAS; r++) begin
         low_add_r[r]  <= SUM_W'(i_counts[r][BIN_LOW_UPPER]) + SUM_W'(i_counts[r][BIN_LOW_LOWER]);
         high_add_r[r] <= SUM_W'(i_counts[r][BIN_HIGH_UPPER]) + SUM_W'(i_counts[r][BIN_HIGH_LOWER]);
       end
-      low_both_r <= BOTH_W'(i_counts[0][BIN_LOW_UPPER]) + BOTH_W'(i_counts[0][BIN_LOW_LOWER]) +
-          BOTH_W'(i_counts[1][BIN_LOW_UPPER]) + BOTH_W'(i_counts[1][BIN_LOW_LOWER]);
-      high_both_r <= BOTH_W'(i_counts[0][BIN_HIGH_UPPER]) + BOTH_W'(i_counts[0][BIN_HIGH_LOWER]) +
-          BOTH_W'(i_counts[1][BIN_HIGH_UPPER]) + BOTH_W'(i_counts[1][BIN_HIGH_LOWER]);
+    end
+    if (i_commit_start) begin
+      low_both_r  <= BOTH_W'(low_add_r[0]) + BOTH_W'(low_add_r[1]);
+      high_both_r <= BOTH_W'(high_add_r[0]) + BOTH_W'(high_add_r[1]);
     end
   end
 
@@ -581,6 +581,13 @@ module ks_cal_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_track_valid |-> $past(
       firmware_change || move_apply
   ));
+
+  for (genvar r = 0; r < REPLICAS; r++) begin : g_pair_sums
+    a_pair_sums_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_start |->
+        low_add_r[r] == SUM_W'(i_counts[r][BIN_LOW_UPPER]) + SUM_W'(i_counts[r][BIN_LOW_LOWER]) &&
+        high_add_r[r] == SUM_W'(i_counts[r][BIN_HIGH_UPPER]) + SUM_W'(i_counts[r][BIN_HIGH_LOWER]));
+  end
 
   // cancel phases: pending only, step arithmetic, waiting for the tables, entries written,
   // change held
