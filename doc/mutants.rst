@@ -6,7 +6,7 @@ The mutation tests measure whether the unit tests notice a small fault in the RT
 Table and runner
 ----------------
 
-The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The first 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Rows M031 to M034 were added with ``dv/scripts/mutants.py draw --count 4 --seed 20261220 rtl/dec/ks_dec_forward.sv`` over the forward stage of the decoder core, and rows M035 to M039 with ``dv/scripts/mutants.py draw --count 5`` over the calibration files (``rtl/calib``, package excluded). Rows M040 to M049 were added with ``dv/scripts/mutants.py draw --count 10 --seed 20261220 rtl/dec/ks_dec_slice.sv rtl/dec/ks_dec_spine.sv`` over the lane slice and the spine of the decoder core. Rows M050 and M051 were added with ``dv/scripts/mutants.py draw --count 2 --seed 20261220 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv`` when the soft buffer was rebuilt from slot slices, in place of M011, which left the table then because its line is gone. Both fell on ks_soft_buffer. Their lines are gone since the soft buffer gained one shared write channel, and rows M063 and M064 were drawn in their place with ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. Both fell on ks_soft_buffer again, and were given tb_sense_path, the test that instantiates the soft buffer, in place of the unit's first test, tb_code_table. Row M063 left the table when the soft buffer gained one read port and one read tree, because its line is gone, and row M065 was drawn in its place with ``dv/scripts/mutants.py draw --count 1 --seed 20261222 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. It fell on ks_soft_buffer and was given tb_sense_path for the same reason. Rows M066 to M073 were drawn with ``dv/scripts/mutants.py draw --count 8 --seed 20261222 --since 68e9eae`` over the calibration and sequencer files that read-threshold tracking changed (ks_cal_track, ks_calib, ks_seq_engine, ks_seq_regs and ks_seq), keeping to the lines that the feature added or changed since commit 68e9eae, the RTL before it. All eight fell on calibration, four of them on control lines. They were given tb_calib_track, the unit test of tracking, in place of the unit's first test. Row M025 left the table when the register slave replaced its line in the code table. Rows M060 to M062 were drawn with ``dv/scripts/mutants.py draw --count 1 --seed 20261221 rtl/ingest/ks_code_table.sv``, which keeps the share of the ingest unit, and ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/common/ks_csr_slave.sv`` over the register slave, and renumbered from M040 to M042. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows. Rows M024, M026 and M031 to M034 left the table when the decoder core was built of lane slices and a spine. Their lines, in ks_dec_core, ks_dec_qfifo and ks_dec_forward, are gone, and the forward stage is no longer a module of its own.
+The table ``dv/mutants/mutants.tsv`` has one row for each mutant, with its id, unit, file, line, the old and the new text of the line, and the test that should catch it. The first 30 rows were drawn once with ``dv/scripts/mutants.py draw --count 30 --seed 20261220`` over the unit RTL files, packages excluded. Rows M031 to M034 were added with ``dv/scripts/mutants.py draw --count 4 --seed 20261220 rtl/dec/ks_dec_forward.sv`` over the forward stage of the decoder core, and rows M035 to M039 with ``dv/scripts/mutants.py draw --count 5`` over the calibration files (``rtl/calib``, package excluded). Rows M040 to M049 were added with ``dv/scripts/mutants.py draw --count 10 --seed 20261220 rtl/dec/ks_dec_slice.sv rtl/dec/ks_dec_spine.sv`` over the lane slice and the spine of the decoder core. Rows M050 and M051 were added with ``dv/scripts/mutants.py draw --count 2 --seed 20261220 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv`` when the soft buffer was rebuilt from slot slices, in place of M011, which left the table then because its line is gone. Both fell on ks_soft_buffer. Their lines are gone since the soft buffer gained one shared write channel, and rows M063 and M064 were drawn in their place with ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. Both fell on ks_soft_buffer again, and were given tb_sense_path, the test that instantiates the soft buffer, in place of the unit's first test, tb_code_table. Row M063 left the table when the soft buffer gained one read port and one read tree, because its line is gone, and row M065 was drawn in its place with ``dv/scripts/mutants.py draw --count 1 --seed 20261222 rtl/ingest/ks_soft_slot.sv rtl/ingest/ks_soft_buffer.sv``. It fell on ks_soft_buffer and was given tb_sense_path for the same reason. Rows M066 to M073 were drawn with ``dv/scripts/mutants.py draw --count 8 --seed 20261222 --since 68e9eae`` over the calibration and sequencer files that read-threshold tracking changed (ks_cal_track, ks_calib, ks_seq_engine, ks_seq_regs and ks_seq), keeping to the lines that the feature added or changed since commit 68e9eae, the RTL before it. All eight fell on calibration, four of them on control lines. They were given tb_calib_track, the unit test of tracking, in place of the unit's first test. Row M067 left the table when the weak-band sum of both replicas came to be added from registered pair sums, because its line is gone, and row M074 was drawn in its place with ``dv/scripts/mutants.py draw --count 1 --seed 20261222 --since 51ada02 rtl/calib/ks_cal_track.sv`` over the lines of that change. It fell on a data line, as no control line changed, and was given tb_calib_track, as the other tracking rows. Row M025 left the table when the register slave replaced its line in the code table. Rows M060 to M062 were drawn with ``dv/scripts/mutants.py draw --count 1 --seed 20261221 rtl/ingest/ks_code_table.sv``, which keeps the share of the ingest unit, and ``dv/scripts/mutants.py draw --count 2 --seed 20261221 rtl/common/ks_csr_slave.sv`` over the register slave, and renumbered from M040 to M042. Half of the lines come from control logic (processes and assignments that name a state, valid, ready, count, busy or grant signal) and half from the rest. The fault of each line is the first that applies from a fixed list of operators, tried from a place that depends on the row. The operators swap a comparison or logic operator (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``), flip a constant, drop a term or invert a condition. The table is fixed. A row leaves it only if its line is gone or the mutant does not build, and later draws only add rows. Rows M024, M026 and M031 to M034 left the table when the decoder core was built of lane slices and a spine. Their lines, in ks_dec_core, ks_dec_qfifo and ks_dec_forward, are gone, and the forward stage is no longer a module of its own.
 
 ``make mutants`` runs every row of the units listed in ``dv/mutants/units.txt``. For each row the runner copies ``rtl/`` and ``dv/``, replaces the line, builds the test and runs it under the simulator from a random initial state of the unit, as ``make test`` does. A mutant is killed when its test fails and survives when the test passes. A survivor must get a test that kills it or a proof that it is equivalent to the RTL. At most two survivors may be waived instead, each with a reason in ``dv/mutants/waivers.txt``. The runner reports a waived mutant as waived, and a mutant whose proof has passed as equivalent without running its test. ``make mutants`` fails on any survivor, and on any mutant that does not build, whose line is gone or whose test hits the wall-clock limit.
 
@@ -367,13 +367,6 @@ Forming the iteration budget once at the accept moved the lines of M001, M009, M
      - ``if (store_write) class_valid_r[commit_class_r] <= 1'b0;``
      - tb_calib_track
      - killed
-   * - M067
-     - calib
-     - rtl/calib/ks_cal_track.sv:245
-     - ``BOTH_W'(i_counts[1][BIN_HIGH_UPPER]) + BOTH_W'(i_counts[1][BIN_HIGH_LOWER]);``
-     - ``BOTH_W'(i_counts[1][BIN_HIGH_UPPER]) - BOTH_W'(i_counts[1][BIN_HIGH_LOWER]);``
-     - tb_calib_track
-     - killed
    * - M068
      - calib
      - rtl/calib/ks_cal_track.sv:548
@@ -416,6 +409,13 @@ Forming the iteration budget once at the accept moved the lines of M001, M009, M
      - ``assign limited = scaled >= SCALED_W'(move_step_max_r) ? move_step_max_r : scaled[TRACK_STEP_W-1:0];``
      - tb_calib_track
      - equivalent
+   * - M074
+     - calib
+     - rtl/calib/ks_cal_track.sv:237
+     - ``if (i_commit_quiet || i_commit_start) begin``
+     - ``if (!(i_commit_quiet || i_commit_start)) begin``
+     - tb_calib_track
+     - killed
 
 M050 first survived tb_sense_path and was then killed by an assertion of ks_soft_buffer on the slot of a granted write. Its line, like that of M051, went with the port registers when the soft buffer gained its shared write channel.
 
