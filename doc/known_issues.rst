@@ -26,6 +26,7 @@ Weaknesses
 - Runs of short packets on one port can hold tready low for longer than the bound N that the specification gives for the packet after a cut one, and the specification gives no bound for them. A probe on a copy of tb_ingest_channel under the simulator, outside the suite and on the test codes at the full-rate limits only, saw 24 cycles for four one-column packets at Z of 128 before a whole packet, 22 and 26 cycles for a whole packet, a one-column packet and a one-beat packet at Z of 128 and 256, and up to 35 cycles in random sequences. N and the rate of one-beat packets (interface specification, section "Sense streams") come from reading the ingest and from that probe, and no test of the suite checks them. The sense-path design document, section "Ingest port", names the one-beat wait only after a packet end, and whether the beats of a drained packet also start it was not checked.
 - A failed completion entry whose write is still waiting for its response when CQ_BASE or CQ_SIZE is written, and fails after that, is written as an entry of the new ring by the rule of region 0x0. ks_front_post handles it with the same counters as a failure before the move, but no test issues the move with a response outstanding, and a successful late response to the old ring still counts in JOBS_COMPLETED, which the specification does not state. tb_front_end moves the ring only after every response has come, and has no case of two failed entries retried back to back at their own indices.
 - The top-level testbench forms a job's iteration budget from the registers when the job is submitted, not when the block accepts it. A write of ITER_DEFAULT or ITER_MAX between the two would be modelled wrongly, and no test makes one. The assertion a_budget of ks_front_check, which holds every accepted budget between 1 and ITER_MAX, is simulation-only, and the tag proof reads the unit with its assertions left out. Behind the front end only the decoder's a_budget checks that a budget is not 0, and tb_seq, which has no ITER registers at its ports since the budget is formed at the accept, cannot test a register write after the accept, so that is tested at the top level alone (tb_top_budget_hold).
+- A claimed frame's slot is released when its counting ends, while the claim stays until its commit ends. Calibration matches a read to the claim by tag and slot and the decided and reading flags alone, so a later job of the same tag on the same slot, read while the commit waits behind a derivation, could restart the frame counts of the pending commit. This was found by reading and is not confirmed. No test reaches it, and the assertion a_pair_sums_current of ks_cal_track would see it only in the cycle before the commit start. Requiring an idle commit in the match would close it.
 
 Verification gaps
 -----------------
