@@ -184,7 +184,7 @@ After the decoder core failed global routing and the soft buffer failed placemen
      - Units at the block's own ports (front end, host master, flash port, sense ports, the top's logic) launch and capture at the top's insertion delay, while the block's port budgets sat on the edge at the block's clock pin, which leaves an output such as the AXI write valid about 250 ps for its path.
      - high
      - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner. The interface specification states that the block's port delays count from the clock at its registers, as for a hard block whose integrator drives its clock pin early, and gives that insertion delay at each corner.
-     - Interface specification, section "Timing", with the insertion delay that ``make pnr`` measured (806.8 ps at WC and 527.1 ps at BC, the soft buffer's latest flip-flop); the sign-off run of ``make pnr``: every unit of PNR_UNITS with setup and hold met at WC and at BC, no router violation, and its port clock inside the arrivals at its flip-flops at both corners (ks_front_end: 220.2 ps within 216.7 to 224.3 ps at WC, 128.1 ps within 122.5 to 130.9 ps at BC), and ``make equiv`` over every routed netlist; implementation document, sections "Port clock" and "Sign-off run"
+     - Interface specification, section "Timing", with the insertion delay that ``make pnr`` measured (780.3 ps at WC and 511.2 ps at BC, the soft buffer's latest flip-flop); the sign-off run of ``make pnr``: every unit of PNR_UNITS with setup and hold met at WC and at BC, no router violation, and its port clock inside the arrivals at its flip-flops at both corners (ks_front_end: 220.2 ps within 216.7 to 224.3 ps at WC, 128.1 ps within 122.5 to 130.9 ps at BC), and ``make equiv`` over every routed netlist; implementation document, sections "Port clock" and "Sign-off run"
    * - 21
      - Calibration reads a claimed frame's 128 information columns one a cycle ahead of loads. A load that meets them takes 154 + 128 = 282 cycles, not the stated figure.
      - low

@@ -87,11 +87,11 @@ output, latest                  500.0 ps          an output settles at least thi
 output, earliest                83.3 ps           an output holds for at least this long after the clock edge
 input drive                     BUFx2_ASAP7_75t_R every input is driven as by this cell (RVT), at both corners
 output load                     10 fF             every output drives this load, at both corners
-insertion delay at WC           806.8 ps          from i_clk to the latest register of a unit
-insertion delay at BC           527.1 ps          from i_clk to the latest register of a unit
+insertion delay at WC           780.3 ps          from i_clk to the latest register of a unit
+insertion delay at BC           511.2 ps          from i_clk to the latest register of a unit
 =============================== ================= ===============================================================
 
-The insertion delay is that of the largest clock tree of a unit in the layouts of ``make pnr`` (implementation document, section "Sign-off run"), the tree of ks_soft_buffer, which reaches its registers 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC. The top balances its tree to the registers of every unit, so the block's insertion delay is that of its largest unit at each corner. The units that face the block's ports have smaller trees of their own, ks_seq the largest of them (325.0 to 350.5 ps at WC, 186.7 to 206.8 ps at BC). The registers inside the leaf blocks of ks_soft_buffer and ks_dec_core lie behind the blocks' own trees, and their parents time them through the blocks' models, so they have no part in the port budgets.
+The insertion delay is that of the largest clock tree of a unit in the layouts of ``make pnr`` (implementation document, section "Run with port drive and load"), the tree of ks_soft_buffer, which reaches its registers 700.9 to 780.3 ps after i_clk at WC and 382.7 to 511.2 ps at BC. The top balances its tree to the registers of every unit, so the block's insertion delay is that of its largest unit at each corner. The units that face the block's ports have smaller trees of their own, ks_seq the largest of them (337.0 to 362.3 ps at WC, 195.2 to 217.7 ps at BC). The registers inside the leaf blocks of ks_soft_buffer and ks_dec_core lie behind the blocks' own trees, and their parents time them through the blocks' models, so they have no part in the port budgets.
 
 Job flow
 --------

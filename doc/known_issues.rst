@@ -75,8 +75,8 @@ Verification gaps
 Implementation
 --------------
 
-- The synthesis estimates of both builds leave small margins that a change in another unit can take. On the RTL with read-threshold tracking ``make synth`` gives ks_large 55 ps to spare (1,532,881 cells) and ``make synth-unit UNIT=ks_small`` 24 ps (653,892 cells). On the way there ks_small missed the clock by 41 ps after the syndrome accumulator's queues returned to six entries, a change in the sense path that moved the flat synthesis of an unchanged decoder path (the same RTL with that change alone missed by 48 ps), and ks_large missed by 341 ps when a select written as a loop of compares was built as a chain in the large build only (design document, section "Results" under "Synthesis" of the implementation). ``make load`` has not been run on this RTL, whose decoder cycles are unchanged by the registered scoreboard lookup (``make test-one TB=tb_dec_core``).
-- ks_soft_buffer is laid out at its full size without the flow's design repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``), because at the full size that repair buffered 42,724 nets running into or over the slices and left global routing over capacity. The layout of the release therefore kept 917 pins above the library's largest transition of 320 ps in the flow's final report, the worst at 490.5 ps, at read-word outputs of the slices and at inputs of buffers that the repairs added. ``make pnr-check`` now fails a unit on any pin above its transition or capacitance limit at WC or at BC, so the soft buffer's settings repair slews and loads after global routing on the nets within 20% of a limit alone (design document, section "Slews and loads" of the implementation). The one attempt with that repair so far (``make pnr-layout UNIT=ks_soft_buffer``, resumed from the clock tree by the flow's own make call after the first run was ended for want of memory) routed without a violation and met setup and hold at both corners (93.5, 20.1, 406.8 and 14.9 ps), but kept 11 pins above 320 ps at WC, the worst at 367.8 ps, and 1 at BC at 321.0 ps, each the input of a buffer that a repair added. ``make pnr-check`` fails it. The second attempt, within ``make -j3 pnr PNR_CORES=2`` on the current RTL, took the nets within 30% of a limit in its last repair and kept 14 pins above 320 ps at WC, the worst at 376.0 ps, and none at BC, with setup and hold met at both corners (design document, section "Run on the current RTL" of the implementation). Both attempts miss, so ``make pnr`` fails ks_soft_buffer, and the best figure is the first attempt's 12 pins. Each is the input of a buffer that a repair added, where the extracted wires of the final layout give a slower edge than the global routes on which the repair kept its margin. A repair on the extracted wires of the routed layout, or stronger drivers placed by the floorplan, is the next step before tape-out.
+- The synthesis estimates of both builds leave small margins that a change in another unit can take. On the current RTL ``make synth`` gives ks_large 2 ps to spare (1,530,304 cells) and ``make synth-unit UNIT=ks_small`` 13 ps (651,434 cells). On the way there ks_large missed the clock by 28 ps on calibration's weak-band sum of both replicas, a path of an unchanged unit that had kept 55 ps, after the front end's mends and the port drive and load of the constraints, and the sum is now added from registered pair sums. Earlier, ks_small missed by 41 ps after the syndrome accumulator's queues returned to six entries, a change in the sense path that moved the flat synthesis of an unchanged decoder path, and ks_large missed by 341 ps when a select written as a loop of compares was built as a chain in the large build only (design document, section "Results" under "Synthesis" of the implementation). ``make synth-unit UNIT=ks_calib`` gives calibration alone 5 ps to spare on its own port budgets, on the same-class select into the frame counts' add. ``make load`` has not been run on this RTL, whose decoder cycles are unchanged since the registered scoreboard lookup (``make test-one TB=tb_dec_core``).
+- ks_soft_buffer is laid out at its full size without the flow's design repair after global routing (``SKIP_INCREMENTAL_REPAIR=1``), because at the full size that repair buffered 42,724 nets running into or over the slices and left global routing over capacity. The layout of the release therefore kept 917 pins above the library's largest transition of 320 ps in the flow's final report, the worst at 490.5 ps, at read-word outputs of the slices and at inputs of buffers that the repairs added. ``make pnr-check`` now fails a unit on any pin above its transition or capacitance limit at WC or at BC, so the soft buffer's settings repair slews and loads after global routing on the nets within 20% of a limit alone (design document, section "Slews and loads" of the implementation). The one attempt with that repair so far (``make pnr-layout UNIT=ks_soft_buffer``, resumed from the clock tree by the flow's own make call after the first run was ended for want of memory) routed without a violation and met setup and hold at both corners (93.5, 20.1, 406.8 and 14.9 ps), but kept 11 pins above 320 ps at WC, the worst at 367.8 ps, and 1 at BC at 321.0 ps, each the input of a buffer that a repair added. ``make pnr-check`` fails it. The second attempt, within ``make -j3 pnr PNR_CORES=2`` on the current RTL, took the nets within 30% of a limit in its last repair and kept 14 pins above 320 ps at WC, the worst at 376.0 ps, and none at BC, with setup and hold met at both corners (design document, section "Run on the current RTL" of the implementation). Both attempts miss. On the current RTL, laid out again with the port drive and load of the constraints and the same settings, it kept 1 pin above 320 ps at WC (330.4 ps) and none at BC, with setup and hold met at both corners (147.1, 16.0, 431.1 and 44.9 ps), which is the best figure so far, and ``make pnr`` still fails ks_soft_buffer (design document, section "Run with port drive and load" of the implementation). Each is the input of a buffer that a repair added, where the extracted wires of the final layout give a slower edge than the global routes on which the repair kept its margin. A repair on the extracted wires of the routed layout, or stronger drivers placed by the floorplan, is the next step before tape-out.
 - The timer sets no transition limit on the input pins of the fakeram7 macros, although their Liberty files give a default of 227 ps, so ``make pnr-check`` does not count these pins and no repair of the flow works on them. A probe that put a limit of 320 ps on every pin found 27 macro address and write-data pins above it in the routed ks_soft_slot at WC, the worst at 615.7 ps, and 12 at BC, and none in ks_code_table, ks_slot_alloc or ks_front_end. The other units with macros (ks_seq, ks_calib, ks_dec_slice, ks_dec_core) were not probed. The macros' timing at these pins is read past the range of their tables. A limit there would take ``set_max_transition`` in the constraints, so that every repair of the flow sees it, and a new layout of every unit with macros.
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps).
 - Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized at its full size within ``make pnr``, the soft buffer meets the clock with 39 ps to spare by the estimate, and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.

@@ -89,8 +89,8 @@ ks_csr_absent   37        0       924               ``make synth-unit UNIT=ks_cs
 ks_soft_buffer  54,312    16      39                ``make synth-unit UNIT=ks_soft_buffer``
 ks_soft_slot    3,923     6       501               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
-ks_large        1,532,881 1,306   55                ``make synth``
-ks_small        653,892   343     24                ``make synth-unit UNIT=ks_small``
+ks_large        1,530,304 1,306   2                 ``make synth``
+ks_small        651,434   343     13                ``make synth-unit UNIT=ks_small``
 =============== ========= ======= ================= ===============================
 
 The macros of ks_large are 96 fakeram7_256x256 (soft buffer), 9 fakeram7_2048x39 (code table), 717 fakeregfile_128x64 and 392 fakeregfile_32x46, most of them in the four decoder cores, 84 register files fewer than before the message-sign memories and the schedule copies were packed two entries to a word.
@@ -124,9 +124,15 @@ ks_large        tracking, first       1,575,747 -341              u_spine.u_sche
 ks_large        tracking, indexed     1,529,973 -32               u_calib.track.selected_cleared_r to track.high_r
 ks_large        tracking              1,532,881 55                u_calib.count.counts_r to track.high_both_r
 ks_small        tracking              653,892   24                u_calib.claim_class_r to add_r
+ks_large        port drive            1,529,729 -28               u_calib.count.counts_r to track.low_both_r
+ks_small        port drive            653,101   6                 u_seq.flash_port.serve_valid_r to flash_port.pick_r
+ks_large        pair sums             1,530,304 2                 u_front_end.csr.write_r to u_calib.track.high_r
+ks_small        pair sums             651,434   13                u_writeback.half_valid_r to crc.group_r
 =============== ===================== ========= ================= =================================================
 
 The rows "tracking" are the RTL with read-threshold tracking and the registered scoreboard lookup, on three threads (ks_large) and two (ks_small). On the first of them ks_large missed the clock by 341 ps, on the registered lookup itself: its two 160-way selects were written as loops of compares, which synthesis built in ks_large as a chain of AND-OR cells through all 160 columns (about 40 cells in series), while in ks_small it had built a tree. The selects are now indexed reads (row "tracking, indexed"), and the next miss, 32 ps, was the tracking addition of calibration, from the selected count of the claimed class through the saturating add into the 32 classes' count registers. The sums are now registered and written a cycle later (calibration design, section "Tracking counts"), and on that RTL ks_large meets the clock with 55 ps to spare and ks_small with 24 ps (653,892 cells, with the register of the claimed class into the count store's add as latest path, the path of release 1.0). ``make netsim`` passed on that ks_small netlist, with its job completed in 19,933 cycles and the control outputs known on all 19,923 cycles out of reset.
+
+The rows "port drive" are the RTL with the word decode of every register region, EXOKAY taken as success, the budget formed at the accept and the retry of failed completions after a ring move, synthesized with the port drive and load of the constraints. Neither the calibration unit nor its constraints had changed, yet ks_large missed the clock by 28 ps on the weak-band sum of both replicas, the path that had kept 55 ps, built as a carry-save row and a ripple of 18 full adders. The pair sums of each replica now follow the frame counts while the commit machine is idle, and the sum of both is added from them at the commit start (calibration design, section "Tracking counts"), which gave the path 192 ps more in ``make synth-unit UNIT=ks_calib``. On that RTL, the rows "pair sums", ks_large meets the clock with 2 ps to spare and ks_small with 13 ps, each on a path that the change does not touch. ``make netsim`` passed on that ks_small netlist.
 
 The rows "merged" are the RTL with the decoder core built of lane slices, the soft buffer built of slot slices, the registered requests between units and the count store of calibration written from registers, which closed the miss of 54 ps in ks_large. In ks_small the saturating add that fills the write register of the count store missed the clock by 1 ps. That add now takes two cycles (see "Timing measures in the RTL"), and the rows "split count add" are the merged RTL with this change alone. The changes made to other units at the same time are not in these runs: a register stage at the decoder core's inputs, one shared write channel of the soft buffer and the ingest, and the front end's register region behind the register slave. Each build was synthesized once on each RTL, since synthesis repeats its netlist and figure for the same input. On the split RTL ks_small meets the clock with 2 ps to spare, its latest path being the frame's Z select into a group count of calibration, the latest path of ks_large on the merged RTL. ks_large meets it with 1 ps to spare, on the path from the head entry of the decoder schedule queue to the layer register of the issue stage, in the fourth core. No path of calibration is among the paths of its estimate report. That report also times the decoder core alone, as a module of its own, and there gives -30 ps from i_rst_n to o_done_valid at the core's own port budget and -12 ps from the valid register of the write phase (valid8_r), through four levels of buffers of about 250 pins each, to the write-phase state of a lane slice (wp_state_r). These module figures do not count in the result, which comes from the timing of the whole block, but they are the next paths to watch in the core. On two threads of a machine loaded by other runs, ks_small took 33 minutes of wall time (374 s of processor time, 3.1 GB at the peak) and ks_large 30 minutes (690 s, 6.1 GB). The rows "current" are the RTL that this document describes, with all of these changes in. Both builds meet the clock with 1 ps to spare, ks_large on the Z select of calibration and ks_small on the Z select of the writeback's CRC update, so a few picoseconds in either unit decide the result. The rows "port registers" are the RTL of this document, in which the soft buffer takes the port words into port registers and copies its write channel and read controls for each group of four slices, with a read latency of 7. The soft buffer alone gives 1 ps on the port path from i_rst_n to o_load_rd_ready at its port budgets and 96.5 ps on its latest path between registers.
 
@@ -153,8 +159,8 @@ ks_calib        claim_class_r to add_r                                        sa
 ks_soft_buffer  held_valid_r to channel_data_r                                port register through the channel grant to the write word
 ks_soft_slot    i_channel_write to wdata_r                                    write strobe to the enable of the write word
 ks_top_glue     i_rst_n to o_freq_valid                                       port gate
-ks_large        u_calib.count.z256_r to count.group_count_r                   Z select of the frame to a group count
-ks_small        u_writeback.columns_r to crc.group_r                          last-column compare to a CRC group update
+ks_large        u_front_end.csr.write_r to u_calib.track.high_r               register write through the tracking registers
+ks_small        u_writeback.half_valid_r to crc.group_r                       CRC group update
 =============== ============================================================= ============================================
 
 Timing measures in the RTL
@@ -346,6 +352,33 @@ hold at BC                          no path loses slack           both the drive
 =================================== ============================= ===================================================
 
 The least setup slacks of the earlier run at WC are those of ks_dec_core (30.8 ps), ks_dec_slice (68.4 ps), ks_soft_buffer (73.9 ps) and ks_llr_tables (90.2 ps). Where such a path starts or ends at a port, the repairs of the flow must buffer or size it to keep the slack, and the others keep their margins. ks_front_end and ks_seq are laid out in a second run once their RTL is final, and every other unit in the first, with ``make -k -j3 pnr PNR_CORES=2`` restricted by PNR_UNITS.
+
+The units were laid out in five runs of ``make -k pnr PNR_CORES=2 SYNTH_THREADS=2`` restricted by PNR_UNITS, each on the RTL and constraints of this document for the units it laid out, while the machine's other cores ran simulations and synthesis. The first, with ``-j3``, laid out every unit but ks_front_end and ks_seq. In it the lane slice, then laid out with the drive and load as well, missed setup at WC by 8.6 ps on an input path (i_aligned[73] into q_r[74]) behind the hold buffers that its inputs need under the parent's tree, so ks_dec_core was not laid out, and the soft buffer's run was stopped, as its slot slice had been laid out with the drive and load. With the leaf constraints back to port delays alone, the second run (``-j2``) laid out ks_soft_buffer and ks_dec_core from their leaf blocks, the third ks_seq and the fourth ks_front_end once their RTL was final, and the fifth ks_calib again after its pair sums were registered (section "Timing measures in the RTL"). Every unit and both leaf blocks passed ``make pnr-check`` but ks_soft_buffer, which routed without a violation and met setup and hold at both corners but kept one pin above the transition limit of 320 ps at WC, the input of a buffer that a repair added (330.4 ps), and none at BC (known issues). The leaf blocks, whose netlists and constraints are those of the run before, repeated its figures to the tenth of a picosecond. The transition columns give the count of pins above 320 ps and, in parentheses, the slowest transition in picoseconds.
+
+The timer counts the drive of an input as the delay of the driving cell beyond its delay into no load, so an input with a light net arrives only a few picoseconds later than before (1.6 ps at WC and 0.7 ps at BC on i_m_bid[3] of ks_host_master, 0.5 fF), and the arithmetic above, which took the whole delay of the cell, overstated the loss of the input paths. Heavier input nets lose more (39.1 ps at WC on i_aligned[73] of the lane slice in the first run). The least setup slack at WC is now 66.5 ps (ks_llr_tables), and every unit keeps hold at BC with at least 7.6 ps (ks_dispatcher). ``make -j2 equiv EQUIV_THREADS=2`` and ``make -j3 equiv EQUIV_THREADS=2``, restricted by PNR_UNITS to the units of the runs, proved all 18 routed netlists equal to their RTL with x free (exit 0).
+
+=============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
+unit            cells    macros die (um2) setup WC hold BC  setup BC hold WC  slew WC   slew BC   DRC, opens
+=============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
+ks_front_end    20,052   2      8,058     90.8     13.6     416.2    74.3     0(189.0)  0(11.1)   0, 0
+ks_host_master  8,086    0      1,795     332.6    8.3      476.7    81.8     0(141.7)  0(90.7)   0, 0
+ks_seq          105,331  13     45,111    235.2    21.6     428.8    52.2     0(209.1)  0(125.8)  0, 0
+ks_ingest       56,856   0      19,041    265.3    17.4     445.4    74.1     0(193.0)  0(114.0)  0, 0
+ks_top_glue     502      0      189       419.0    14.7     526.4    89.8     0(86.5)   0(37.5)   0, 0
+ks_code_table   5,505    9      78,571    82.6     12.9     408.7    56.0     0(233.2)  0(19.1)   0, 0
+ks_dispatcher   15,696   0      4,419     362.9    7.6      492.3    80.2     0(163.9)  0(90.3)   0, 0
+ks_llr_tables   16,434   0      5,783     66.5     19.0     343.1    82.6     0(177.6)  0(123.7)  0, 0
+ks_slot_alloc   21,109   2      8,046     87.6     14.8     389.8    88.5     0(198.7)  0(107.0)  0, 0
+ks_writeback    26,523   0      8,234     273.4    17.2     446.3    56.6     0(197.0)  0(99.9)   0, 0
+ks_cal_hold     93       0      47        437.1    17.7     532.6    76.2     0(81.5)   0(40.8)   0, 0
+ks_csr_absent   48       0      18        504.4    35.8     563.3    82.3     0(81.6)   0(35.0)   0, 0
+ks_calib        74,315   12     27,363    84.3     19.1     366.8    47.1     0(218.5)  0(118.1)  0, 0
+ks_mapper       65,223   0      18,738    380.9    11.1     504.6    82.0     0(217.7)  0(130.2)  0, 0
+ks_dec_slice    37,176   36     49,600    68.4     16.6     434.0    30.6     0(286.1)  0(183.7)  0, 0
+ks_dec_core     105,781  13     517,777   69.5     16.3     367.5    40.7     0(257.3)  0(205.0)  0, 0
+ks_soft_slot    12,746   6      44,301    438.3    19.4     603.7    63.2     0(260.7)  0(137.7)  0, 0
+ks_soft_buffer  185,115  16     1,317,079 147.1    16.0     431.1    44.9     1(330.4)  0(276.2)  0, 0
+=============== ======== ====== ========= ======== ======== ======== ======== ========= ========= =========
 
 Units under the limits
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -93,9 +93,11 @@ Release 1.0 is the RTL of commit a684765. Each sign-off step below ran as one co
 | frame-error figures | 4 of 4 passed | the requirements' figures (table below) | `make fer` |
 | CI on a clean clone with an empty HOME, held to two cores | passed in 51 minutes: 257 test runs passed and 0 failed, lint, elab and formal passed, mutants 5 equivalent, 40 killed and 1 waived, 99.8% of lines and 99.2% of branches | pass within 90 minutes on two cores | `.ci/run` (CI) |
 
-The release is signed off unit by unit, as the tops ks_large and ks_small are not assembled. The soft buffer's layout keeps 917 pins above the library's largest transition, which the layout check does not limit and which must be repaired before tape-out, and the figures of `make load` were measured on an earlier RTL. [doc/known_issues.rst](doc/known_issues.rst) lists these and every other open item.
+The release is signed off unit by unit, as the tops ks_large and ks_small are not assembled. The soft buffer's layout of the release keeps 917 pins above the library's largest transition, which the layout check of the release did not limit and which must be repaired before tape-out, and the figures of `make load` were measured on an earlier RTL. [doc/known_issues.rst](doc/known_issues.rst) lists these and every other open item.
 
-The RTL since release 1.0 is not released. It mends the release's open items. Its decoder assertions a_finish_once, a_commit_unsquashed and a_clear_pending now check the cycles that their disables skipped. The flash request port serves responses and packet ends in turn, so a packet end waits a bounded number of cycles behind responses (interface specification, section "Timeouts"). The shared FIFO folds pointers past its end, and the ingest's queues hold six entries again. The mapper's load end is proved by `make formal` and checked in every top-level test, and the slot proof assumes that property. Top-level tests send jobs on the largest code through both builds. `make pnr-check` also limits transitions and capacitance at both corners. It adds read-threshold tracking with the relative bit of recipe entries (interface specification, region 0x4, section "Read-threshold tracking"), with its unit tests and its top-level tests on both builds (test plan, section "Read-threshold tracking"), and the decoder core holds the scoreboard entry of its schedule head in a register, looked up a cycle ahead, with no change to its cycles. On this RTL `make synth` gives ks_large 55 ps to spare and `make synth-unit UNIT=ks_small` 24 ps, `make netsim` passed, and `make fer` passed with the tracking figures below. In one run of `make -k -j3 pnr PNR_CORES=2` every unit but the soft buffer passed the layout check with its limits on transition, capacitance and fanout, both leaf blocks included. The soft buffer met setup and hold at both corners without a router violation but kept 14 pins above the library's largest transition at WC, as in its second attempt under that limit (12 in the first), so `make pnr` fails it (design document, section "Run with read-threshold tracking" of the implementation). `make -j3 equiv EQUIV_THREADS=2` proved all 18 routed netlists of that run equal to their RTL. The eight mutant rows drawn on the lines that tracking added are killed (six) or proved equivalent (two). `make load` has not been run on this RTL. Release 1.1 is therefore not signed off: the soft buffer's transitions and the time of CI on two cores, 81 minutes before the tracking tests were added where it aims at 30, remain open ([doc/known_issues.rst](doc/known_issues.rst)).
+The RTL since release 1.0 is not released. It mends the release's open items. Its decoder assertions a_finish_once, a_commit_unsquashed and a_clear_pending now check the cycles that their disables skipped. The flash request port serves responses and packet ends in turn, so a packet end waits a bounded number of cycles behind responses (interface specification, section "Timeouts"). The shared FIFO folds pointers past its end, and the ingest's queues hold six entries again. The mapper's load end is proved by `make formal` and checked in every top-level test, and the slot proof assumes that property. Top-level tests send jobs on the largest code through both builds. `make pnr-check` also limits transitions and capacitance at both corners. It adds read-threshold tracking with the relative bit of recipe entries (interface specification, region 0x4, section "Read-threshold tracking"), with its unit tests and its top-level tests on both builds (test plan, section "Read-threshold tracking"), and the decoder core holds the scoreboard entry of its schedule head in a register, looked up a cycle ahead, with no change to its cycles.
+
+Every register region now decodes the word address, so address bits 1:0 are ignored everywhere, and EXOKAY counts as success on descriptor reads and completion writes. The iteration budget is formed once, at the accept (design document, section "Iteration budget"). After a write of CQ_BASE or CQ_SIZE, HALT_CLEAR writes the failed completions as new entries of the new ring (interface specification, region 0x0). The register slave's hold check and the look-back checks of the decoder, the sequencer, the sense path and the code table hold across a reset of one cycle, and the test runner fails a Verilator run whose log reports an error. Calibration adds the weak-band sum of both replicas from registered pair sums. The constraints of every unit drive each input from an x2 buffer and load each output with 10 fF (interface specification, section "Timing"), and every unit was laid out again with them by runs of `make -k pnr PNR_CORES=2` restricted by PNR_UNITS, on the RTL and constraints of the commit that states these figures (design document, section "Run with port drive and load" of the implementation). Every unit but the soft buffer passed the layout check, both leaf blocks included, with the least setup slack 66.5 ps (ks_llr_tables at WC) and the least hold slack 7.6 ps (ks_dispatcher at BC). The soft buffer met setup and hold at both corners without a router violation but kept one pin above the library's largest transition at WC (330.4 ps against 320 ps), so `make pnr` fails it. `make equiv`, restricted to the units of those runs, proved all 18 routed netlists equal to their RTL. On this RTL `make synth` gives ks_large 2 ps to spare and `make synth-unit UNIT=ks_small` 13 ps, and `make netsim` passed. `make fer` and `make load` have not been run on this RTL. Release 1.1 is therefore not signed off: the soft buffer's transitions and the time of CI on two cores remain open ([doc/known_issues.rst](doc/known_issues.rst)).
 
 ## Measured results
 
@@ -128,12 +130,12 @@ Every figure names the make target that measured it. Targets are the requirement
 | sense ingest during back-to-back loads, every port | 1.000 beats a cycle | 0.66 | `make test-one TB=tb_sense_path` |
 | mapper load of the default code (144 columns) | 155 cycles | 144 a load, four loads in 5,200 cycles | `make test-one TB=tb_mapper` |
 | code commit of the largest image (640 circulants) | 1,272 cycles | at most 1,400 (specification) | `make test-one TB=tb_code_table` |
-| setup slack of ks_large at the slow corner, synthesis estimate | 55 ps (1,532,881 cells and 1,306 macros, latest path from a frame count of calibration into the registered weak-band sum of tracking) | 0 or more at 600 MHz | `make synth` (outside CI) |
-| setup slack of ks_small at the slow corner, synthesis estimate | 24 ps (653,892 cells, latest path from a class register of calibration's claim into its count add) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
+| setup slack of ks_large at the slow corner, synthesis estimate | 2 ps (1,530,304 cells and 1,306 macros, latest path from the write flag of the front end's register bus into a count H of tracking) | 0 or more at 600 MHz | `make synth` (outside CI) |
+| setup slack of ks_small at the slow corner, synthesis estimate | 13 ps (651,434 cells, latest path from a valid register of the writeback into its CRC update) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 17 ps (68,197 cells) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
 | setup slack of ks_soft_buffer built of 16 slot slices with one read port and one read tree, synthesis estimate (slice) | 39 ps (501 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` before its layout size was set (and `UNIT=ks_soft_slot`, outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, job completed in 19,933 cycles, control outputs known on all 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
-| mutants killed or proved equivalent | 53 of 54 (7 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants`, the tracking rows by `dv/scripts/mutants.py run --ids M066 ... M073` (document "Mutants") |
+| mutants killed or proved equivalent | 53 of 54 (7 by proof), 1 waived as equivalent at the shipped slot counts | every row, at most 2 waived | `make mutants`, the tracking rows by `dv/scripts/mutants.py run --ids M066 ... M074` (document "Mutants") |
 
 The figures of `make load` were measured under the simulator alone on the current RTL (`make load SIMULATORS=sim JOBS=3`, 12 runs passed in 37 minutes on three cores). The frame-error figures come from the C model on the AWGN channel of the design document's section "Reference model", with 1,200 frames a point on fixed seeds and a grid of 0.025 dB around each crossing. `make fer` fails a figure that misses its target or is not measured, takes about 10 minutes on 3 processes and runs outside CI. Its tracking figures have no target. They come from the same channel with the TLC drift, and `make fer` fails them only when the class does not settle or a figure is not measured (design document, section "Tracking on the TLC channel" of the reference model). They add about 3 minutes on 2 processes. Line and branch coverage, measured in CI by `make coverage`, is 99.7% of the RTL's lines and 99.1% of its branches with read-threshold tracking (calibration 99.6% and 98.9%), against a target of 90%, and every cover point of the test plan is reached.
 
