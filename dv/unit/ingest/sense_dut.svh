@@ -10,6 +10,15 @@
     if (cycle > WATCHDOG) $fatal(1, "%m: watchdog at cycle %0d", cycle);
   end
 
+  // The soft buffer resets its slices through registers of its own, which hold their start
+  // values until the first clock edge, so assertions wait until the reset has passed them.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // streams
   logic [PORTS-1:0] s_tvalid = '0;
   logic [PORTS-1:0] s_tready;
