@@ -26,6 +26,15 @@ module tb_soft_buffer #(
     if (cycle > WATCHDOG) $fatal(1, "%s: watchdog at cycle %0d", name, cycle);
   end
 
+  // The slices take their reset through registers of the buffer, which hold their start values
+  // until the first clock edge, so assertions wait until the reset has passed them.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   function automatic void fail(input string text);
     errors++;
     $error("[%0d] %s", cycle, text);
