@@ -543,7 +543,7 @@ transfer already received, or being received on another port                    
 transfer closed by a timeout while its packet is arriving                                               the rest is drained and DROPPED_PACKETS counted, unless every word was written before the close took effect (section "Timeouts")
 ======================================================================================================= ===================================================================================================================================================
 
-Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, while its syndrome accumulator is behind, while the report queue is full and three more packets end on the port, and for one cycle behind a packet of one beat that follows a packet end or a completed column. The port learns whether such a packet is received or drained only after its first beat, so the packet waits a cycle for the write register, and tready is low under the beat that follows it. A port therefore takes one-beat packets at one every two cycles. A port keeps one beat a cycle on a stream of whole packets for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. After a packet whose TLAST falls inside a column and that follows a whole packet, tready can be low for up to N cycles on the port's next packet. N is c + 8 where the next packet's code has Z of 128 and c - 4 (none for c of 4 or less) where it has Z of 256, c being the circulant count of the last column of the whole packet, so N is at most 20 within these limits. Short packets in a row can hold tready low for longer while the accumulator is behind. With heavier columns a port can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
+Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, while its syndrome accumulator is behind, while the report queue is full and three more packets end on the port, and for one cycle behind a packet of one beat whose beat comes right after a packet end or a completed column. The port learns whether such a packet is received or drained only after its first beat, so the packet waits a cycle for the write register, and tready is low under the second beat after it. A port therefore takes drained one-beat packets at one every two cycles. A received one-beat packet is a short packet whose write is decided a cycle late, because its transfer id was not shown before it, so received ones come at one every four cycles. A port keeps one beat a cycle on a stream of whole packets for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. On such codes, a short packet (TLAST before its length) between two whole packets can hold tready low for up to N cycles in all, while its own last beat and then the beat that ends the second column of the next packet wait for the write register, provided no other port writes and no read holds the port's writes. N is the larger of c + p + 14 - L - 2w and, if the short packet ended inside a column, 3 - b, where b is the number of beats it left in that column, L is its length in beats, w is 6 where the next packet's code has Z of 128 and 12 where it has Z of 256, c is the circulant count of the last column of the whole packet before it, and p is the number of circulants that the port's syndrome count still holds ahead of that column when that packet's last beat is taken, or 3 if fewer. For a whole packet alone on its port (section "Timeouts") p is at most 7, so N is at most 20. Behind other packets p can be larger, and short packets in a row can hold tready low for longer. With heavier columns a port can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 
 Soft-buffer reads
 -----------------

@@ -21,7 +21,7 @@ The last beat of a column copies the three plane registers into the write regist
 
 A beat that completes a column or carries TLAST is held in the input register while the write register holds a word that is not answered in that cycle or is about to be loaded by the beat ahead of it, the hard queue has fewer than two free entries or a flush token is pending. These are the only stalls. The input register has two entries, so tready falls in the cycle after the first beat is held. The wait for a load by the beat ahead costs one cycle, and only when such a beat directly follows another, which happens only for a short packet that ends on the beat after a column, or for a one-beat packet right after the end of a packet. Drained beats and beats inside a column are always taken, so a port runs at one beat a cycle while its write is granted within a column time and its accumulator keeps up.
 
-Every packet that passed its first-beat check leaves one outcome in a two-entry queue (granted end, refused end, or refused column) and one result in the accumulator. The two are paired in order. A granted end becomes a report, and the others are dropped. Each port holds one report until the merge takes it.
+Every packet that passed its first-beat check leaves one outcome in a two-entry queue (granted end, refused end, or refused column) and one result in the accumulator. The two are paired in order. A port raises its write valid only while this queue has room, so when the outcomes of a whole packet and a short one behind it wait for the whole packet's syndrome weight, the next packet's first word waits in the write register until that weight is counted. A granted end becomes a report, and the others are dropped. Each port holds one report until the merge takes it.
 
 ================================ ==================================================== ===============
 packet                           outcome                                              counted in
