@@ -24,7 +24,7 @@ Weaknesses
 - A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
 - The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 - Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
-- The interface specification, section "Sense streams", bounds p, and so N, only for a whole packet alone on its port, and gives no bound for tready after short packets in a row. Behind other packets the probe below saw p of up to 15 and N of up to 22, and an earlier probe saw up to 35 cycles in random sequences of short packets on codes at the full-rate limits. N, the bound of 7 on p for a whole packet alone on its port and the rates of one-beat packets come from reading ks_ingest and ks_ingest_syndrome and from a probe on a copy of tb_ingest_channel under Verilator, outside the suite, with port 0 alone streaming and no reads during the packets. With p taken from the syndrome count's steps, N gave the low cycles exactly in 5,280 random sequences of whole packets, one short packet and one whole packet, on 17 codes with 1 to 6 circulants a column at Z of 128 and 1 to 12 at Z of 256, the limits included, and at each of 4,909 cut places in the first three columns of 139 pairs of such codes. p was 7 for every packet alone on its port on codes at the full-rate limits and 3 or less on lighter ones, so the bound of 7 rests on that probe and on reading the prefetch at the start of a packet. With other ports writing, the soft buffer can take a port's writes later and N does not bound the wait. No test of the suite checks N or the one-beat rates.
+- The interface specification, section "Sense streams", bounds p, and so N, only for a whole packet alone on its port, and gives no bound for tready after short packets in a row. Behind other packets the probe named below saw p of up to 15 and N of up to 22, and an earlier probe saw up to 35 cycles in random sequences of short packets on codes at the full-rate limits. N, the bound of 7 on p for a whole packet alone on its port and the rates of one-beat packets come from reading ks_ingest and ks_ingest_syndrome and from a probe on a copy of tb_ingest_channel under Verilator, outside the suite, with port 0 alone streaming and no reads during the packets. With p taken from the syndrome count's steps, N gave the low cycles exactly in 5,280 random sequences of whole packets, one short packet and one whole packet, on 17 codes with 1 to 6 circulants a column at Z of 128 and 1 to 12 at Z of 256, the limits included, and at each of 4,909 cut places in the first three columns of 139 pairs of such codes. p was 7 for every packet alone on its port on codes at the full-rate limits and 3 on lighter ones, so the bound of 7 rests on that probe and on reading the prefetch at the start of a packet. With other ports writing, the soft buffer can take a port's writes later and N does not bound the wait. No test of the suite checks N or the one-beat rates.
 - A failed completion entry whose write is still waiting for its response when CQ_BASE or CQ_SIZE is written, and fails after that, is written as an entry of the new ring by the rule of region 0x0. ks_front_post handles it with the same counters as a failure before the move, but no test issues the move with a response outstanding, and a successful late response to the old ring still counts in JOBS_COMPLETED, which the specification does not state. tb_front_end moves the ring only after every response has come, and has no case of two failed entries retried back to back at their own indices.
 - The top-level testbench forms a job's iteration budget from the registers when the job is submitted, not when the block accepts it. A write of ITER_DEFAULT or ITER_MAX between the two would be modelled wrongly, and no test makes one. The assertion a_budget of ks_front_check, which holds every accepted budget between 1 and ITER_MAX, is simulation-only, and the tag proof reads the unit with its assertions left out. Behind the front end only the decoder's a_budget checks that a budget is not 0, and tb_seq, which has no ITER registers at its ports since the budget is formed at the accept, cannot test a register write after the accept, so that is tested at the top level alone (tb_top_budget_hold).
 - A claimed frame's slot is released when its counting ends, while the claim stays until its commit ends. Calibration matches a read to the claim by tag and slot and the decided and reading flags alone, so a later job of the same tag on the same slot, read while the commit waits behind a derivation, could restart the frame counts of the pending commit. This was found by reading and is not confirmed. No test reaches it, and the assertion a_pair_sums_current of ks_cal_track would see it only in the cycle before the commit start. Requiring an idle commit in the match would close it.
