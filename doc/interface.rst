@@ -503,11 +503,11 @@ A packet ends at its TLAST beat, or for a long packet at the beat that completes
 term  meaning
 ===== ==============================================================================================
 c     circulants in the last base column of the code, 1 to 16 (2 for the default code)
-q     circulants that the port's syndrome count still holds ahead of the last column when the last beat is taken
+q     cycles that the port's syndrome count takes from the cycle in which the last beat is taken to the one in which it ends the packet, less c + 3 (0 if fewer)
 r     0 when i_fresp_valid is low from 64 cycles before the last beat until the end counts, and at most R = 4 x NUM_SLOTS + 2 x NUM_PORTS otherwise (72 in the large build, 20 in the small), whatever the responses do
 ===== ==============================================================================================
 
-NUM_PORTS - 1 stands for the packet ends of other ports that can be taken first. A packet is alone on its port if no other packet ended on that port in the 256 cycles before its first beat. For a packet alone on its port, q is 0 if every column of the code has at most 8 circulants when Z is 256 or at most 4 when Z is 128, as in the default code, and at most 4 for any other code that keeps one beat a cycle (section "Sense streams"). In every other case q is at most 5d + 14e, where d is the largest circulant count of the five columns that the port received before the last column and e is the number of packet ends among those five columns. A short packet (TLAST before its length) fails its replica with the PACKET flag instead of delivering it, its D can be as low as 10, and the upper bound holds with c taken as 16. For a packet of the right length, the upper bound of D, called D_max below, is given for r = 0 (no response offered from 64 cycles before the last beat until the end counts) and for r = R (any responses, a response offered in every cycle included):
+Besides a cycle for each circulant of the last column, the count spends a cycle on each circulant of the earlier columns that it has not yet counted when the last beat is taken, and more where a packet end, this one included, waits for the count of the packet before it or a packet cut short has entries to drop. It spends the first 3 cycles while the last column reaches it, so only the cycles beyond them delay the end. NUM_PORTS - 1 stands for the packet ends of other ports that can be taken first. A packet is alone on its port if no other packet ended on that port in the 256 cycles before its first beat. No other packet is then being counted, so q is the number of circulants of the earlier columns that the count still holds when the last beat is taken, less 3 (0 if fewer). It is 0 if every column of the code has at most 8 circulants when Z is 256 or at most 4 when Z is 128, as in the default code, and at most 4 for any other code that keeps one beat a cycle (section "Sense streams"). In every other case q is at most 5d + 14e, where d is the largest circulant count of the five columns that the port received before the last column and e is the number of packet ends among those five columns. A short packet (TLAST before its length) fails its replica with the PACKET flag instead of delivering it, its D can be as low as 10, and the upper bound holds with c taken as 16. For a packet of the right length, the upper bound of D, called D_max below, is given for r = 0 (no response offered from 64 cycles before the last beat until the end counts) and for r = R (any responses, a response offered in every cycle included):
 
 =============================================================================== ===== ===== ===== =====
 code and case                                                                   r = 0       r = R
@@ -543,7 +543,7 @@ transfer already received, or being received on another port                    
 transfer closed by a timeout while its packet is arriving                                               the rest is drained and DROPPED_PACKETS counted, unless every word was written before the close took effect (section "Timeouts")
 ======================================================================================================= ===================================================================================================================================================
 
-Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, while its syndrome accumulator is behind, while the report queue is full and three more packets end on the port, and for one cycle behind a packet of one beat whose beat comes right after a packet end or a completed column. The port learns whether such a packet is received or drained only after its first beat, so the packet waits a cycle for the write register, and tready is low under the second beat after it. A port therefore takes drained one-beat packets at one every two cycles. A received one-beat packet is a short packet whose write is decided a cycle late, because its transfer id was not shown before it, so received ones come at one every four cycles. A port keeps one beat a cycle on a stream of whole packets for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. On such codes, a short packet (TLAST before its length) between two whole packets can hold tready low for up to N cycles in all, while its own last beat and then the beat that ends the second column of the next packet wait for the write register, provided no other port writes and no read holds the port's writes. N is the larger of c + p + 14 - L - 2w and, if the short packet ended inside a column, 3 - b, where b is the number of beats it left in that column, L is its length in beats, w is 6 where the next packet's code has Z of 128 and 12 where it has Z of 256, c is the circulant count of the last column of the whole packet before it, and p is the number of circulants that the port's syndrome count still holds ahead of that column when that packet's last beat is taken, or 3 if fewer. For a whole packet alone on its port (section "Timeouts") p is at most 7, so N is at most 20. Behind other packets p can be larger, and short packets in a row can hold tready low for longer. With heavier columns a port can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
+Drained beats are accepted at one beat a cycle. A port holds tready low only while its last soft-buffer write has not yet been taken by the soft buffer when its next column is complete, while its syndrome accumulator is behind, while the report queue is full and three more packets end on the port, and for one cycle behind a packet of one beat whose beat comes right after a packet end or a completed column. The port learns whether such a packet is received or drained only after its first beat, so the packet waits a cycle for the write register, and tready is low under the second beat after it. A port therefore takes drained one-beat packets at one every two cycles. A received one-beat packet is a short packet whose write is decided a cycle late, because its transfer id was not shown before it, so received ones come at one every four cycles, and behind a packet whose syndrome weight is still being counted they can wait longer, until that weight is counted. A port keeps one beat a cycle on a stream of whole packets for codes whose columns have at most 12 circulants when Z is 256 and at most 6 when Z is 128. On such codes, a short packet (TLAST before its length) between two whole packets can hold tready low for up to N cycles in all, while its own last beat and then the beat that ends the second column of the next packet wait for the write register, provided no other port writes and no read holds the port's writes. N is the larger of c + p + 14 - L - 2w and, if the short packet ended inside a column, 3 - b, where b is the number of beats it left in that column, L is its length in beats, w is 6 where the next packet's code has Z of 128 and 12 where it has Z of 256, c is the circulant count of the last column of the whole packet before it, and p is q + 3, with q of section "Timeouts" for that packet. For a whole packet alone on its port q is at most 4, so N is at most 20. Behind other packets q can be larger, and short packets in a row can hold tready low for longer. With heavier columns a port can fall to one circulant a cycle, and its reports stay exact. If two ports start the same transfer in one cycle, the lower port receives it and the other is drained.
 
 Soft-buffer reads
 -----------------

@@ -6,12 +6,11 @@ Each line is an open item of the current design or testbench, with its reason. T
 Weaknesses
 ----------
 
-- A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out, and up to 204 cycles with responses offered near its end. Responses and packet ends take the lookup in turn, so a packet end waits at most one cycle there (tb_seq measured exactly one cycle as the longest wait with a response offered in every cycle, make test-one TB=tb_seq), but the ends queued ahead of it in the sense path's report queue each wait as well. tb_top_expiry_flood and tb_top_large_expiry_flood offer a response in every cycle while the last beats of every port meet in one cycle, and the lookup took the four ends of the large build 20, 22, 24 and 26 cycles after their last beats (make test-one TB=tb_top_large_expiry_flood SIMULATORS=sim). The bound of r (4 x NUM_SLOTS + 2 x NUM_PORTS) is taken from the depth of the report queue and the number of ports, and because those tests queue at most NUM_PORTS ends, no test fills the queue behind a flood of responses. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bounds for a port with packets queued (q of 5d + 14e), for responses behind a full report queue (r) and for a busy sequencer (s) are derived from the design and not measured.
+- A packet end counts against the expiry of its transfer only when the sequencer takes the packet's report, 19 + c to 19 + c + q + (NUM_PORTS - 1) + r cycles after its last beat (interface specification, section "Timeouts"). On the worst legal code a packet whose last beat comes up to 132 cycles before 1 TIMEOUT can therefore time out, and up to 204 cycles with responses offered near its end. Responses and packet ends take the lookup in turn, so a packet end waits at most one cycle there (tb_seq measured exactly one cycle as the longest wait with a response offered in every cycle, make test-one TB=tb_seq), but the ends queued ahead of it in the sense path's report queue each wait as well. tb_top_expiry_flood and tb_top_large_expiry_flood offer a response in every cycle while the last beats of every port meet in one cycle, and the lookup took the four ends of the large build 20, 22, 24 and 26 cycles after their last beats (make test-one TB=tb_top_large_expiry_flood SIMULATORS=sim). The bound of r (4 x NUM_SLOTS + 2 x NUM_PORTS) is taken from the depth of the report queue and the number of ports, and because those tests queue at most NUM_PORTS ends, no test fills the queue behind a flood of responses. The close of an expired transfer reaches the slot table 9 cycles after the expiry, and later while the sequencer applies other events, so a packet whose last beat comes up to 6 cycles after the expiry is written in full and times out without DROPPED_PACKETS counting it. The quiet figures (D of 21 on the default code, 35 to 38 and 29 to 32 at the full-rate limits, 101 to 110 with 16 circulants in every column, close 9 cycles after the expiry) were seen by probes outside the suite on tb_sense_path, on copies of it with other test codes, and on tb_top_expiry_window. The bound of q for a port with packets queued (5d + 14e) is derived from the design, and in the second of the probes on short packets named below no whole packet came nearer to it than 5 cycles. The bounds for responses behind a full report queue (r) and for a busy sequencer (s) are derived from the design and not measured.
 - The bounds of section "Timeouts" of the interface specification take the latest expiry as 1.25 TIMEOUT + 4 cycles for every TIMEOUT, while its first paragraph puts the expiry no later than 1.25 TIMEOUT where TIMEOUT is a multiple of 4. tb_top_expiry_window and tb_top_large_expiry_window hold the block to the bounds as stated, so with a TIMEOUT of 256 a packet delivered up to 4 cycles after the point where it must already have timed out, or not counted in DROPPED_PACKETS up to 4 cycles after the point where it must already count, would pass. The delivery bound is likewise one cycle below the one that the expiry after 1 TIMEOUT gives.
 - An ingest port keeps the context of two packets for their packet-end reports. A report queue that is full while three more packets end on one port would hold that port's tready low (interface specification, section "Sense streams"). It takes more packet-end reports in flight than there are open transfers, so it is taken to be unreachable. That verdict comes from reading the flash request port and the ingest, and no test or proof checks it.
 - The expiry-window tests reach only a packet alone on its port, with no response offered near its end and a close delay of 0, and the flood tests (tb_top_expiry_flood and its large form) only packets alone on their ports with a response offered in every cycle. The terms of the timeout rule for a packet behind another and for other expiries around this one (q, w and s of the specification) are used by the flash back end but never tested near their bounds, and the specification derives them from the design rather than from measurements. The flood tests hold a packet end to the delivery bound for r = R, so an end held back under responses by up to about 70 cycles more than the block now takes passes on the large build, and by up to about 20 on the small build (test plan, section "Packet ends under a flood of responses"). The expiry falls anywhere in its tick, so the earliest timeout seen lies 11 to 20 cycles above the delivery bound, and a copy of the model with that bound raised by 12 cycles still passes tb_top_large_expiry_window (test plan, section "Packet end against the expiry").
 - For a packet right after another on its port with 16 circulants in every column, the table of section "Timeouts" gives an end delay of up to 132 cycles on the large build, 14 more than its formula gives where the packet has more than five columns (no packet end among the five columns before the last). The model follows the formula, so the flash back end's clearance for such codes is 14 cycles short of the table. Only the backpressure tests use such codes, and they keep the default TIMEOUT, so no packet of theirs ends near its expiry.
-- Section "Timeouts" of the interface specification defines q as the circulants that the port's syndrome count still holds ahead of the last column when the last beat is taken, and says that q is at most 4 for a packet alone on its port on a code that keeps one beat a cycle. Counted that way, the probe on short packets described below saw 7 for such packets on the codes at the full-rate limits. The quiet delays seen by earlier probes at those limits (D of 35 to 38 and 29 to 32) fit the section's formula with q counted beyond the first 3 circulants, so the bounds of that section that use q were left as they are, and they were not derived again.
 - That every accepted job eventually gets its completion is not proved. The sequencer proof shows that a job in flight always has a request, event or completion pending, and simulation checks that each pending step is taken.
 - A claimed frame holds its soft-buffer slot from its load until the writeback has checked its CRC, about one decode longer than other frames. No unit waits for calibration, but a build with few slots (4 in the small build) has one slot less for that time while calibration is enabled. The large build's load test with calibration enabled keeps 1,169.0 cycles a codeword with one job in 16 at a budget of 12 iterations (make test-one TB=tb_top_large_load_cal).
 - Counts of a frame whose CRC passes while a derivation walks the classes are added when the walk ends, at most about 480 cycles later. The frame's CALIBRATED flag is set at once, so firmware that reads CAL_COUNT right after such a completion can see the counts without that frame.
@@ -24,7 +23,7 @@ Weaknesses
 - A sense takes its tracked offset and the enable from the sequencer's mirror in the prepare stage of its pass's die grant, and can then wait in the flash port's queues for a credit. Under load a sense can therefore leave after a change of T with the offset from before it. The plan takes T when the sense is issued. The sense record in the decode job gives calibration the offset that was actually sent, so its count rules are not misled, but a checker of the flash requests must take the mirror of the prepare stage (sequencer design, section "Read-threshold tracking").
 - The offsets of a pass follow the die-class map at its die grant, while the classes in its decode job are looked up again at classification, as in release 1.0. A DIE_CLASS write between the two gives calibration a frame sensed at the tracked offset of the old class and counted for the new one. Calibration's rules still count it only at the offsets that the record gives, so the counts come from a read at that offset. This was found by reading, and no test writes the die-class map of a die with a pass in flight.
 - Entries derived at CAL_SCALE 6, its reset value, from 200 frames read at a tracked offset of -30 on the model's TLC channel at 7.15 dB give a single-replica pass-0 frame-error rate of 2.4e-3 (12 of 5,000 frames, none converged), where the reset entries at the same offset give no error in the same frames (make fer). The derived strong entries are 40 and -40, above the largest check message of 22, so a bit read strongly wrong is never overturned. At CAL_SCALE 2 the same counts give 13, 0, 3, -4, 4, -3, 0, -13 and no error in the 5,000 frames (dv/fer/track.py --cal-scale 2, outside make fer). Tracking does not cause it, and entries derived at zero offsets were not measured.
-- The interface specification, section "Sense streams", bounds p, and so N, only for a whole packet alone on its port, and gives no bound for tready after short packets in a row. Behind other packets the probe named below saw p of up to 15 and N of up to 22, and an earlier probe saw up to 35 cycles in random sequences of short packets on codes at the full-rate limits. N, the bound of 7 on p for a whole packet alone on its port and the rates of one-beat packets come from reading ks_ingest and ks_ingest_syndrome and from a probe on a copy of tb_ingest_channel under Verilator, outside the suite, with port 0 alone streaming and no reads during the packets. With p taken from the syndrome count's steps, N gave the low cycles exactly in 5,280 random sequences of whole packets, one short packet and one whole packet, on 17 codes with 1 to 6 circulants a column at Z of 128 and 1 to 12 at Z of 256, the limits included, and at each of 4,909 cut places in the first three columns of 139 pairs of such codes. p was 7 for every packet alone on its port on codes at the full-rate limits and 3 on lighter ones, so the bound of 7 rests on that probe and on reading the prefetch at the start of a packet. With other ports writing, the soft buffer can take a port's writes later and N does not bound the wait. No test of the suite checks N or the one-beat rates.
+- The interface specification, section "Sense streams", gives no bound for tready after short packets in a row. Behind other packets N rests on the bound of q for a port with packets queued (section "Timeouts"), which no run has reached. There the first probe named below saw N of up to 22, and an earlier probe saw tready low for up to 35 cycles in random sequences of short packets on codes at the full-rate limits. N, the bound of 4 on q for a whole packet alone on its port and the rates of one-beat packets come from reading ks_ingest and ks_ingest_syndrome and from two probes on copies of tb_ingest_channel under Verilator, outside the suite, with port 0 alone streaming and no reads during the packets. The first took p as the circulants that the count still held ahead of the whole packet's last column, 3 at least, and N gave the low cycles exactly in 5,280 random sequences of whole packets, one short packet and one whole packet, on 17 codes with 1 to 6 circulants a column at Z of 128 and 1 to 12 at Z of 256, the limits included, and at each of 4,909 cut places in the first three columns of 139 pairs of such codes. The second took q from the cycle in which the count ended each packet, and N gave the low cycles exactly in the 217 such triples of its random streams on 24 codes with 1 to 6 circulants a column at Z of 128 and 2 to 12 at Z of 256. Both saw q of 4 for every packet alone on its port on codes at the full-rate limits and 0 on lighter ones, so the bound of 4 rests on them and on reading the prefetch at the start of a packet. With other ports writing, the soft buffer can take a port's writes later and N does not bound the wait. No test of the suite checks N, q or the rates of one-beat packets.
 - A failed completion entry whose write is still waiting for its response when CQ_BASE or CQ_SIZE is written, and fails after that, is written as an entry of the new ring by the rule of region 0x0. ks_front_post handles it with the same counters as a failure before the move, but no test issues the move with a response outstanding, and a successful late response to the old ring still counts in JOBS_COMPLETED, which the specification does not state. tb_front_end moves the ring only after every response has come, and has no case of two failed entries retried back to back at their own indices.
 - The top-level testbench forms a job's iteration budget from the registers when the job is submitted, not when the block accepts it. A write of ITER_DEFAULT or ITER_MAX between the two would be modelled wrongly, and no test makes one. The assertion a_budget of ks_front_check, which holds every accepted budget between 1 and ITER_MAX, is simulation-only, and the tag proof reads the unit with its assertions left out. Behind the front end only the decoder's a_budget checks that a budget is not 0, and tb_seq, which has no ITER registers at its ports since the budget is formed at the accept, cannot test a register write after the accept, so that is tested at the top level alone (tb_top_budget_hold).
 - A claimed frame's slot is released when its counting ends, while the claim stays until its commit ends. Calibration matches a read to the claim by tag and slot and the decided and reading flags alone, so a later job of the same tag on the same slot, read while the commit waits behind a derivation, could restart the frame counts of the pending commit. This was found by reading and is not confirmed. No test reaches it, and the assertion a_pair_sums_current of ks_cal_track would see it only in the cycle before the commit start. Requiring an idle commit in the match would close it.
