@@ -42,8 +42,8 @@ static int column_degree(const ks_code_t *code, int column) {
   return code->column_start[column + 1] - code->column_start[column];
 }
 
-/* circulants that the syndrome count can still hold ahead of the last column (q) */
-static int held_circulants(const ks_code_t *code, int alone) {
+/* bound of q, the syndrome count's cycles to the packet's end beyond c + 3 */
+static int count_delay(const ks_code_t *code, int alone) {
   int light = code->z == 256 ? 8 : 4;
   int full_rate = code->z == 256 ? 12 : 6;
   int heaviest = 0;
@@ -72,7 +72,7 @@ int ks_expiry_bound(int code_slot, int timeout, int ports, int slots, int alone,
                     int close_delay, int which) {
   const ks_code_t *code;
   int last_column;
-  int held;
+  int delay;
   int word_delay;
   int response_delay;
   int latest_expiry = 5 * timeout / 4;
@@ -82,14 +82,14 @@ int ks_expiry_bound(int code_slot, int timeout, int ports, int slots, int alone,
   code = ks_code_get(code_slot);
   if (!code->valid) return -1;
   last_column = column_degree(code, code->nb - 1);
-  held = held_circulants(code, alone);
-  word_delay = alone && held <= 4 ? 0 : held + 16;
+  delay = count_delay(code, alone);
+  word_delay = alone && delay <= 4 ? 0 : delay + 16;
   response_delay = responses > 0 ? 4 * slots + 2 * ports : 0;
 
   switch (which) {
     case KS_EB_DELAY_MIN: return 19 + last_column;
-    case KS_EB_DELAY_MAX: return 19 + last_column + held + ports - 1 + response_delay;
-    case KS_EB_DELIVERED: return timeout - (19 + last_column + held + ports - 1 + response_delay);
+    case KS_EB_DELAY_MAX: return 19 + last_column + delay + ports - 1 + response_delay;
+    case KS_EB_DELIVERED: return timeout - (19 + last_column + delay + ports - 1 + response_delay);
     case KS_EB_TIMED_OUT: return latest_expiry + 4 - (19 + last_column);
     case KS_EB_NOT_COUNTED: return timeout + 7 - (ports - 1) - word_delay;
     case KS_EB_COUNTED: return latest_expiry + 10 + close_delay;
