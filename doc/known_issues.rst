@@ -57,7 +57,7 @@ Verification gaps
 - tb_front_end has no case with two failed completion writes retried back to back, and tb_writeback has no destination whose page number carries across address bit 38. Both were run once as directed tests outside the suite when the paths were retimed. At the top level, tb_top_cq_error has three failed completion writes written again back to back.
 - tb_top_large_expiry_flood has been run under the simulator only. Its run under Verilator, which ``make test`` makes, and the processor time that run takes are not measured (test plan, section "Packet ends under a flood of responses").
 - ``make test`` runs every top-level test under Verilator alone except tb_top_single, tb_top_random_init, tb_top_random_init_seed5 and tb_top_large_random_init (``dv/tests_verilator_only.list``), so CI runs the other top-level tests in two states only. ``make test-full`` runs them under both simulators (test plan, section "Regression run time").
-- CI misses the half hour held to two cores, and the 60 minutes of processor time, that it aims at. ``.ci/run`` on a clean clone of the current lists, with an empty HOME and held to two cores by ``taskset -c 6,7``, passed in 80.8 minutes of wall time and 156.3 minutes of processor time, while the machine's other cores ran other work at a load average of 3.3 to 13.7. Its test target took 72.5 minutes and 141.8 minutes of processor time (2,217 s in 28 Verilator builds, 6,080 s in Verilator runs and 212 s under the simulator) with both job slots busy for 98% of it, so only less processor time can close the gap, not a better order. The large build takes 62% of the test target (733.5 s to build, 4,543 s in its runs), and six of its calibration edge tests take 2,725 s, tb_top_large_cal_take_edge alone 834.8 s. These tests sweep each event over every cycle of a window and read all 512 counts at each point, and they are not shortened. The run above was made before wait_quiet in ``dv/tb/ks_tests_order.svh`` stopped waiting 1,500 cycles before its first read of CAL_STATUS. It now reads from the start until two reads in a row show neither BUSY nor CLAIMED, and still waits 400 cycles after that. Under the simulator the threshold, derivation start and derivation end edge tests then passed over the same sweep windows in 12%, 10% and 19% fewer cycles on both builds (on the large build 541,456 to 478,547, 421,689 to 379,223 and 333,031 to 268,555 cycles, ``make test-one TB="tb_top_large_cal_threshold_edge tb_top_large_cal_derive_start_edge tb_top_large_cal_derive_end_edge" SIMULATORS=sim``, and the same on the small build). Their Verilator runs have not been timed with it. The top-level builds still compile at -Os, because no other level was measured on them, and tb_ingest_channel gained nothing at -O0 (82.0 + 184.5 s against 253.5 + 19.8 s at the default level, test plan, section "Compiler level of the Verilator builds"). The tracking tests now being added will lengthen the test target further. With the tracking tests (a calibration unit test and 14 top-level tests) the test target of a run of ``.ci/run`` on 3 job slots of a loaded machine took 2,430 s of processor time in Verilator builds, 6,822 s in Verilator runs and 328 s under the simulator, about 160 processor-minutes, so CI is further from its aim on two cores and was not timed there again.
+- CI misses the half hour held to two cores, and the 60 minutes of processor time, that it aims at. ``.ci/run`` on a clean clone of the current lists, with an empty HOME and held to two cores by ``taskset -c 6,7`` on a machine of 8 cores that ran nothing else, passed in 36.4 minutes of wall time and 71.5 minutes of processor time. Its test target took 32.8 minutes, with 996 s of processor time in Verilator builds, 2,811 s in Verilator runs and 102 s under the simulator, so both job slots were busy for 99% of it and only less processor time can close the gap, not a better order. The large build takes 60% of that processor time (2,333 s, 332.1 s of it to build), and its six calibration edge tests 1,138 s, tb_top_large_cal_take_edge alone 369.4 s. These tests sweep each event over every cycle of a window and read all 512 counts at each point, and they are not shortened. The top-level builds compile at -Os, because no other level was measured on them, and tb_ingest_channel gained nothing at -O0 (82.0 + 184.5 s against 253.5 + 19.8 s at the default level, test plan, section "Compiler level of the Verilator builds").
 - The runs of ``dv/tests.list`` have wall-clock limits of 900 to 3,600 s, which a machine loaded far beyond its cores can exceed, while Verilator builds and proofs are limited in processor time. At a load average of about 60 on 8 cores, one run of tb_top_large_cal_held_frames under the simulator took 821 s of wall time for 81 s of processor time.
 - tb_calib_track (make test-one TB=tb_calib_track) saturates L but not H, and does not test a move and a derivation that ask for the tables in the same cycle, which its ports cannot place. Its enable sweep uses reads that count the same under both pattern rules, so which enable the pattern counts of a frame took is not checked. The phase in which a move holds the tables and has not yet written them is reached at one point of its lock sweep.
 - A move's change that waits a cycle behind a firmware change cannot be told at calibration's ports from one that falls a cycle later by itself. tb_calib_track checks only that the two pulses fall in different cycles and that its copy of T built from the pulses equals TRACK_OFFSET of every class, and in its default runs a move's pulse came one cycle after a firmware pulse twice.

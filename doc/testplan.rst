@@ -1489,7 +1489,7 @@ H never reaches its saturation, which the test reaches for L alone. The ports do
 Regression run time
 -------------------
 
-CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` on a clean clone, with an empty HOME. The last such run, of the release's testbench, was held to two cores by ``taskset -c 0,1`` (so ``JOBS`` was 2) while the machine's other cores ran layouts, proofs and simulations, and passed in 50.4 minutes of wall time (``.ci/run`` reported 51) and 99.8 minutes of processor time. The test target took about 47.5 minutes of it, for 31 Verilator builds and 257 runs: all 139 tests under Verilator and 118 under the simulator, 257 passed. lint, elab, mutants, coverage and formal took about 3 minutes together: the register check and the Verilator and slang lint of the three builds, the synthesis lint of the three builds, 46 mutants under the simulator (5 equivalent, 40 killed, 1 waived), coverage from the Verilator runs of the test target (99.8% of lines and 99.2% of branches, every cover point of the test plan reached) and the 8 proof tasks of the sequencer, slot and tag folders. These times are read from the run's output, sampled every 20 s. The table below is from an earlier run of commit f847352 on two cores, with the time of each target.
+CI runs ``make -k lint test elab mutants coverage formal`` through ``.ci/run`` on a clean clone, with an empty HOME. The run of release 1.0's testbench below was held to two cores by ``taskset -c 0,1`` (so ``JOBS`` was 2) while the machine's other cores ran layouts, proofs and simulations, and passed in 50.4 minutes of wall time (``.ci/run`` reported 51) and 99.8 minutes of processor time. The test target took about 47.5 minutes of it, for 31 Verilator builds and 257 runs: all 139 tests under Verilator and 118 under the simulator, 257 passed. lint, elab, mutants, coverage and formal took about 3 minutes together: the register check and the Verilator and slang lint of the three builds, the synthesis lint of the three builds, 46 mutants under the simulator (5 equivalent, 40 killed, 1 waived), coverage from the Verilator runs of the test target (99.8% of lines and 99.2% of branches, every cover point of the test plan reached) and the 8 proof tasks of the sequencer, slot and tag folders. These times are read from the run's output, sampled every 20 s. The table below is from an earlier run of commit f847352 on two cores, with the time of each target.
 
 .. list-table::
    :header-rows: 1
@@ -1528,7 +1528,7 @@ Each Verilator build is a job of its own. A run waits in the test runner's queue
 
 The test runner reads the processor time of every build and run (user and system time of the command and of every process that it waited for) from the kernel when the command ends. It prints the time beside each verdict, totals it for each simulator at the end, and writes each build's and run's wall and processor time to ``build/shared/tests/times.tsv``. Processor time is the figure to compare between runs, because the wall time of a test stretches with the other work of the machine.
 
-``.ci/run`` was run on the current lists on a clean clone with an empty HOME, held to two cores by ``taskset -c 6,7`` (so ``JOBS`` was 2), while the machine's other cores ran other simulations, syntheses and model runs at a load average of 3.3 to 13.7 (median 7.3, sampled every 20 s). It passed in 80.8 minutes of wall time (``.ci/run`` reported 81) and 156.3 minutes of processor time, read from the kernel for the whole command. The test target took 72.5 minutes of it and 141.8 minutes of processor time, for 28 Verilator builds and 196 results (145 tests under Verilator and 51 under the simulator), all passed. They came from 186 runs, because five tests took the run of another under each simulator. Its job slots were busy for 98% of that time. lint, elab, mutants, coverage and formal took about 8 minutes together: 46 mutants (5 equivalent, 40 killed, 1 waived), coverage with all 140 Verilator runs taken from the test target and 5 tests sharing the run of another (99.7% of lines and 99.2% of branches, every cover point reached) and every proof passed.
+``.ci/run`` was run on the current lists on a clean clone with an empty HOME, held to two cores by ``taskset -c 6,7`` (so ``JOBS`` was 2), on a machine of 8 cores that ran nothing else. It passed in 36.4 minutes of wall time (``.ci/run`` reported 37) and 71.5 minutes of processor time, read from the kernel for the whole command. The test target took 32.8 minutes of it and 65.2 minutes of processor time, for 29 Verilator builds and 221 results (167 tests under Verilator and 54 under the simulator), all passed. Its job slots were busy for 99% of that time. The other targets and the start of ``.ci/run`` took the remaining 3.6 minutes: 54 mutants (7 equivalent, 46 killed, 1 waived), coverage from the Verilator runs of the test target (99.7% of lines and 99.1% of branches, every cover point reached) and every proof passed.
 
 .. list-table::
    :header-rows: 1
@@ -1538,18 +1538,18 @@ The test runner reads the processor time of every build and run (user and system
      - builds (s)
      - runs (s)
      - longest runs (s)
-   * - large build, 52 runs
-     - 733.5
-     - 4,543.2
-     - tb_top_large_cal_take_edge 834.8, cal_threshold_edge 481.4, cal_derive_start_edge 417.8, cal_enable_edge 365.6, cal_derive_end_edge 328.3, cal_clear_count_edge 297.0
-   * - small build, 50 runs
-     - 374.0
-     - 1,212.6
-     - tb_top_cal_take_edge 226.4, tb_top_cal_clear_count_edge 68.4
-   * - unit tests, 94 runs
-     - 1,109.6
-     - 536.7
-     - tb_ingest_end_reject 78.0 under Verilator at -O0
+   * - large build, 60 runs
+     - 332.1
+     - 2,000.5
+     - tb_top_large_cal_take_edge 369.4, cal_threshold_edge 204.3, cal_enable_edge 165.8, cal_derive_start_edge 159.9, cal_clear_count_edge 126.1, cal_derive_end_edge 112.7
+   * - small build, 63 runs
+     - 177.9
+     - 558.0
+     - tb_top_cal_take_edge 114.6, tb_top_cal_threshold_edge 59.7
+   * - unit tests, 98 runs
+     - 486.4
+     - 354.4
+     - tb_ingest_end_reject 51.7 under Verilator at -O0
 
 The figures below were measured on earlier lists on a machine of 8 cores, with the test runner held to 4 of them while the other cores ran further simulations, layouts and proofs at a load average of 30 to 57. The other targets were timed one by one with ``JOBS=2`` on two of the cores.
 

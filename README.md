@@ -51,7 +51,7 @@ The specification is [doc/interface.rst](doc/interface.rst) (ports, registers, f
 make -k lint test elab mutants coverage formal
 ```
 
-This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. On a clean clone held to two cores of a machine of 8 cores it took 51 minutes and 99.8 minutes of processor time at release 1.0. Since then the top-level tests but four run under Verilator alone, the unit builds take their own compiler levels and the test runner starts the longest work first, and on the current lists the same command took 81 minutes and 156.3 minutes of processor time, short of the half hour that CI aims at (doc/known_issues.rst). The test plan's section "Regression run time" gives the times of its targets. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores.
+This is the command that CI runs (`.ci/run`), and `-k` lets every target run and report after a failure. On a clean clone held to two cores of a machine of 8 cores it took 51 minutes and 99.8 minutes of processor time at release 1.0. Since then the top-level tests but four run under Verilator alone, the unit builds take their own compiler levels and the test runner starts the longest work first, and on the current lists the same command took 36.4 minutes and 71.5 minutes of processor time, short of the half hour and the 60 minutes of processor time that CI aims at (known issues). The test plan's section "Regression run time" gives the times of its targets. The targets that run jobs in parallel take their number from `JOBS`, which defaults to the number of cores.
 
 | target | what it runs |
 | --- | --- |
