@@ -78,7 +78,7 @@ Implementation
 - The synthesis estimates of both builds leave small margins that a change in another unit can take. On the current RTL ``make synth`` gives ks_large 2 ps to spare (1,530,304 cells) and ``make synth-unit UNIT=ks_small`` 13 ps (651,434 cells). On the way there ks_large missed the clock by 28 ps on calibration's weak-band sum of both replicas, a path of an unchanged unit that had kept 55 ps, after the front end's mends and the port drive and load of the constraints, and the sum is now added from registered pair sums. Earlier, ks_small missed by 41 ps after the syndrome accumulator's queues returned to six entries, a change in the sense path that moved the flat synthesis of an unchanged decoder path, and ks_large missed by 341 ps when a select written as a loop of compares was built as a chain in the large build only (design document, section "Results" under "Synthesis" of the implementation). ``make synth-unit UNIT=ks_calib`` gives calibration alone 5 ps to spare on its own port budgets, on the same-class select into the frame counts' add. ``make load`` has not been run on this RTL, whose decoder cycles are unchanged since the registered scoreboard lookup (``make test-one TB=tb_dec_core``).
 - The timer sets no transition limit on the input pins of the fakeram7 macros, although their Liberty files give a default of 227 ps, so ``make pnr-check`` does not count these pins and no repair of the flow works on them. A probe that put a limit of 320 ps on every pin found 27 macro address and write-data pins above it in the routed ks_soft_slot at WC, the worst at 615.7 ps, and 12 at BC, and none in ks_code_table, ks_slot_alloc or ks_front_end. The other units with macros (ks_seq, ks_calib, ks_dec_slice, ks_dec_core) were not probed. The macros' timing at these pins is read past the range of their tables. A limit there would take ``set_max_transition`` in the constraints, so that every repair of the flow sees it, and a new layout of every unit with macros.
 - Every unit counts its port delays from the clock at one of its own flip-flops, which follows its tree at each corner (design document, section "Port clock" of the implementation). That rule holds only if the top balances its tree to the registers of every unit, and nothing checks it, because the tops are not assembled. The flip-flop is the first by name, so the port clock lies anywhere within the unit's own skew (ks_front_end's flip-flops take 216.7 to 224.3 ps at WC and its port clock 220.2 ps).
-- Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized at its full size within ``make pnr``, the soft buffer meets the clock with 39 ps to spare by the estimate, and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
+- Synthesis joins equal registers, so copies made for the layout are lost unless the RTL keeps them. The soft buffer's four group copies of the write channel were joined into one while every copy loaded every word. Each copy now loads only the words of its own slots, and the four copies of the slices' reset carry the attribute keep. Synthesis also built the last OR level of the earlier read trees as one gate over groups 0 to 2 and one for group 3, so the words of two groups crossed the channel beside its middle. The one read tree now registers the OR of each side of the channel, so its last OR has exactly one input from each side. Synthesized at its full size (``make synth-unit UNIT=ks_soft_buffer``, which ``make pnr`` runs), the soft buffer meets the clock with 4 ps to spare by the estimate, and in 6,143 of its 6,144 group OR bits synthesis ORs the slots 4g and 4g+1 and the slots 4g+2 and 4g+3 first, which the floorplan sets in one column each.
 - The slot slice, calibration and the mapper changed with the soft buffer's single read port, and SOFT_READ_LATENCY rose to 8. The figures of the README measured before the change (the load runs of ``make load`` among them) stand on the earlier RTL until they are measured again. Every layout, equivalence check and synthesis figure of the release is on the current RTL.
 - The spine's tag queue and rotation memories and the ingest's hard and packet queues no longer read past the end of their flop arrays, and every unit is checked with x of the reference free, as ``make equiv`` checks every routed netlist of ``make pnr``. The routed spine, which is laid out only on its own and from an earlier RTL, has never been checked with x free. ``ks_fifo`` folds a pointer past its last entry inside the array, but the flop form of ``ks_ram_1r1w`` still reads x at an address past the end, so a unit that gives that wrapper a depth that is no power of two must keep its addresses inside the array, as the spine and ``ks_fifo`` do. tb_ks_fifo_fold forces pointers past the end only in the flop form of ``ks_fifo``. The fold of its RAM form is covered by no test and no proof, and no unit of either build has a RAM-form queue whose depth is no power of two.
 - Every unit but the lane slice (20 ps) and ks_cal_hold (10 ps) repairs hold to a margin of 0, so its hold slack rests on the routed wires taking no more than that from what the repair left. The flow's hold repair ends on the parasitics of the global route, and in an earlier layout the routed wires moved a path of the lane slice by 9.6 ps, to -8.2 ps of hold slack at WC, before it took its margin. In the last run of ``make pnr`` the least hold slack is 7.6 ps at BC (ks_dispatcher) and 30.6 ps at WC (ks_dec_slice) (design document, section "Run with the routed repair" of the implementation).

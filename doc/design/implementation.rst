@@ -64,7 +64,7 @@ The setup slack is that of the synthesis estimate of the layout. It counts wires
 Results
 -------
 
-All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the row of ks_dec_slice from the same core after its sign memory and schedule copies were packed two entries to a macro word, the row of ks_dec_spine from the registered scoreboard lookup (section "Timing measures in the RTL"), the rows of ks_soft_slot and ks_soft_buffer from the soft buffer with one read port and one read tree, synthesized before its layout size was set (section "Soft buffer with one read tree"), the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 18,038 registers of its own, most of them the group, side and output registers of the read tree (10,752), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 794 registers, most of them the write word at its macros. ``make synth-unit UNIT=ks_soft_buffer`` now synthesizes the size that ``make pnr`` lays out, 4 slots and 2 ports (24,080 cells, +28 ps). Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
+All figures are at the slow corner. Cells include the macros. The rows of ks_front_end, ks_host_master, ks_seq, ks_code_table, ks_mapper, ks_calib, ks_dispatcher, ks_llr_tables, ks_slot_alloc, ks_writeback and ks_ingest are from the runs behind the layouts below, the row of ks_dec_core from the decoder core built of lane slices, the row of ks_dec_slice from the same core after its sign memory and schedule copies were packed two entries to a macro word, the row of ks_dec_spine from the registered scoreboard lookup (section "Timing measures in the RTL"), the row of ks_soft_slot from the synthesis that ``make pnr-unit UNIT=ks_soft_slot`` runs before it lays out the slice, the row of ks_soft_buffer from ``make synth-unit UNIT=ks_soft_buffer`` on the abstract of that slice, the row of ks_top_glue from its own run, the rows of ks_large and ks_small from the last runs given below, and the other rows are from the RTL of an earlier state of the design. ks_soft_buffer is synthesized with its 16 slices as black boxes timed by their slow model, which its macros column counts, and has 18,038 registers of its own, most of them the group, side and output registers of the read tree (10,752), the port registers (3,072 data bits) and the group copies of the write channel (3,072 data bits). A slice has 794 registers, most of them the write word at its macros. ``make synth-unit UNIT=ks_soft_buffer`` synthesizes the full size that ``make pnr`` lays out, 16 slots and 4 ports, and needs the slice laid out first, as ``make pnr-unit UNIT=ks_soft_buffer`` and ``make pnr`` do. Synthesis spends any spare time on area, so the latest path of a unit ends close to the clock and a slack of a few picoseconds is the normal outcome of a unit that meets it.
 
 =============== ========= ======= ================= ===============================
 unit            cells     macros  setup slack (ps)  measured by
@@ -86,7 +86,7 @@ ks_slot_alloc   17,738    2       10                ``make synth-unit UNIT=ks_sl
 ks_calib        48,408    12      14                ``make synth-unit UNIT=ks_calib``
 ks_cal_hold     64        0       507               ``make synth-unit UNIT=ks_cal_hold``
 ks_csr_absent   37        0       924               ``make synth-unit UNIT=ks_csr_absent``
-ks_soft_buffer  54,312    16      39                ``make synth-unit UNIT=ks_soft_buffer``
+ks_soft_buffer  54,092    16      4                 ``make synth-unit UNIT=ks_soft_buffer``
 ks_soft_slot    3,923     6       501               ``make synth-unit UNIT=ks_soft_slot``
 ks_top_glue     139       0       415               ``make synth-unit UNIT=ks_top_glue``
 ks_large        1,530,304 1,306   2                 ``make synth``
@@ -244,7 +244,7 @@ ks_soft_slot    12,746   6      44,301     17,959    438.3    19.4     603.7    
 ks_soft_buffer  170,347  16     1,317,080  729,688   117.8    21.1     407.9    19.3     0, 0       1,848
 =============== ======== ====== ========== ========= ======== ======== ======== ======== ========== ========
 
-Every figure but the flow time is the same, to the tenth of a picosecond, as in the layouts of each unit alone on the same RTL and settings (section "Results under the port clock", and the third trial of section "Attempts at the full size" for the soft buffer), since the flow repeats its layout for the same netlist and settings. The soft buffer is laid out with the settings of section "Full size". ks_dec_core has the least setup slack at WC, 16.5 ps from a lane slice into the first stage of the unload shifter in the spine, and ks_host_master the least hold slack, 2.8 ps at BC.
+Every figure but the flow time is the same, to the tenth of a picosecond, as in the layouts of each unit alone on the same RTL and settings (section "Results under the port clock", and the third trial of section "Attempts at the full size" for the soft buffer), since the flow repeats its layout for the same netlist and settings. The soft buffer was laid out with the settings of section "Full size". ks_dec_core has the least setup slack at WC, 16.5 ps from a lane slice into the first stage of the unload shifter in the spine, and ks_host_master the least hold slack, 2.8 ps at BC.
 
 The late clock arrivals of the same run are below, in picoseconds at WC and at BC. A leaf block counts its port delays from its clock pin (pin). In a parent the tree reaches the leaf blocks' clock pins and the parent's own flip-flops, and each block adds its own tree behind its pin. The soft buffer's tree reaches the slices' pins 697.6 to 814.3 ps after i_clk at WC, so its latest sink is a slice pin, and each slice adds 219.3 to 251.3 ps at WC and 117.0 to 141.6 ps at BC. In ks_dec_core the earliest sink at both corners is the clock pin of a lane slice (248.7 ps at WC, 150.3 ps at BC), and the slice adds 455.7 to 496.2 ps at WC and 261.3 to 287.2 ps at BC.
 
@@ -913,7 +913,7 @@ blocks                              708,816 um2, 54% and 50% of   16 x 44,301 um
 Attempts at the full size
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The soft buffer was synthesized from the slice's abstract by ``make synth-unit UNIT=ks_soft_buffer``, before ``syn/sizes.mk`` set the size that it is now laid out at. It has 54,312 cells with the 16 slices and 18,038 registers (6,144 in the group registers, 3,072 in the side registers and 1,536 in the output register of the read tree, 3,072 data bits in the port registers and 3,072 in the group copies of the channel), and a setup estimate of +39 ps, on the path from a port register's valid bit to the channel register. It has 3,220 inputs and 1,564 outputs. Its port delays count from the clock pin of its first flip-flop by name at each corner (``syn/ks.sdc``), so the fixed latency of the earlier attempts and its hold buffers at BC are gone.
+For these attempts the soft buffer was synthesized from the slice's abstract by ``make synth-unit UNIT=ks_soft_buffer`` on the RTL of that time. It had 54,312 cells with the 16 slices and 18,038 registers (6,144 in the group registers, 3,072 in the side registers and 1,536 in the output register of the read tree, 3,072 data bits in the port registers and 3,072 in the group copies of the channel), and a setup estimate of +39 ps, on the path from a port register's valid bit to the channel register. It had 3,220 inputs and 1,564 outputs. Its port delays count from the clock pin of its first flip-flop by name at each corner (``syn/ks.sdc``), so the fixed latency of the earlier attempts and its hold buffers at BC are gone.
 
 Two attempts were laid out at the same time, each from a clean worktree of the same commit, before ``syn/sizes.mk`` set the small size, with a build folder of its own, on three threads each. Both lay out the slice first and then the soft buffer from its abstract. They differ only in the channel. The channel of 280 um gives the worst cut 65% of the channel's own tracks, and the channel of 340 um gives it 53% for 8% more die.
 
@@ -1032,7 +1032,7 @@ flow time                                   85 s of the clock tree (the second t
 Full size
 ^^^^^^^^^
 
-``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit has 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reaches the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) is the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report lists 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` did not limit at the release. The settings now add a repair of slews and loads after global routing (section "Slews and loads").
+``syn/config.mk`` lays the soft buffer out at its full size with the settings of the third trial, on the floorplan of attempt A. The flow's repair after global routing is left out (``SKIP_INCREMENTAL_REPAIR=1``). A hook before the clock tree stage (``syn/soft_buffer_cts.tcl``) sets its setup repair to aim 100 ps over, so that the floorplan's repair keeps the margin of 0 that it had in the trials. A hook after global routing (``syn/soft_buffer_grt.tcl``) repairs timing alone on the global routes with the commands listed above. From placement on this repeats the second and third trials, and the layout of ``make pnr`` (section "Sign-off run") gave the figures of the third trial to the tenth of a picosecond. Global routing came down from 2,535,604 tracks of overflow after the first routes, as in the second trial, detailed routing ended with 49, 5, 3 and then 0 violations, and the unit had 170,347 cells with its 16 slices. The stages took 470 s of placement, 215 s of the clock tree, 410 s of global routing with the repair and 581 s of detailed routing. The clock tree reached the soft buffer's own flip-flops 730.9 to 806.8 ps after i_clk at WC and 414.4 to 527.1 ps at BC, and the slices' clock pins up to 814.3 ps at WC. The setup margin of 100 ps is kept only through the clock tree stage. The repair after global routing aims 20 ps over. After routing, the path with the least setup slack at WC (117.8 ps) was the write strobe of slot 13 into its slice, the kind of path that missed in attempt A after the clock tree, and the next (162.9 ps) a slice's read word into its group register. Because the design repair after global routing is left out, the flow's final report listed 917 pins above the library's largest transition of 320 ps, the worst at 490.5 ps, at inputs of buffers of the repairs and at read-word outputs of the slices, which ``make pnr-check`` did not limit at the release. The settings now add a repair of slews and loads after global routing (section "Slews and loads") and another on the extracted wires after detailed routing (section "Repair on the extracted wires").
 
 Slews and loads
 ^^^^^^^^^^^^^^^
@@ -1131,9 +1131,9 @@ In ``make pnr-unit UNIT=ks_soft_buffer``, and again within ``make pnr`` (section
 Small build's size
 ^^^^^^^^^^^^^^^^^^
 
-The requirements let a block past 40,000 cells be laid out at a reduced size. After both attempts at the full size missed, and until the settings of section "Full size" were taken into ``syn/``, ``make pnr`` laid the soft buffer out at the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters NUM_SLOTS=4 and NUM_PORTS=2 in synthesis, layout and the equivalence check (``syn/sizes.mk``, which now sets no reduced size). Synthesized so, it has 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It has 1,624 inputs and 1,548 outputs.
+The requirements let a block past 40,000 cells be laid out at a reduced size. After both attempts at the full size missed, and until the settings of section "Full size" were taken into ``syn/``, ``make pnr`` laid the soft buffer out at the small build's size of 4 slots and 2 ports from the same RTL, constraints and config, with the parameters NUM_SLOTS=4 and NUM_PORTS=2 in synthesis, layout and the equivalence check (``syn/sizes.mk``, which now sets no reduced size). Synthesized so, it had 24,080 cells with its 4 slices and 7,860 registers, one read group and one side, and a setup estimate of +28 ps. It had 1,624 inputs and 1,548 outputs.
 
-The four slices stand in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
+The four slices stood in two rows of two around the same channel of 280 um, slots 0 and 1 in the first column and 2 and 3 in the second, in a die of 435.7 x 758.4 um (330,433 um2, core 327,940 um2) whose blocks take 54% of the core. The one group's copy and its OR lie in the channel between its columns, where the cut carries the copy's drive to one column (790 nets) and the word of one pair (1,536), 32% of the channel's 7,196 tracks on M4 and M6. The middle two fifths of this narrow die (174 um) cannot hold the pins at every third M5 track, so ``syn/soft_buffer_pins.tcl`` widens each edge's span to 1.1 times what its pins take, 244 um for the 1,538 read pins on the top edge and 256 um for the 1,634 others on the bottom edge. They cross the rows on M7, where they take 63% of the tracks over their spans as in the full size. The longest nets between registers are about 400 um.
 
 This layout was run in a worktree of its own with a build folder of its own, by ``make pnr-unit UNIT=ks_soft_buffer PNR_CORES=3``, which laid out the slice again (the figures of the slice above) and then the soft buffer from its abstract, after attempt B was stopped and while attempt A went on. It passed ``make pnr-check``, with each slice timed by its slow model at WC and its fast model at BC, and ``make equiv-unit UNIT=ks_soft_slot`` and ``make equiv-unit UNIT=ks_soft_buffer`` proved both routed netlists equal to their RTL (exit 0), the soft buffer's with its 4 slices compared at their pins and the parameters of its size in the reference. Laid out once more from the branch that adds it to PNR_UNITS, after the merge of the equivalence job that checks every unit with x free, it gave the same figures in 587 s of ``make pnr-unit`` on a less loaded machine, and both checks passed again.
 
@@ -1491,4 +1491,4 @@ Not run
 - The equivalence check of the routed ks_dec_spine, which is laid out only on its own and from an earlier RTL (its synthesized netlist passes with x free, section "Equivalence"), of ks_sense_path as a whole, and of ks_large and ks_small.
 - Simulation of a routed netlist, or of any netlist other than the synthesized ks_small, and simulation with cell delays.
 - Power and IR-drop analysis.
-- A limit on transitions, capacitance and fanout in ``make pnr-check``. The flow's final report of the sign-off run has none above the library's limits in any unit but ks_soft_buffer, which keeps 917 pins above the largest transition (section "Full size").
+- A limit on fanout in ``make pnr-check``, which neither the platform, its libraries nor the constraints set, and a limit on the transitions at the input pins of the fakeram7 macros, which the timer does not set (section "Layout").

@@ -133,7 +133,7 @@ Every figure names the make target that measured it. Targets are the requirement
 | setup slack of ks_large at the slow corner, synthesis estimate | 2 ps (1,530,304 cells and 1,306 macros, latest path from the write flag of the front end's register bus into a count H of tracking) | 0 or more at 600 MHz | `make synth` (outside CI) |
 | setup slack of ks_small at the slow corner, synthesis estimate | 13 ps (651,434 cells, latest path from a valid register of the writeback into its CRC update) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_small` (outside CI) |
 | setup slack of the lane slice and the spine of ks_dec_core, synthesis estimate | 54 ps, 17 ps (68,197 cells) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_dec_slice` and `UNIT=ks_dec_spine` (outside CI) |
-| setup slack of ks_soft_buffer built of 16 slot slices with one read port and one read tree, synthesis estimate (slice) | 39 ps (501 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` before its layout size was set (and `UNIT=ks_soft_slot`, outside CI) |
+| setup slack of ks_soft_buffer built of 16 slot slices with one read port and one read tree, synthesis estimate (slice) | 4 ps, 54,092 cells with the 16 slices (501 ps) | 0 or more at 600 MHz | `make synth-unit UNIT=ks_soft_buffer` after `make pnr-unit UNIT=ks_soft_slot`, which synthesizes and lays out the slice (outside CI) |
 | layout of every unit of PNR_UNITS at its full size, ks_dec_core and ks_soft_buffer from their leaf blocks | every unit and both leaf blocks passed `make pnr-check`: setup and hold met at WC and at BC, no router violation or open, no pin above its transition or load limit, least setup slack 66.5 ps (ks_llr_tables at WC), least hold slack 7.6 ps (ks_dispatcher at BC), slowest transition 291.6 ps (ks_soft_buffer at WC), in 92 minutes on three threads of a shared machine | every slack 0 or more, no violation, transitions within 320 ps | `make pnr` (outside CI), in a clean clone after `make synth` |
 | routed netlists equal to their RTL | all 19 | every one | `make equiv` (outside CI) |
 | ks_small netlist in tb_top_single from unknown registers | passed, job completed in 19,933 cycles, control outputs known on all 19,923 cycles out of reset | passes | `make netsim` (outside CI) |
