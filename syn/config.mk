@@ -78,9 +78,9 @@ include $(CURDIR)/syn/sizes.mk
 
 # The soft buffer's slot slices stand in two rows around a channel of 280 um, which carries the
 # write channel and the read tree and holds the cells, about 4% of the channel. The die is set
-# from the slices and the channel, for 4 slots where syn/sizes.mk sets them or the full 16. The cells are
-# spread at a low density, because at the platform's density they gathered in the middle of the
-# channel, where the port nets and the read words meet.
+# from the slices and the channel, for 4 slots where syn/sizes.mk sets them or the full 16. The
+# cells are spread at a low density, because at the platform's density they gathered in the middle
+# of the channel, where the port nets and the read words meet.
 ifeq ($(DESIGN_NAME),ks_soft_buffer)
 export MACRO_PLACEMENT_TCL = $(CURDIR)/syn/soft_buffer_floorplan.tcl
 export IO_CONSTRAINTS = $(CURDIR)/syn/soft_buffer_pins.tcl
